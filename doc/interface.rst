@@ -1,0 +1,757 @@
+==========================================
+Talitha-DMC Interface Specification
+==========================================
+
+.. sectnum::
+
+.. contents::
+   :local:
+   :depth: 1
+
+Design
+======
+
+Talitha-DMC is a DDR4-3200 memory controller for one 72-bit channel of up to
+two ranks of x8 devices (nine devices a rank, 16 banks in four bank groups a
+rank). Four AXI4 slave ports of 256 bits share the channel. The controller and
+the DFI run on one clock (``clk``, 400 MHz) at a 1:4 frequency ratio, so one
+controller cycle carries exactly one BL8 burst. That burst is called a line: 64
+data bytes, two 256-bit AXI beats, plus eight bytes of ECC lane.
+
+Every AXI burst is split into line requests. Admission grants at most one line
+a cycle from the ports, the patrol scrubber and the retention profiler, and its
+order is the memory order. Granted lines are mapped to DRAM coordinates, looked
+up in the region table and queued in a 48-entry reordering scheduler that issues
+ACT, PRE, CAS and maintenance commands to the DFI. Data is coded per address
+region with Hsiao SEC/DED, per-byte inversion or 64-bit inversion with SEC.
+
+The APB4 register file runs on its own clock (``pclk``). Every register lives
+in the core domain behind a clock-domain bridge.
+
+Ports
+=====
+
+The top level is ``tdmc_top``. Its parameters are listed below. The defaults
+are the product; other values exist for formal proofs only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``ENTRIES``
+     - 48
+     - Scheduler queue entries
+   * - ``RANKS``
+     - 2
+     - Ranks supported
+   * - ``BANKS``
+     - 16
+     - Banks per rank
+
+The ports are listed below. AXI signals are arrays indexed by port
+(``s_axi_awaddr[p]`` belongs to port ``p``). Every DFI signal carries four
+phases concatenated, with phase ``k`` in bits ``[k*W +: W]`` for a per-phase
+width ``W``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 14 50
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Core clock and synchronous active-low core reset
+   * - ``s_axi_aw*``
+     - in/out
+     - per AXI4
+     - Write address: id (6), addr (36), len (8), size, burst, lock (1),
+       cache, prot, qos, region, valid, ready
+   * - ``s_axi_w*``
+     - in/out
+     - per AXI4
+     - Write data: data (256), strb (32), last, valid, ready
+   * - ``s_axi_b*``
+     - in/out
+     - per AXI4
+     - Write response: id, resp, valid, ready
+   * - ``s_axi_ar*``
+     - in/out
+     - per AXI4
+     - Read address, as write address
+   * - ``s_axi_r*``
+     - in/out
+     - per AXI4
+     - Read data: id, data (256), resp, last, valid, ready
+   * - ``pclk``, ``presetn``
+     - in
+     - 1
+     - APB clock and synchronous active-low APB reset
+   * - ``paddr`` ... ``pslverr``
+     - in/out
+     - APB4
+     - Register slave: paddr (12), psel, penable, pwrite, pwdata (32),
+       pstrb (4), pprot, prdata (32), pready, pslverr
+   * - ``dfi_address``
+     - out
+     - 4 x 18
+     - DDR4 address, with RAS_n, CAS_n and WE_n on bits 16, 15 and 14
+   * - ``dfi_bank``, ``dfi_bg``
+     - out
+     - 4 x 2
+     - Bank and bank group
+   * - ``dfi_act_n``
+     - out
+     - 4 x 1
+     - Activate
+   * - ``dfi_cs_n``, ``dfi_cke``, ``dfi_odt``
+     - out
+     - 4 x 2
+     - Per rank ``r`` at bit ``k*2 + r``
+   * - ``dfi_reset_n``
+     - out
+     - 4 x 1
+     - DRAM reset
+   * - ``dfi_dram_clk_disable``
+     - out
+     - 4 x 1
+     - DRAM clock stopped (self-refresh)
+   * - ``dfi_wrdata_en``
+     - out
+     - 4 x 1
+     - Write data enable
+   * - ``dfi_wrdata``
+     - out
+     - 4 x 144
+     - Two beats a phase, ``{beat_odd, beat_even}``
+   * - ``dfi_wrdata_mask``
+     - out
+     - 4 x 18
+     - Write DBI_n pin value of each beat and lane
+   * - ``dfi_wrdata_cs_n``, ``dfi_rddata_cs_n``
+     - out
+     - 4 x 2
+     - Rank of the data phase
+   * - ``dfi_rddata_en``
+     - out
+     - 4 x 1
+     - Read data enable
+   * - ``dfi_rddata``
+     - in
+     - 4 x 144
+     - Read data, two beats a phase
+   * - ``dfi_rddata_valid``
+     - in
+     - 4 x 1
+     - Read data valid
+   * - ``dfi_rddata_dbi``
+     - in
+     - 4 x 18
+     - Read DBI_n pin value of each beat and lane
+   * - ``dfi_init_start``, ``dfi_init_complete``
+     - out, in
+     - 1
+     - DFI initialization handshake
+   * - ``dfi_phymstr_*``
+     - in/out
+     - DFI 4.0
+     - PHY master request, cs_state (2), state_sel, type (2), ack
+   * - ``dfi_phyupd_*``
+     - in/out
+     - DFI 4.0
+     - PHY update request, type (2), ack
+   * - ``dfi_ctrlupd_req``, ``dfi_ctrlupd_ack``
+     - out, in
+     - 1
+     - Controller update handshake
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, level, core domain
+
+Lines, beats and lanes
+----------------------
+
+A line address is the AXI address shifted right by six. Line bit ``i`` of the
+512 data bits is bit ``i mod 8`` of byte ``i/8``. DRAM beat ``b`` (0 to 7)
+carries line bytes ``8b`` to ``8b+7`` on byte lanes 0 to 7, and lane 8 is the
+ECC lane. AXI beat 0 of a line holds bytes 0 to 31, which are DRAM beats 0 to
+3. Within a 72-bit beat, lane ``i`` occupies bits ``[8i+7:8i]``. A burst is
+sequential from the column aligned to eight.
+
+Clocks and resets
+=================
+
+The core domain (``clk``) holds the AXI ports, every controller unit, every
+register and the DFI. The APB domain (``pclk``) holds only the APB4 slave and
+one side of the bridge. The two clocks are asynchronous. Each domain has its own
+synchronous active-low reset.
+
+A core reset alone returns every register, queue and DFI output to its reset
+value (``dfi_reset_n`` low, CKE low), drops every AXI transaction in flight
+without a response, and holds every AXI ready low until initialization
+completes again. While the core domain is in reset, an APB access completes with
+PSLVERR and no effect. A core reset of any length, even shorter than one
+``pclk`` period, that overlaps an APB access ends that access with PSLVERR. The
+register it addressed holds its reset value afterwards, because the core reset
+resets it.
+
+An APB reset alone resets only the APB side. An access abandoned by an APB
+reset is performed at most once. It is performed when its request had reached
+the core side before ``presetn`` was asserted, and not performed otherwise, so
+software that needs to know reads the register back. The first access after
+either reset completes normally, and no access is replayed or invented by a
+reset of either side.
+
+The controller needs no clock relation between the domains. An APB access takes
+about two ``pclk`` and four ``clk`` cycles for the synchronizers plus the APB
+setup and access phases.
+
+AXI ports
+=========
+
+Transactions
+------------
+
+Each port accepts INCR, WRAP and FIXED bursts of every size from one byte to 32
+bytes, narrow and unaligned starts included, with up to 16 read and 16 write
+transactions outstanding. A burst is split into line requests: one a line for
+INCR and WRAP, one a beat for FIXED. Reads and writes form two independent
+streams, reads in AR order and writes in AW order. A write line enters its
+stream once its W data is in the port's buffer, and reads never wait behind
+writes.
+
+A port accepts W beats only for a burst whose AW it has accepted. A master that
+presents W before AW therefore waits until the AW handshake, which AXI permits.
+
+A write line with every strobe set is a full-line write. A line with some
+strobes set is a partial write, which the controller performs as a
+read-modify-write (RMW) because DDR4 write DBI excludes the data mask. A line
+with no strobe set makes no access.
+
+Responses
+---------
+
+R beats of one ID leave in AR order. Transactions with different IDs return as
+soon as their data is ready and may interleave at line boundaries. B responses
+of one ID leave in AW order. The response codes are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Response
+   * - normal access
+     - OKAY
+   * - legal exclusive read
+     - EXOKAY on every beat
+   * - exclusive write whose reservation holds
+     - EXOKAY, performed
+   * - exclusive write whose reservation does not hold
+     - OKAY, not performed
+   * - read line uncorrectable or contradicted
+     - SLVERR on both beats of the line, data undefined
+   * - partial write whose merge read is uncorrectable or contradicted
+     - SLVERR on the burst's B, line unchanged
+   * - line beyond the configured capacity
+     - DECERR, no DRAM access
+   * - line of a rank taken offline
+     - SLVERR, no DRAM access
+   * - INCR crossing 4 KB, WRAP length not 2, 4, 8 or 16, or WRAP address not
+       aligned to the size
+     - SLVERR on every beat or on B, no DRAM access
+   * - exclusive access of illegal size or alignment
+     - performed as a normal access, OKAY
+
+A burst's B carries the worst response of its lines, in the order DECERR,
+SLVERR, OKAY. EXOKAY is given only for a successful exclusive write.
+
+Completion
+----------
+
+A full-line write completes when it is admitted. A partial write completes when
+its merge is done. A read line completes when its decoded data is in the port's
+read buffer. B leaves when every line of its burst has completed. Admission
+happens in a finite time after the request regardless of traffic on other ports,
+within the quotas and rates of section 9.
+
+Exclusive access
+----------------
+
+Each port has four reservations, each a 128-byte aligned block with an AXI ID.
+An exclusive access is legal when its total size is a power of two up to 128
+bytes, its address is aligned to that size and its length is at most 16. A
+legal exclusive read sets its ID's reservation when its first line is admitted,
+replacing an older reservation of that ID, else taking a free one, else the
+oldest. Every write line admitted from any requester, scrub write-backs
+excepted, clears every reservation of every port that overlaps it, in the cycle
+it is admitted. An exclusive write is resolved in the cycle its first line is
+admitted: it succeeds when its port holds a reservation for its ID and block.
+The lines of one exclusive write are admitted back to back, so no other write
+can fall between them.
+
+Memory order and shared resources
+=================================
+
+Admission is the single ordering point, and its order is the memory order.
+Every read returns, for each byte, the data of the last write admitted before
+it, across all ports. A read never returns data from a write admitted after it.
+Admission order between requests of different ports, and between the read and
+write streams of one port, is free: it depends on arbitration, tokens and
+quotas. The outcomes wherever requests meet on one line or resource are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - Reads and writes from different ports to one line
+     - Performed in admission order. Each read sees every write admitted before
+       it and none after.
+   * - Read and write of one port to one line
+     - AXI orders no read against a write, so the result depends on admission
+       order. A read admitted after the write's line sees the write.
+   * - Two writes to one line
+     - The later admitted wins for every byte it writes.
+   * - Partial write racing a read of the line
+     - In admission order. A read admitted before the partial write sees the
+       old line. A read admitted after sees the merged line, or SLVERR when the
+       merge read was uncorrectable (the line is unchanged and still reads as
+       uncorrectable).
+   * - Partial writes racing each other
+     - Each merges into the line left by the write admitted before it.
+   * - Exclusive pair with a write between
+     - A write from any port admitted between the exclusive read and the
+       exclusive write of an overlapping block makes the exclusive write fail.
+   * - Scrub against a port write
+     - A port write admitted after the scrub waits for the scrub's write-back.
+       A port write admitted before the scrub is read and rewritten by it with
+       the port's data. The port's data is never lost.
+   * - Region changed with traffic in flight
+     - A request keeps the attributes it was admitted with, for its write and
+       for its read decode. Data written under the old attributes and read
+       under the new ones decodes under the new ones, which is not the data
+       written: firmware must copy or scrub a region whose mode it changes.
+   * - Rank taken offline with traffic queued
+     - Requests already admitted complete normally. New port requests get
+       SLVERR, scrub requests to the rank are skipped.
+   * - Two masters on the same queue entries
+     - Quotas of section 9 decide. A port below its reservation always gets an
+       entry within the time its requests take to drain.
+
+The queue keeps a chain for each line. A request that finds an earlier request
+to the same line still queued or in the admission pipeline waits until that
+request has issued its final command: the write CAS for a write, an RMW or a
+scrub write-back, the read CAS for a read, or the read result when an RMW is
+cancelled or a scrub needs no write-back. Section 13 lists what the ordering
+models check.
+
+Address map and regions
+=======================
+
+Mapping
+-------
+
+Each coordinate bit of the DRAM address (rank, two bank-group bits, two bank
+bits, 17 row bits and seven line-column bits) takes one line-address bit named
+by its field in the MAP registers. A select value of 30 or more gives 0. With
+GEOM.BANK_HASH set, the bank group is XORed with row bits 1 and 0 and the bank
+with row bits 3 and 2. The line column is the DRAM column divided by eight.
+Firmware must select every line-address bit below the capacity exactly once.
+The reset map puts line-address bits 1 and 0 on the bank group, so consecutive
+lines alternate bank groups, then 8 to 2 on the column, 10 and 9 on the bank, 27
+to 11 on the row and 28 on the rank.
+
+The capacity is ``2^(TWO_RANKS + 4 + ROW_W + COL_W - 3)`` lines. A line at or
+above it gets DECERR without a DRAM access.
+
+Regions
+-------
+
+Sixteen regions are address ranges at 4 KB granularity. Region ``n`` matches a
+line when it is enabled and ``BASE <= page <= LIMIT``, where page is the AXI
+address shifted right by twelve. The lowest-numbered matching region wins. A
+line in no region takes REGION_DEFAULT and region index 16. A region has a cell
+polarity (true or anti) and a coding mode. Mode value 3 is reserved and codes as
+SEC/DED. Attributes are looked up at admission and travel with the request to
+its read result.
+
+Data coding
+===========
+
+Notation
+--------
+
+Per byte lane, D is the data byte, S the byte held in the cells, and B and R
+the bytes on the bus for write and read. With write DBI on, the device stores B
+when write DBI_n is 1 and the inverse of B when it is 0. With read DBI on, the
+device drives R as the inverse of S with DBI_n 0 when S has more than four
+zeros, otherwise S with DBI_n 1. With DBI off in a direction, B equals S or R
+equals S, and a read DBI_n pin is ignored.
+
+The weak value is 1 in true-cell regions and 0 in anti-cell regions. A coding
+unit is inverted only when it holds strictly more weak values than half, so a
+byte with exactly four ones is stored as it is.
+
+Modes
+-----
+
+The three modes are listed below. F is the inversion flag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 34 22 26
+
+   * - Mode
+     - Stored data and ECC lane
+     - Write DBI_n
+     - Read decode
+   * - Hsiao SEC/DED (0)
+     - S = D. ECC lane bit r is check bit r of the beat.
+     - DDR4 rule on all nine lanes
+     - Undo DBI, syndrome, correct one, detect two
+   * - Per-byte inversion (1)
+     - F_i is set when byte i holds more than four weak values, and
+       S_i = D_i xor F_i. ECC lane bit i is F_i.
+     - Data lanes from the region (true 0, anti 1), ECC lane by the DDR4 rule
+     - D = R when F xor DBI_n is 1, else the inverse of R
+   * - 64-bit inversion with SEC (2)
+     - F is set when the beat's 64 data bits hold more than 32 weak values,
+       and S = D xor F. ECC lane bit 0 is F, bits 7 to 1 are SEC check bits 0
+       to 6 over F and S.
+     - Data lanes from the region, ECC lane by the DDR4 rule
+     - Undo DBI, SEC over 72 bits, D = S xor F
+
+The DDR4 rule inverts a lane and drives DBI_n 0 when the byte has more than
+four zeros. With write DBI off, every DBI_n is 1 and the bus carries S.
+
+With read DBI off, the read path takes R = S, infers each data lane's DBI_n from
+the region (0 for true-cell, 1 for anti-cell), applies the inversion the device
+would have applied and decodes as above, which gives D = S xor F. The ECC lane is
+not polarity coded in any mode.
+
+In per-byte inversion with read DBI on, a data lane whose read DBI_n contradicts
+its region is a detected error (contradiction). In a true-cell region that is
+DBI_n 1 with more than four ones on the bus. A stored byte with exactly four
+ones legitimately returns DBI_n 1. In an anti-cell region it is DBI_n 0.
+
+Hsiao code
+----------
+
+Check bit ``r`` is the XOR of the data bits ``j`` whose column value has bit
+``r`` set. The column of data bit ``j`` is given below (hexadecimal, eight a
+row, data bits 0 to 63). The column of check bit ``r`` is ``1 << r``. The 56
+weight-3 columns come first in ascending order, then the eight rotations of
+``1f``, which gives every row a weight of 26.
+
+.. code-block:: text
+
+   j  0- 7:  07 0b 13 23 43 83 0d 15
+   j  8-15:  25 45 85 19 29 49 89 31
+   j 16-23:  51 91 61 a1 c1 0e 16 26
+   j 24-31:  46 86 1a 2a 4a 8a 32 52
+   j 32-39:  92 62 a2 c2 1c 2c 4c 8c
+   j 40-47:  34 54 94 64 a4 c4 38 58
+   j 48-55:  98 68 a8 c8 70 b0 d0 e0
+   j 56-63:  1f 3e 7c f8 f1 e3 c7 8f
+
+The syndrome is the stored check byte XOR the check byte recomputed from the
+stored data. A zero syndrome is clean. A syndrome equal to a data column
+corrects that bit, and a syndrome of weight one names a check bit, both
+reported as corrected. Every other syndrome is uncorrectable.
+
+SEC Hamming code
+----------------
+
+The 65 information bits are F (information bit 0) and stored data bit ``j``
+(information bit ``1 + j``). Check bit ``r`` is the XOR of the information bits
+whose column has bit ``r`` set. The columns are below (hexadecimal, seven-bit
+values, information bits 0 to 64), the 21 weight-2 values, the 35 weight-3
+values and the first nine weight-4 values, each group in ascending order.
+
+.. code-block:: text
+
+   i  0- 7:  03 05 09 11 21 41 06 0a
+   i  8-15:  12 22 42 0c 14 24 44 18
+   i 16-23:  28 48 30 50 60 07 0b 13
+   i 24-31:  23 43 0d 15 25 45 19 29
+   i 32-39:  49 31 51 61 0e 16 26 46
+   i 40-47:  1a 2a 4a 32 52 62 1c 2c
+   i 48-55:  4c 34 54 64 38 58 68 70
+   i 56-64:  0f 17 27 47 1b 2b 4b 33 53
+
+The syndrome is the stored check bits XOR the recomputed ones. Zero is clean. A
+syndrome equal to an information column, or of weight one, corrects that bit
+and is reported as corrected. Any other syndrome is uncorrectable. A double
+error can be miscorrected in this mode, which is its known weakness.
+
+Read status
+-----------
+
+A line's status is the worst of its eight beats, in the order contradiction,
+uncorrectable, corrected, clean. The error log records the first beat with that
+status and its syndrome: the Hsiao syndrome in SEC/DED mode, the SEC syndrome in
+bits 6 to 0 in 64-bit inversion mode, and in per-byte inversion mode a mask of
+the contradicted lanes.
+
+Errors and interrupts
+=====================
+
+Outcomes
+--------
+
+Each error case and its outcome is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - single-bit error (SEC/DED, 64-bit SEC)
+     - corrected, OKAY, logged as corrected, region counter
+   * - uncorrectable (SEC/DED double or worse, SEC syndrome matching no
+       column)
+     - SLVERR on the line's beats, logged, region counter, interrupt
+   * - region contradiction (per-byte inversion, read DBI on)
+     - SLVERR, logged, region counter, interrupt
+   * - RMW merge read uncorrectable or contradicted
+     - write phase cancelled, the line keeps its old and still detectable
+       content, B SLVERR, logged
+   * - scrub read corrected
+     - corrected line written back through the same entry
+   * - scrub read uncorrectable
+     - logged only, line unchanged
+   * - address beyond capacity, offline rank, illegal burst
+     - section 4.2, no DRAM access, not logged
+   * - APB unmapped address, or core domain in reset
+     - PSLVERR, no effect
+
+Error log and counters
+----------------------
+
+The error log holds the first corrected, uncorrectable or contradicted read
+result of any requester, the profiler's compare reads excepted. It stays until
+software writes 1 to ERR_LOG.VALID. A further error while it is full sets
+ERR_LOG.OVERFLOW. Each region (and the default attributes, index 16) has a
+counter of corrected lines and one of uncorrectable or contradicted lines,
+saturating at 65535 and cleared together by CNT_CLEAR.
+
+Interrupts
+----------
+
+INT_STATUS has one bit a source, set on the event and cleared by writing 1.
+``irq`` is high while any bit set in INT_STATUS is enabled in INT_ENABLE. The
+sources are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 25 65
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - CORR
+     - a read result is corrected
+   * - 1
+     - UNCORR
+     - a read result is uncorrectable
+   * - 2
+     - CONTRA
+     - a read result is contradicted
+   * - 3
+     - PROF_DONE
+     - the profiler finishes
+   * - 4
+     - INIT_DONE
+     - initialization completes
+   * - 5
+     - SCRUB
+     - the scrubber completes a pass
+   * - 6
+     - PHYMSTR
+     - the PHY master interface is granted
+
+Quality of service
+==================
+
+Admission grants one line a cycle among the read and write streams of the four
+ports, the scrubber and the profiler. Each port has two token buckets that fill
+at RATE_GUAR and RATE_MAX (1/256 line a cycle) up to BURST lines. A request
+costs one line, a partial write two. A port with guaranteed tokens is preferred
+over a port with only maximum-rate tokens, and a port with no maximum-rate
+tokens waits. Ports of equal standing take turns, and a port's two streams
+alternate. The scrubber is granted only when no other requester is.
+
+Each port holds at most QUOTA_MAX queue entries and is always granted an entry
+while it holds fewer than QUOTA_RES. Above its reservation it takes only entries
+beyond every other port's unused reservation. The scrubber holds at most one
+entry and the profiler at most PROF_CTRL.QUOTA.
+
+A request's latency class is the larger of its port's DEF_CLASS and QOS_MAP for
+its AxQOS. The class rises by one for every ESCAL_TIME cycles the request waits
+in the queue, up to 3. An entry becomes urgent once it has waited AGE_THRESH
+cycles. Urgent entries go first, oldest first. The age cap, the longest time an
+entry may wait in the queue, is AGE_THRESH plus the margin given in section
+10.5.
+
+DRAM commands
+=============
+
+DFI phases
+----------
+
+Phase ``k`` of controller cycle ``n`` is DRAM clock ``4n + k``. ACT is placed in
+phase 0, PRE and PREA in phase 1, RD and WR in phase 2 and every other command
+(REF, MRS, ZQCS, ZQCL, SRE, SRX, power-down entry and exit) in phase 3. Command
+encoding is DDR4: ``dfi_cs_n`` low selects a rank, ``dfi_act_n`` low is ACT with
+the row on ``dfi_address[16:0]``, otherwise bits 16, 15 and 14 are RAS_n, CAS_n
+and WE_n, bit 12 is BC_n (always 1), bit 10 is auto-precharge on RD and WR and
+all-banks on PRE, and the column is on bits 9 to 0. MRS puts the MR number on
+BG0, BA1 and BA0 and the value on bits 13 to 0. Phases without a command hold
+every ``dfi_cs_n`` high.
+
+For a write CAS in DRAM clock ``c``, ``dfi_wrdata_en`` is high on the four
+phases from ``c + TPHY_WRLAT`` and the data is on the four phases from
+``c + TPHY_WRLAT + TPHY_WRDATA``. For a read CAS in clock ``c``,
+``dfi_rddata_en`` is high on the four phases from ``c + TRDDATA_EN``. The PHY
+returns read data with ``dfi_rddata_valid`` on four consecutive phases, in
+command order, starting on any phase.
+
+Timing
+------
+
+Every DDR4 timing is programmed in DRAM clocks. A constraint of N clocks from a
+command in phase ``a`` to one in phase ``b`` takes ``ceil((N + a - b) / 4)``
+controller cycles, so no command is ever early. Write recovery and
+write-to-read count from the end of the write burst, CWL + AL + 4 + tWR and
+CWL + AL + 4 + tWTR. Read to precharge is AL + tRTP. Read CAS to write CAS is
+T_RTW. A CAS to the other rank follows the previous burst by 4 + T_RTRS clocks
+in the same direction. CL is programmed with the read DBI adder included when
+read DBI is on. The controller meets every constraint of DDR4 named in the
+timing registers, the four-activate window over the last four ACTs of a rank,
+and tXSDLL before the first read after self-refresh exit.
+
+Refresh and ZQ
+--------------
+
+Each rank is refreshed with all-bank REF every T_REFI on average. A refresh due
+while the rank has traffic can be postponed up to POSTPONE_MAX times, and an
+idle rank pulls refreshes in up to PULLIN_MAX ahead. No rank ever goes longer
+than ``(POSTPONE_MAX + 1) x T_REFI`` between refreshes outside self-refresh.
+Near the limit the rank is closed to new ACT and CAS, its banks are precharged
+and REF is issued whatever row hits are pending. When both ranks carry traffic
+their refreshes are issued in one window. ZQCS is issued per rank every
+ZQ_INTERVAL x 1024 cycles with the rank precharged. It is deferred while a
+top-class request targets the rank and never placed straight after a forced
+REF.
+
+Power
+-----
+
+A rank idle for PD_IDLE cycles enters power-down and one idle for SR_IDLE x 256
+cycles enters self-refresh, after any postponed refreshes have been issued. A
+request to a rank in a low-power state wakes it, and the controller waits tXP,
+or tXS and tXSDLL. A rank taken offline for profiling never enters
+self-refresh.
+
+Scheduling
+----------
+
+The scheduler prefers, in order: urgent entries oldest first, a higher class,
+row hits, the rank and direction of the last CAS with a different bank group,
+and age. It runs in read or write mode with the watermarks of SCHED_WM. Pages
+are kept open with auto-precharge chosen by CTRL.PAGE_POLICY. The age cap
+margin is given with the scheduler's measured results in the README.
+
+Initialization
+--------------
+
+Firmware programs the timing, geometry, DFI and MR table registers and writes
+INIT_CMD.START. The controller then holds ``dfi_reset_n`` low for
+INIT_RESET.CYCLES, releases it, waits INIT_CKE.CYCLES, raises CKE on every
+configured rank, waits tXPR, replays every valid MR table entry in order (each
+to its ranks, followed by tMRD or tMOD and its own WAIT), issues ZQCL to every
+rank, waits tZQinit and runs the ``dfi_init_start`` and ``dfi_init_complete``
+handshake. STATUS.INIT_DONE then rises and the AXI ports open. STATUS.INIT_ERROR
+is set when ``dfi_init_complete`` does not arrive within 2^20 cycles. Writing
+INIT_CMD.START again reruns the sequence with the ports closed.
+
+A run-time MR write is issued through MR_CMD once the target ranks are
+precharged. STATUS.MR_BUSY is set until it has been issued.
+
+PHY handshakes
+--------------
+
+A PHY master request is granted, when CTRL.PHYMSTR_EN is set, once every rank
+is precharged and the data bus is idle, and held until the PHY drops its
+request. A PHY update request is acknowledged within PHYUPD_RESP cycles of the
+data bus becoming idle, and commands stay blocked until the request drops. With
+CTRL.CTRLUPD_EN set, a controller update is requested after every ZQCS.
+
+Scrubber and profiler
+=====================
+
+The scrubber walks every line address below the capacity, one scrub request
+every SCRUB_INTERVAL cycles, and wraps. A scrub reads the line, and a corrected
+line is written back through the same queue entry. SCRUB_POS shows the next
+line and SCRUB_PASSES the completed passes.
+
+The profiler runs on one rank that firmware has taken offline (RANK_OFFLINE).
+It fills rows PROF_ROW_START to PROF_ROW_END of every bank with raw data, holds
+that rank's refresh for PROF_HOLD units of 2^PRESCALE cycles, reads every line
+back and counts 1-to-0 and 0-to-1 flips per region. The expected pattern is an
+LFSR seeded from PROF_SEED and the line address.
+
+Registers
+=========
+
+Registers are 32 bits wide at word addresses of the APB window. Access types
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Type
+     - Behaviour
+   * - RO
+     - Read only. Writes are ignored.
+   * - RW
+     - Read and write. Takes effect for requests admitted after the write.
+   * - RWT
+     - Read and write only while STATUS.INIT_DONE is 0 or every configured
+       rank is in self-refresh. A write at any other time completes with
+       PSLVERR and has no effect.
+   * - WO
+     - Write only. Reads return 0.
+   * - W1S
+     - Writing 1 starts an action. Reads return the action's busy state.
+   * - W1C
+     - Writing 1 clears the bit.
+
+PSTRB selects the bytes written. An unmapped address completes with PSLVERR and
+no effect. The register map follows. A register with a count above one is an
+array at offset plus stride times ``n``, and a reset value with ``n`` depends on
+the instance. The C header ``sw/tdmc_regs.h`` is generated from this table.
+
+.. csv-table::
+   :file: registers.csv
+   :header-rows: 1
+
+Ordering models
+===============
+
+The ordering protocol was model-checked before its RTL was written. The models,
+their sizes and their findings are described in the ordering models document,
+and the rules they fixed are stated in section 5.
