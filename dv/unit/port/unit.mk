@@ -1,0 +1,28 @@
+# =============================================================================
+# unit.mk : port front end unit test
+# =============================================================================
+ROOT      ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+PORT_DIR  := $(ROOT)/build/port
+SEEDS     ?= 1 2 3
+VFLAGS    := --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTH \
+             --timescale 1ns/1ps --top-module tdmc_port_tb -CFLAGS -O1
+
+.PHONY: run run-macros
+
+# Behavioural RAM arrays
+run:
+	cd $(ROOT) && verilator $(VFLAGS) -f dv/unit/port/files.f rtl/chk/tdmc_port_chk.sv \
+	    rtl/chk/tdmc_port_bind.sv --Mdir $(PORT_DIR)/sim -o tb
+	cd $(ROOT) && for s in $(SEEDS); do \
+	    $(PORT_DIR)/sim/tb +seed=$$s | tee $(PORT_DIR)/seed$$s.log | grep -E "checks|PASS|FAIL|ERROR|Error"; \
+	    grep -q '^PASS' $(PORT_DIR)/seed$$s.log || exit 1; \
+	done
+
+# RAM wrapper tiled from the fakeregfile models
+run-macros:
+	cd $(ROOT) && verilator $(VFLAGS) -DTDMC_ASAP7_MACROS -f dv/unit/port/files.f \
+	    rtl/tdmc_fakeregfile_model.sv dv/macros/fakeregfile_32x46.sv \
+	    dv/macros/fakeregfile_64x64.sv dv/macros/fakeregfile_128x64.sv \
+	    rtl/chk/tdmc_port_chk.sv rtl/chk/tdmc_port_bind.sv --Mdir $(PORT_DIR)/sim_macros -o tb
+	cd $(ROOT) && $(PORT_DIR)/sim_macros/tb +seed=1 | tee $(PORT_DIR)/macros.log | grep -E "checks|PASS|FAIL|ERROR|Error"; \
+	    grep -q '^PASS' $(PORT_DIR)/macros.log
