@@ -1,0 +1,301 @@
+// ============================================================================
+// tdmc_maint_tb_test.svh : directed and random test sequence
+// ============================================================================
+
+  // ==========================================================================
+  // Configuration
+  // ==========================================================================
+  function automatic cfg_t base_cfg();
+    cfg_t c;
+    c = '0;
+    c.timing.cl       = 6'd22;
+    c.timing.cwl      = 6'd16;
+    c.timing.t_ras    = 8'd52;
+    c.timing.t_rtp    = 8'd12;
+    c.timing.t_wr     = 8'd24;
+    c.timing.t_rp     = 8'd22;
+    c.timing.t_xp     = 8'd10;
+    c.timing.t_rfc    = 11'd160;
+    c.timing.t_xpr    = 11'd176;
+    c.timing.t_zqcs   = 10'd128;
+    c.timing.t_zqinit = 11'd256;
+    c.timing.t_refi   = 16'(REFI_NCK);
+    c.geom.two_ranks  = 1'b1;
+
+    c.refresh.ref_en       = 1'b1;
+    c.refresh.postpone_max = 4'(POSTPONE);
+    c.refresh.pullin_max   = 4'(PULLIN);
+
+    c.init.reset_cycles = 20'd40;
+    c.init.cke_cycles   = 20'd30;
+    c.init.mr_table[0]  = '{valid: 1'b1, rank_mask: 2'b11, mr: 3'd3, value: 14'h0000, wait_cycles: 12'd0};
+    c.init.mr_table[1]  = '{valid: 1'b1, rank_mask: 2'b11, mr: 3'd6, value: 14'h1c3f, wait_cycles: 12'd12};
+    c.init.mr_table[3]  = '{valid: 1'b1, rank_mask: 2'b01, mr: 3'd5, value: 14'h1400, wait_cycles: 12'd3};
+    c.init.mr_table[4]  = '{valid: 1'b0, rank_mask: 2'b11, mr: 3'd7, value: 14'h3fff, wait_cycles: 12'd0};
+    c.init.mr_table[6]  = '{valid: 1'b1, rank_mask: 2'b10, mr: 3'd1, value: 14'h0301, wait_cycles: 12'd20};
+    c.init.mr_table[15] = '{valid: 1'b1, rank_mask: 2'b11, mr: 3'd0, value: 14'h0a50, wait_cycles: 12'd5};
+
+    c.dfi.odt_wr_map  = '{2'b11, 2'b01};
+    c.dfi.odt_rd_map  = '{2'b01, 2'b10};
+    c.dfi.phyupd_resp = 12'd4;
+    return c;
+  endfunction
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic pulse_init_start();
+    @(posedge clk);
+    ccmd.init_start <= 1'b1;
+    @(posedge clk);
+    ccmd.init_start <= 1'b0;
+  endtask
+
+  task automatic run_init();
+    int guard;
+    pulse_init_start();
+    wait_cycles(1);
+    guard = 0;
+    while (!init_done && !init_error && guard < 20000) begin
+      @(posedge clk);
+      guard++;
+    end
+    `CHECK(init_done && !init_error, "initialization did not complete")
+    wait_cycles(2);
+  endtask
+
+  task automatic set_traffic(bit t0, bit t1, bit top0, bit top1);
+    traffic[0] <= t0;
+    traffic[1] <= t1;
+    top[0] <= top0;
+    top[1] <= top1;
+  endtask
+
+  task automatic random_traffic(int cycles);
+    int left;
+    left = cycles;
+    while (left > 0) begin
+      int span;
+      span = $urandom_range(500, 30);
+      set_traffic(1'($urandom), 1'($urandom), ($urandom_range(3) == 0),
+                  ($urandom_range(3) == 0));
+      wait_cycles(span);
+      left -= span;
+    end
+  endtask
+
+  task automatic apply_reset(int cycles);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    wait_cycles(cycles);
+    rst_n <= 1'b1;
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  int seed = 1;
+  int base_forced[RANKS];
+  int base_late[RANKS];
+
+  initial begin
+    int guard;
+    void'($value$plusargs("seed=%d", seed));
+    process::self().srandom(seed);
+    $display("tdmc_maint_tb seed %0d", seed);
+    cfg = base_cfg();
+    ccmd = '0;
+    prof_hold = '0;
+    dfi_phymstr_req = 1'b0;
+    dfi_phyupd_req = 1'b0;
+    for (int r = 0; r < RANKS; r++) begin
+      traffic[r] = 1'b0;
+      top[r] = 1'b0;
+      refs_seen[r] = 0;
+      forced_refs[r] = 0;
+      late_blocks[r] = 0;
+      zq_seen[r] = 0;
+      pdown_cycles[r] = 0;
+      sre_seen[r] = 0;
+      pde_seen[r] = 0;
+    end
+
+    // Reset and initialization
+    wait_cycles(5);
+    rst_n <= 1'b1;
+    wait_cycles(10);
+    `CHECK(!init_done && !dram_reset_n, "state before initialization")
+    run_init();
+    `CHECK(init_runs == 1, "initialization order not observed")
+
+    // Random traffic with refresh, postponement and pull-in
+    random_traffic(6 * REFI_CYC);
+    `CHECK(refs_seen[0] >= 2 && refs_seen[1] >= 2, "too few refreshes under random traffic")
+
+    // Top-class traffic on rank 0 through forced windows
+    base_forced[0] = forced_refs[0];
+    base_late[0] = late_blocks[0];
+    set_traffic(1, 0, 1, 0);
+    wait_cycles((POSTPONE + 3) * REFI_CYC);
+    `CHECK(forced_refs[0] > base_forced[0], "no forced refresh under top-class traffic")
+    `CHECK(late_blocks[0] > base_late[0], "block was not deferred to the last moment")
+
+    // Ordinary traffic on both ranks, forced windows back to back
+    base_forced[0] = forced_refs[0];
+    base_forced[1] = forced_refs[1];
+    set_traffic(1, 1, 0, 0);
+    wait_cycles((POSTPONE + 3) * REFI_CYC);
+    `CHECK(forced_refs[0] > base_forced[0] || forced_refs[1] > base_forced[1],
+           "no forced refresh on busy ranks")
+    `CHECK(paired_refs > 0, "busy ranks not refreshed in one window")
+
+    // ZQ calibration with controller updates
+    cfg.refresh.zq_en <= 1'b1;
+    cfg.refresh.zq_interval <= 16'd1;
+    cfg.dfi.ctrlupd_en <= 1'b1;
+    random_traffic(5000);
+    `CHECK(zq_seen[0] >= 2 && zq_seen[1] >= 2, "too few ZQCS")
+    `CHECK(ctrlupd_total >= 2, "too few controller updates")
+
+    // Power-down and self-refresh
+    cfg.refresh.zq_en <= 1'b0;
+    cfg.refresh.pd_en <= 1'b1;
+    cfg.refresh.pd_idle <= 12'd20;
+    set_traffic(0, 0, 0, 0);
+    base_forced[0] = pdown_cycles[0];
+    base_forced[1] = pdown_cycles[1];
+    wait_cycles(400);
+    `CHECK(pde_seen[0] >= 1 && pde_seen[1] >= 1, "no power-down entry")
+    `CHECK(pdown_cycles[0] > base_forced[0] + 100 && pdown_cycles[1] > base_forced[1] + 100,
+           "ranks not reported in power-down")
+    set_traffic(1, 0, 0, 0);
+    wait_cycles(200);
+    set_traffic(0, 0, 0, 0);
+    cfg.refresh.sr_en <= 1'b1;
+    cfg.refresh.sr_idle <= 16'd2;
+    guard = 0;
+    while (!(rank_sref[0] && rank_sref[1]) && guard < 6 * REFI_CYC) begin
+      @(posedge clk);
+      guard++;
+    end
+    wait_cycles(2);
+    `CHECK(sre_seen[0] >= 1 && sre_seen[1] >= 1, "no self-refresh entry")
+    wait_cycles(3 * REFI_CYC);
+    `CHECK(rank_sref[0] && rank_sref[1], "self-refresh left without a request")
+    set_traffic(1, 1, 0, 0);
+    wait_cycles(300);
+    `CHECK(!rank_sref[0] && !rank_sref[1], "self-refresh not left on a request")
+    cfg.refresh.sr_en <= 1'b0;
+    cfg.refresh.pd_en <= 1'b0;
+    random_traffic(2 * REFI_CYC);
+
+    // Profiler hold on rank 1
+    set_traffic(1, 0, 0, 0);
+    prof_hold[1] <= 1'b1;
+    wait_cycles(3 * REFI_CYC);
+    prof_hold[1] <= 1'b0;
+    random_traffic(2 * REFI_CYC);
+
+    // PHY update, PHY master and MR write under traffic
+    set_traffic(1, 1, 0, 0);
+    for (int i = 0; i < 4; i++) begin
+      wait_cycles($urandom_range(200, 20));
+      dfi_phyupd_req <= 1'b1;
+      guard = 0;
+      while (!dfi_phyupd_ack && guard < 500) begin
+        @(posedge clk);
+        guard++;
+      end
+      wait_cycles($urandom_range(30, 2));
+      dfi_phyupd_req <= 1'b0;
+    end
+    `CHECK(phyupd_acks == 4, "PHY update requests not acknowledged")
+    cfg.dfi.phymstr_en <= 1'b1;
+    for (int i = 0; i < 3; i++) begin
+      wait_cycles($urandom_range(200, 20));
+      dfi_phymstr_req <= 1'b1;
+      guard = 0;
+      while (!dfi_phymstr_ack && guard < 500) begin
+        @(posedge clk);
+        guard++;
+      end
+      wait_cycles($urandom_range(60, 10));
+      dfi_phymstr_req <= 1'b0;
+    end
+    `CHECK(phymstr_acks == 3, "PHY master requests not acknowledged")
+    for (int i = 0; i < 3; i++) begin
+      logic [MR_VALUE_W-1:0] value;
+      logic [2:0] mr;
+      logic [1:0] mask;
+      value = MR_VALUE_W'($urandom);
+      mr = 3'($urandom);
+      mask = 2'($urandom_range(3, 1));
+      @(posedge clk);
+      ccmd.mr_go <= 1'b1;
+      ccmd.mr_rank_mask <= mask;
+      ccmd.mr_num <= mr;
+      ccmd.mr_value <= value;
+      @(posedge clk);
+      ccmd.mr_go <= 1'b0;
+      guard = 0;
+      while (!pin_mrs && guard < 500) begin
+        @(posedge clk);
+        guard++;
+      end
+      `CHECK(pin_mrs && pin_mrs_value == value && pin_mrs_mr == mr && pin_mrs_ranks == mask,
+             "run-time MR write")
+      wait_cycles(2);
+      `CHECK(!mr_busy, "mr_busy after the MR write")
+    end
+
+    // Core reset in mid-traffic, then a second initialization
+    random_traffic(700);
+    apply_reset(3);
+    wait_cycles(3);
+    `CHECK(!init_done && !maint_ref.req && !maint_init.req, "state after reset")
+    run_init();
+    random_traffic(3 * REFI_CYC);
+
+    // Initialization started again while running, one rank configured
+    cfg.geom.two_ranks <= 1'b0;
+    set_traffic(1, 0, 0, 0);
+    wait_cycles(50);
+    run_init();
+    `CHECK(init_runs == 3, $sformatf("repeated initialization not observed (%0d runs)", init_runs))
+    random_traffic(3 * REFI_CYC);
+    cfg.geom.two_ranks <= 1'b1;
+    set_traffic(0, 0, 0, 0);
+    run_init();
+
+    // DFI init timeout
+    phy_init_never = 1'b1;
+    pulse_init_start();
+    guard = 0;
+    while (!init_error && guard < (1 << 21)) begin
+      @(posedge clk);
+      guard++;
+    end
+    `CHECK(init_error && !init_done, "no initialization error without dfi_init_complete")
+    `CHECK(guard >= (1 << 20) - 10, "initialization timeout shorter than 2^20 cycles")
+
+    $display("refreshes %0d/%0d forced %0d/%0d late blocks %0d zq %0d/%0d ctrlupd %0d sre %0d/%0d pde %0d/%0d cmd cycles %0d",
+             refs_seen[0], refs_seen[1], forced_refs[0], forced_refs[1], late_blocks[0],
+             zq_seen[0], zq_seen[1], ctrlupd_total, sre_seen[0], sre_seen[1], pde_seen[0],
+             pde_seen[1], n_cmd_checked);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #50ms;
+    $display("TEST FAILED: watchdog");
+    $fatal(1, "watchdog");
+  end

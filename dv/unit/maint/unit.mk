@@ -1,0 +1,30 @@
+# ============================================================================
+# unit.mk : refresh, init and DFI unit testbench
+# ============================================================================
+MAINT_ROOT  ?= .
+MAINT_BUILD ?= $(MAINT_ROOT)/build/maint
+MAINT_SEEDS ?= 1 2 3
+MAINT_BIN   := $(MAINT_BUILD)/obj/Vtdmc_maint_tb
+MAINT_SRC   := $(shell sed 's|^|$(MAINT_ROOT)/|' $(MAINT_ROOT)/dv/unit/maint/files.f) \
+               $(wildcard $(MAINT_ROOT)/dv/unit/maint/*.sv $(MAINT_ROOT)/dv/unit/maint/*.svh)
+
+.PHONY: run build
+
+build: $(MAINT_BIN)
+
+$(MAINT_BIN): $(MAINT_SRC)
+	cd $(MAINT_ROOT) && verilator --binary --timing --assert -j 2 -Wno-fatal -CFLAGS -O1 \
+	  -Idv/unit/maint -f dv/unit/maint/files.f dv/unit/maint/tdmc_maint_tb.sv \
+	  --top-module tdmc_maint_tb -Mdir build/maint/obj > build/maint/build.log 2>&1 \
+	  || (cat build/maint/build.log; exit 1)
+
+# Every seed must print TEST PASSED; a crash, an assertion or a missing line fails
+run: $(MAINT_BIN)
+	@for seed in $(MAINT_SEEDS); do \
+	  $(MAINT_BIN) +seed=$$seed > $(MAINT_BUILD)/seed_$$seed.log 2>&1; \
+	  if grep -q "TEST PASSED" $(MAINT_BUILD)/seed_$$seed.log; then \
+	    echo "maint seed $$seed: passed"; \
+	  else \
+	    tail -20 $(MAINT_BUILD)/seed_$$seed.log; echo "maint seed $$seed: FAILED"; exit 1; \
+	  fi; \
+	done

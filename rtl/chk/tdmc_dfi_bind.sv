@@ -1,0 +1,12 @@
+// ============================================================================
+// tdmc_dfi_bind.sv : binds the DFI command phase checker
+// ============================================================================
+bind tdmc_dfi tdmc_dfi_chk u_dfi_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .dfi_address(dfi_address),
+    .dfi_act_n  (dfi_act_n),
+    .dfi_cs_n   (dfi_cs_n),
+    .dfi_cke    (dfi_cke),
+    .dfi_reset_n(dfi_reset_n)
+);

@@ -1,0 +1,50 @@
+// ============================================================================
+// tdmc_maint_bind.sv : binds the refresh and initialization checkers
+// ============================================================================
+bind tdmc_refresh_rank tdmc_maint_chk #(
+    .DEBT_W(DEBT_W)
+) u_maint_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .enable        (enable),
+    .ref_en        (ref_en),
+    .postpone_limit(postpone_limit),
+    .pullin_limit  (pullin_limit),
+    .debt          (debt_q),
+    .gap           (gap_q),
+    .window_open   (window_open),
+    .last_moment   (last_moment),
+    .hold          (hold),
+    .pending       (pending),
+    .top_pending   (top_pending),
+    .block         (block),
+    .close         (close),
+    .issue_req     (issue_req),
+    .issue_op      (issue_op),
+    .gnt           (gnt)
+);
+
+bind tdmc_init tdmc_init_chk u_init_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .start            (csr.cmd.init_start),
+    .bus_idle         (bus_idle),
+    .rank_cfg         (rank_cfg),
+    .closed           (maint.closed),
+    .block            (maint.block),
+    .req              (maint.req),
+    .req_cmd          (maint.cmd),
+    .gnt              (maint.gnt),
+    .init_done        (init_done),
+    .init_done_pulse  (init_done_pulse),
+    .init_error       (init_error),
+    .dfi_init_start   (dfi_init_start),
+    .dfi_init_complete(dfi_init_complete),
+    .dfi_phymstr_req  (dfi_phymstr_req),
+    .dfi_phymstr_ack  (dfi_phymstr_ack),
+    .dfi_phyupd_req   (dfi_phyupd_req),
+    .dfi_phyupd_ack   (dfi_phyupd_ack),
+    .dfi_ctrlupd_req  (dfi_ctrlupd_req),
+    .dfi_ctrlupd_ack  (dfi_ctrlupd_ack),
+    .ctrlupd_timeout  (u_hs.ctrl_timeout)
+);

@@ -1,0 +1,95 @@
+// ============================================================================
+// tdmc_maint_chk.sv : refresh bookkeeping and request assertions
+// ============================================================================
+module tdmc_maint_chk
+  import tdmc_pkg::*;
+#(
+    parameter int unsigned DEBT_W = 6
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     enable,
+    input logic                     ref_en,
+    input logic        [       3:0] postpone_limit,
+    input logic        [       3:0] pullin_limit,
+    input logic signed [DEBT_W-1:0] debt,
+    input logic        [       3:0] gap,
+    input logic                     window_open,
+    input logic                     last_moment,
+    input logic                     hold,
+    input logic                     pending,
+    input logic                     top_pending,
+    input logic                     block,
+    input logic                     close,
+    input logic                     issue_req,
+    input mnt_op_e                  issue_op,
+    input logic                     gnt
+);
+
+  logic signed [DEBT_W-1:0] postpone_s;
+  logic signed [DEBT_W-1:0] pullin_s;
+
+  assign postpone_s = DEBT_W'(signed'({1'b0, postpone_limit}));
+  assign pullin_s   = DEBT_W'(signed'({1'b0, pullin_limit}));
+
+  // ==========================================================================
+  // Refresh interval bookkeeping
+  // ==========================================================================
+  a_owed_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable || !ref_en)
+    !hold |-> (debt <= postpone_s))
+  else $error("refresh owed count past the postponement limit");
+
+  a_gap_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable || !ref_en)
+    !hold |-> (gap <= postpone_limit))
+  else $error("refresh gap past the postponement limit");
+
+  a_pullin_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable || !ref_en) debt >= -pullin_s)
+  else $error("more refreshes pulled in than allowed");
+
+  // ==========================================================================
+  // Forced window against top-class requests
+  // ==========================================================================
+  a_block_by_last_moment :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+    window_open && last_moment && !block && !hold |=> block || !enable)
+  else $error("forced refresh block not started at the last moment");
+
+  a_block_deferred :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+    !block && pending && top_pending && !last_moment |=> !block || !enable)
+  else $error("rank blocked while a top-class request waits");
+
+  // ==========================================================================
+  // Requests
+  // ==========================================================================
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+    issue_req && !gnt && !hold |=> issue_req && $stable(
+      issue_op
+  ))
+  else $error("maintenance request dropped before its grant");
+
+  a_req_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable) issue_req |-> block)
+  else $error("maintenance request on a rank that is not blocked");
+
+  a_close_for_ref :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+    issue_req && (issue_op == MNT_REF || issue_op == MNT_ZQCS || issue_op == MNT_SRE) |-> close)
+  else $error("REF, ZQCS or SRE requested without closing the rank");
+
+  a_sre_settled :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+    issue_req && gnt && (issue_op == MNT_SRE) |-> (debt <= 0) && !hold)
+  else $error("self-refresh entry with refreshes owed or on a held rank");
+
+  a_no_ref_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable) hold && $past(
+      hold, 3
+  ) |-> !(gnt && issue_op == MNT_REF))
+  else $error("REF granted to a rank held by the profiler");
+
+endmodule

@@ -1,0 +1,256 @@
+// ============================================================================
+// tdmc_dfi.sv : DFI command, CKE, ODT and data phase register
+// ============================================================================
+module tdmc_dfi
+  import tdmc_pkg::*;
+#(
+    parameter int unsigned RANKS = MAX_RANKS
+) (
+    input logic            clk,
+    input logic            rst_n,
+          tdmc_cfg_if.unit csr,
+          tdmc_cmd_if.sink cmd,
+    input logic            dram_reset_n,
+
+    input logic [           DFI_PHASES-1:0] wr_en,
+    input logic [DFI_PHASES*DFI_DATA_W-1:0] wr_data,
+    input logic [DFI_PHASES*DFI_MASK_W-1:0] wr_mask,
+    input logic [ DFI_PHASES*MAX_RANKS-1:0] wr_cs_n,
+    input logic [           DFI_PHASES-1:0] rd_en,
+    input logic [ DFI_PHASES*MAX_RANKS-1:0] rd_cs_n,
+
+    output logic [DFI_PHASES*DFI_ADDR_W-1:0] dfi_address,
+    output logic [      DFI_PHASES*BA_W-1:0] dfi_bank,
+    output logic [      DFI_PHASES*BG_W-1:0] dfi_bg,
+    output logic [           DFI_PHASES-1:0] dfi_act_n,
+    output logic [ DFI_PHASES*MAX_RANKS-1:0] dfi_cs_n,
+    output logic [ DFI_PHASES*MAX_RANKS-1:0] dfi_cke,
+    output logic [ DFI_PHASES*MAX_RANKS-1:0] dfi_odt,
+    output logic [           DFI_PHASES-1:0] dfi_reset_n,
+    output logic [           DFI_PHASES-1:0] dfi_dram_clk_disable,
+
+    output logic [           DFI_PHASES-1:0] dfi_wrdata_en,
+    output logic [DFI_PHASES*DFI_DATA_W-1:0] dfi_wrdata,
+    output logic [DFI_PHASES*DFI_MASK_W-1:0] dfi_wrdata_mask,
+    output logic [ DFI_PHASES*MAX_RANKS-1:0] dfi_wrdata_cs_n,
+
+    output logic [          DFI_PHASES-1:0] dfi_rddata_en,
+    output logic [DFI_PHASES*MAX_RANKS-1:0] dfi_rddata_cs_n
+);
+
+  // ==========================================================================
+  // Address pin positions and ODT window
+  // ==========================================================================
+  localparam int unsigned ADDR_RAS_N = 16;
+  localparam int unsigned ADDR_CAS_N = 15;
+  localparam int unsigned ADDR_WE_N = 14;
+  localparam int unsigned ADDR_BC_N = 12;
+  localparam int unsigned ADDR_A10 = 10;
+  localparam int unsigned COLUMN_W = 10;
+
+  // ODT is held for ODTH8 after the command that opens it
+  localparam int unsigned ODT_HOLD = 6;
+  localparam int unsigned ODT_SPAN = 80;
+  localparam int unsigned ODT_OFS_W = 6;
+
+  // ==========================================================================
+  // Command encoding
+  // ==========================================================================
+  logic [DFI_PHASES*DFI_ADDR_W-1:0] address_d;
+  logic [      DFI_PHASES*BA_W-1:0] bank_d;
+  logic [      DFI_PHASES*BG_W-1:0] bg_d;
+  logic [           DFI_PHASES-1:0] act_n_d;
+  logic [ DFI_PHASES*MAX_RANKS-1:0] cs_n_d;
+  logic [            MAX_RANKS-1:0] mnt_ranks;
+
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      mnt_ranks[r] = cmd.mnt.valid && cmd.mnt.rank_mask[r] && (r < RANKS);
+    end
+  end
+
+  always_comb begin
+    address_d = '0;
+    bank_d    = '0;
+    bg_d      = '0;
+    act_n_d   = '1;
+    cs_n_d    = '1;
+
+    // Idle phases drive RAS_n, CAS_n and WE_n high
+    for (int p = 0; p < DFI_PHASES; p++) begin
+      address_d[p*DFI_ADDR_W+ADDR_RAS_N] = 1'b1;
+      address_d[p*DFI_ADDR_W+ADDR_CAS_N] = 1'b1;
+      address_d[p*DFI_ADDR_W+ADDR_WE_N]  = 1'b1;
+    end
+
+    // ACT
+    if (cmd.act.valid && (int'(cmd.act.rank) < RANKS)) begin
+      cs_n_d[PHASE_ACT*MAX_RANKS+cmd.act.rank] = 1'b0;
+      act_n_d[PHASE_ACT] = 1'b0;
+      address_d[PHASE_ACT*DFI_ADDR_W+:DFI_ADDR_W] = DFI_ADDR_W'(cmd.act.row);
+      bank_d[PHASE_ACT*BA_W+:BA_W] = cmd.act.ba;
+      bg_d[PHASE_ACT*BG_W+:BG_W] = cmd.act.bg;
+    end
+
+    // PRE and PREA
+    if (cmd.pre.valid && (int'(cmd.pre.rank) < RANKS)) begin
+      cs_n_d[PHASE_PRE*MAX_RANKS+cmd.pre.rank] = 1'b0;
+      address_d[PHASE_PRE*DFI_ADDR_W+:DFI_ADDR_W] = '0;
+      address_d[PHASE_PRE*DFI_ADDR_W+ADDR_RAS_N] = 1'b0;
+      address_d[PHASE_PRE*DFI_ADDR_W+ADDR_CAS_N] = 1'b1;
+      address_d[PHASE_PRE*DFI_ADDR_W+ADDR_WE_N] = 1'b0;
+      address_d[PHASE_PRE*DFI_ADDR_W+ADDR_A10] = cmd.pre.all;
+      bank_d[PHASE_PRE*BA_W+:BA_W] = cmd.pre.ba;
+      bg_d[PHASE_PRE*BG_W+:BG_W] = cmd.pre.bg;
+    end
+
+    // RD, RDA, WR and WRA
+    if (cmd.cas.valid && (int'(cmd.cas.rank) < RANKS)) begin
+      cs_n_d[PHASE_CAS*MAX_RANKS+cmd.cas.rank] = 1'b0;
+      address_d[PHASE_CAS*DFI_ADDR_W+:DFI_ADDR_W] = '0;
+      address_d[PHASE_CAS*DFI_ADDR_W+ADDR_RAS_N] = 1'b1;
+      address_d[PHASE_CAS*DFI_ADDR_W+ADDR_CAS_N] = 1'b0;
+      address_d[PHASE_CAS*DFI_ADDR_W+ADDR_WE_N] = !cmd.cas.write;
+      address_d[PHASE_CAS*DFI_ADDR_W+ADDR_BC_N] = 1'b1;
+      address_d[PHASE_CAS*DFI_ADDR_W+ADDR_A10] = cmd.cas.ap;
+      address_d[PHASE_CAS*DFI_ADDR_W+:COLUMN_W] = {cmd.cas.col, 3'b000};
+      bank_d[PHASE_CAS*BA_W+:BA_W] = cmd.cas.ba;
+      bg_d[PHASE_CAS*BG_W+:BG_W] = cmd.cas.bg;
+    end
+
+    // Maintenance
+    if (cmd.mnt.valid) begin
+      unique case (cmd.mnt.op)
+        MNT_REF, MNT_SRE: begin
+          cs_n_d[PHASE_MNT*MAX_RANKS+:MAX_RANKS] = ~mnt_ranks;
+          address_d[PHASE_MNT*DFI_ADDR_W+:DFI_ADDR_W] = '0;
+          address_d[PHASE_MNT*DFI_ADDR_W+ADDR_WE_N] = 1'b1;
+        end
+        MNT_MRS: begin
+          cs_n_d[PHASE_MNT*MAX_RANKS+:MAX_RANKS] = ~mnt_ranks;
+          address_d[PHASE_MNT*DFI_ADDR_W+:DFI_ADDR_W] = DFI_ADDR_W'(cmd.mnt.value);
+          address_d[PHASE_MNT*DFI_ADDR_W+ADDR_RAS_N] = 1'b0;
+          address_d[PHASE_MNT*DFI_ADDR_W+ADDR_CAS_N] = 1'b0;
+          address_d[PHASE_MNT*DFI_ADDR_W+ADDR_WE_N] = 1'b0;
+          bank_d[PHASE_MNT*BA_W+:BA_W] = cmd.mnt.mr[1:0];
+          bg_d[PHASE_MNT*BG_W+:BG_W] = {1'b0, cmd.mnt.mr[2]};
+        end
+        MNT_ZQCS, MNT_ZQCL: begin
+          cs_n_d[PHASE_MNT*MAX_RANKS+:MAX_RANKS] = ~mnt_ranks;
+          address_d[PHASE_MNT*DFI_ADDR_W+:DFI_ADDR_W] = '0;
+          address_d[PHASE_MNT*DFI_ADDR_W+ADDR_RAS_N] = 1'b1;
+          address_d[PHASE_MNT*DFI_ADDR_W+ADDR_CAS_N] = 1'b1;
+          address_d[PHASE_MNT*DFI_ADDR_W+ADDR_WE_N] = 1'b0;
+          address_d[PHASE_MNT*DFI_ADDR_W+ADDR_A10] = (cmd.mnt.op == MNT_ZQCL);
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // CKE level per rank
+  // ==========================================================================
+  logic [MAX_RANKS-1:0] cke_level_q;
+  logic [MAX_RANKS-1:0] cke_level_d;
+
+  always_comb begin
+    cke_level_d = cke_level_q;
+    if (cmd.mnt.valid) begin
+      unique case (cmd.mnt.op)
+        MNT_CKE, MNT_PDX, MNT_SRX: cke_level_d = cke_level_q | mnt_ranks;
+        MNT_PDE, MNT_SRE:          cke_level_d = cke_level_q & ~mnt_ranks;
+        default:                   ;
+      endcase
+    end
+    if (!dram_reset_n) begin
+      cke_level_d = '0;
+    end
+  end
+
+  // ==========================================================================
+  // ODT windows
+  // ==========================================================================
+  // Bit k of a rank's window is nCK 4n + k of the cycle n now on the pins.
+  // The pin is opened with the command because the device applies its own
+  // ODT latency of WL - 2, which lands the termination ahead of the burst.
+  logic [MAX_RANKS-1:0][ODT_SPAN-1:0] odt_window_q;
+  logic [MAX_RANKS-1:0][ODT_SPAN-1:0] odt_window_d;
+  logic [ODT_OFS_W-1:0]               read_offset;
+  logic [ ODT_SPAN-1:0]               write_pulse;
+  logic [ ODT_SPAN-1:0]               read_pulse;
+
+  always_comb begin
+    if (csr.cfg.timing.cl > csr.cfg.timing.cwl) begin
+      read_offset = csr.cfg.timing.cl - csr.cfg.timing.cwl;
+    end else begin
+      read_offset = '0;
+    end
+  end
+
+  assign write_pulse = ODT_SPAN'({ODT_HOLD{1'b1}}) << PHASE_CAS;
+  assign read_pulse  = write_pulse << read_offset;
+
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      odt_window_d[r] = odt_window_q[r] >> DFI_PHASES;
+      if (cmd.cas.valid && (int'(cmd.cas.rank) < RANKS) && (r < RANKS)) begin
+        if (cmd.cas.write && csr.cfg.dfi.odt_wr_map[cmd.cas.rank][r]) begin
+          odt_window_d[r] = odt_window_d[r] | write_pulse;
+        end
+        if (!cmd.cas.write && csr.cfg.dfi.odt_rd_map[cmd.cas.rank][r]) begin
+          odt_window_d[r] = odt_window_d[r] | read_pulse;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Output register
+  // ==========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dfi_address          <= '0;
+      dfi_bank             <= '0;
+      dfi_bg               <= '0;
+      dfi_act_n            <= '1;
+      dfi_cs_n             <= '1;
+      dfi_cke              <= '0;
+      dfi_odt              <= '0;
+      dfi_reset_n          <= '0;
+      dfi_dram_clk_disable <= '0;
+      dfi_wrdata_en        <= '0;
+      dfi_wrdata           <= '0;
+      dfi_wrdata_mask      <= '1;
+      dfi_wrdata_cs_n      <= '1;
+      dfi_rddata_en        <= '0;
+      dfi_rddata_cs_n      <= '1;
+      cke_level_q          <= '0;
+      odt_window_q         <= '0;
+    end else begin
+      dfi_address          <= address_d;
+      dfi_bank             <= bank_d;
+      dfi_bg               <= bg_d;
+      dfi_act_n            <= act_n_d;
+      dfi_cs_n             <= cs_n_d;
+      dfi_reset_n          <= {DFI_PHASES{dram_reset_n}};
+      dfi_dram_clk_disable <= '0;
+      dfi_wrdata_en        <= wr_en;
+      dfi_wrdata           <= wr_data;
+      dfi_wrdata_mask      <= wr_mask;
+      dfi_wrdata_cs_n      <= wr_cs_n;
+      dfi_rddata_en        <= rd_en;
+      dfi_rddata_cs_n      <= rd_cs_n;
+      cke_level_q          <= cke_level_d;
+      odt_window_q         <= odt_window_d;
+      for (int p = 0; p < DFI_PHASES; p++) begin
+        for (int r = 0; r < MAX_RANKS; r++) begin
+          dfi_cke[p*MAX_RANKS+r] <= (p == PHASE_MNT) ? cke_level_d[r] :
+                                    (cke_level_q[r] && dram_reset_n);
+          dfi_odt[p*MAX_RANKS+r] <= odt_window_d[r][p];
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,137 @@
+// ============================================================================
+// tdmc_init.sv : initialization and PHY handshakes
+// ============================================================================
+module tdmc_init
+  import tdmc_pkg::*;
+#(
+    parameter int unsigned RANKS = MAX_RANKS
+) (
+    input  logic                clk,
+    input  logic                rst_n,
+           tdmc_cfg_if.unit     csr,
+           tdmc_maint_if.source maint,
+    input  logic                bus_idle,
+    input  logic                zq_done,
+    output logic                dram_reset_n,
+    output logic                init_done,
+    output logic                init_done_pulse,
+    output logic                init_busy,
+    output logic                init_error,
+    output logic                mr_busy,
+    output logic                phymstr_active,
+
+    output logic dfi_init_start,
+    input  logic dfi_init_complete,
+
+    input  logic                 dfi_phymstr_req,
+    // The controller closes every rank for PHY mastership, so the rank state
+    // and type the PHY asks for are always met.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [MAX_RANKS-1:0] dfi_phymstr_cs_state,
+    input  logic                 dfi_phymstr_state_sel,
+    input  logic [          1:0] dfi_phymstr_type,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                 dfi_phymstr_ack,
+
+    input  logic       dfi_phyupd_req,
+    // Every update type gets the same idle-bus acknowledge
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [1:0] dfi_phyupd_type,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic       dfi_phyupd_ack,
+
+    output logic dfi_ctrlupd_req,
+    input  logic dfi_ctrlupd_ack
+);
+
+  // ==========================================================================
+  // Configured ranks
+  // ==========================================================================
+  logic [MAX_RANKS-1:0] rank_cfg;
+
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      rank_cfg[r] = (r < RANKS) && ((r == 0) || csr.cfg.geom.two_ranks);
+    end
+  end
+
+  // ==========================================================================
+  // Initialization sequence
+  // ==========================================================================
+  logic                     seq_req;
+  mnt_cmd_t                 seq_cmd;
+  logic     [MAX_RANKS-1:0] seq_block;
+  logic     [MAX_RANKS-1:0] seq_close;
+
+  tdmc_init_seq u_seq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (csr.cmd.init_start),
+      .init_cfg         (csr.cfg.init),
+      .t_xpr            (csr.cfg.timing.t_xpr),
+      .t_zqinit         (csr.cfg.timing.t_zqinit),
+      .rank_cfg         (rank_cfg),
+      .closed           (maint.closed),
+      .bus_idle         (bus_idle),
+      .gnt              (maint.gnt && init_busy),
+      .req              (seq_req),
+      .req_cmd          (seq_cmd),
+      .block            (seq_block),
+      .close            (seq_close),
+      .dram_reset_n     (dram_reset_n),
+      .dfi_init_start   (dfi_init_start),
+      .dfi_init_complete(dfi_init_complete),
+      .busy             (init_busy),
+      .done             (init_done),
+      .done_pulse       (init_done_pulse),
+      .error            (init_error)
+  );
+
+  // ==========================================================================
+  // PHY and controller handshakes
+  // ==========================================================================
+  logic                     hs_req;
+  mnt_cmd_t                 hs_cmd;
+  logic     [MAX_RANKS-1:0] hs_block;
+  logic     [MAX_RANKS-1:0] hs_close;
+
+  tdmc_phy_hs u_hs (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enable         (init_done),
+      .rank_cfg       (rank_cfg),
+      .phymstr_en     (csr.cfg.dfi.phymstr_en),
+      .ctrlupd_en     (csr.cfg.dfi.ctrlupd_en),
+      .mr_go          (csr.cmd.mr_go),
+      .mr_rank_mask   (csr.cmd.mr_rank_mask),
+      .mr_num         (csr.cmd.mr_num),
+      .mr_value       (csr.cmd.mr_value),
+      .mr_busy        (mr_busy),
+      .zq_done        (zq_done),
+      .closed         (maint.closed),
+      .bus_idle       (bus_idle),
+      .gnt            (maint.gnt && init_done),
+      .req            (hs_req),
+      .req_cmd        (hs_cmd),
+      .block          (hs_block),
+      .close          (hs_close),
+      .dfi_phymstr_req(dfi_phymstr_req),
+      .dfi_phymstr_ack(dfi_phymstr_ack),
+      .dfi_phyupd_req (dfi_phyupd_req),
+      .dfi_phyupd_ack (dfi_phyupd_ack),
+      .dfi_ctrlupd_req(dfi_ctrlupd_req),
+      .dfi_ctrlupd_ack(dfi_ctrlupd_ack),
+      .phymstr_active (phymstr_active)
+  );
+
+  // ==========================================================================
+  // Maintenance interface
+  // ==========================================================================
+  always_comb begin
+    maint.block = seq_block | hs_block;
+    maint.close = seq_close | hs_close;
+    maint.req   = seq_req | hs_req;
+    maint.cmd   = seq_req ? seq_cmd : hs_cmd;
+  end
+
+endmodule

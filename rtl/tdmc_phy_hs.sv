@@ -1,0 +1,229 @@
+// ============================================================================
+// tdmc_phy_hs.sv : PHY master, PHY update, controller update, MR write
+// ============================================================================
+module tdmc_phy_hs
+  import tdmc_pkg::*;
+#(
+    parameter int unsigned CTRLUPD_MAX = 1023
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 enable,
+    input logic [MAX_RANKS-1:0] rank_cfg,
+    input logic                 phymstr_en,
+    input logic                 ctrlupd_en,
+
+    // Run-time MR write
+    input  logic                  mr_go,
+    input  logic [ MAX_RANKS-1:0] mr_rank_mask,
+    input  logic [           2:0] mr_num,
+    input  logic [MR_VALUE_W-1:0] mr_value,
+    output logic                  mr_busy,
+
+    input  logic                     zq_done,
+    input  logic     [MAX_RANKS-1:0] closed,
+    input  logic                     bus_idle,
+    input  logic                     gnt,
+    output logic                     req,
+    output mnt_cmd_t                 req_cmd,
+    output logic     [MAX_RANKS-1:0] block,
+    output logic     [MAX_RANKS-1:0] close,
+
+    input  logic dfi_phymstr_req,
+    output logic dfi_phymstr_ack,
+    input  logic dfi_phyupd_req,
+    output logic dfi_phyupd_ack,
+    output logic dfi_ctrlupd_req,
+    input  logic dfi_ctrlupd_ack,
+    output logic phymstr_active
+);
+
+  // ==========================================================================
+  // States
+  // ==========================================================================
+  localparam int unsigned CTRL_W = $clog2(CTRLUPD_MAX + 1);
+
+  typedef enum logic [3:0] {
+    H_IDLE,
+    H_UPD_WAIT,
+    H_UPD_ACK,
+    H_MSTR_WAIT,
+    H_MSTR_ACK,
+    H_CTRL_WAIT,
+    H_CTRL_REQ,
+    H_CTRL_END,
+    H_MRW_CLOSE,
+    H_MRW_ISSUE
+  } state_e;
+
+  state_e                  state_q;
+  state_e                  state_d;
+  logic   [    CTRL_W-1:0] ctrl_count_q;
+  logic                    ctrl_pending_q;
+  logic                    mr_pending_q;
+  logic   [ MAX_RANKS-1:0] mr_ranks_q;
+  logic   [           2:0] mr_num_q;
+  logic   [MR_VALUE_W-1:0] mr_value_q;
+  logic                    all_closed;
+  logic                    mr_closed;
+  logic                    ctrl_timeout;
+
+  assign all_closed = &(closed | ~rank_cfg);
+  assign mr_closed = &(closed | ~mr_ranks_q);
+
+  // A PHY that never acknowledges releases the controller after CTRLUPD_MAX
+  assign ctrl_timeout = (ctrl_count_q == CTRL_W'(CTRLUPD_MAX));
+
+  // ==========================================================================
+  // Handshake sequencing
+  // ==========================================================================
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      H_IDLE: begin
+        if (dfi_phyupd_req) begin
+          state_d = H_UPD_WAIT;
+        end else if (dfi_phymstr_req && phymstr_en) begin
+          state_d = H_MSTR_WAIT;
+        end else if (mr_pending_q) begin
+          state_d = H_MRW_CLOSE;
+        end else if (ctrl_pending_q) begin
+          state_d = H_CTRL_WAIT;
+        end
+      end
+      H_UPD_WAIT: begin
+        if (!dfi_phyupd_req) begin
+          state_d = H_IDLE;
+        end else if (bus_idle) begin
+          state_d = H_UPD_ACK;
+        end
+      end
+      H_UPD_ACK: begin
+        if (!dfi_phyupd_req) begin
+          state_d = H_IDLE;
+        end
+      end
+      H_MSTR_WAIT: begin
+        if (!dfi_phymstr_req) begin
+          state_d = H_IDLE;
+        end else if (all_closed && bus_idle) begin
+          state_d = H_MSTR_ACK;
+        end
+      end
+      H_MSTR_ACK: begin
+        if (!dfi_phymstr_req) begin
+          state_d = H_IDLE;
+        end
+      end
+      H_CTRL_WAIT: begin
+        if (bus_idle) begin
+          state_d = H_CTRL_REQ;
+        end
+      end
+      H_CTRL_REQ: begin
+        if (dfi_ctrlupd_ack || ctrl_timeout) begin
+          state_d = H_CTRL_END;
+        end
+      end
+      H_CTRL_END: begin
+        if (!dfi_ctrlupd_ack) begin
+          state_d = H_IDLE;
+        end
+      end
+      H_MRW_CLOSE: begin
+        if (mr_closed) begin
+          state_d = H_MRW_ISSUE;
+        end
+      end
+      H_MRW_ISSUE: begin
+        if (gnt) begin
+          state_d = H_IDLE;
+        end
+      end
+      default: state_d = H_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      state_q        <= H_IDLE;
+      ctrl_count_q   <= '0;
+      ctrl_pending_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      if (state_q == H_CTRL_REQ) begin
+        ctrl_count_q <= ctrl_count_q + CTRL_W'(1);
+      end else begin
+        ctrl_count_q <= '0;
+      end
+      if (zq_done && ctrlupd_en) begin
+        ctrl_pending_q <= 1'b1;
+      end else if (state_q == H_CTRL_WAIT) begin
+        ctrl_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // MR write command register
+  // ==========================================================================
+  // A request taken while the controller is not initialized waits for
+  // initialization to finish.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mr_pending_q <= 1'b0;
+      mr_ranks_q   <= '0;
+      mr_num_q     <= '0;
+      mr_value_q   <= '0;
+    end else if (mr_go && !mr_pending_q) begin
+      mr_pending_q <= ((mr_rank_mask & rank_cfg) != '0);
+      mr_ranks_q   <= mr_rank_mask & rank_cfg;
+      mr_num_q     <= mr_num;
+      mr_value_q   <= mr_value;
+    end else if (enable && (state_q == H_MRW_ISSUE) && gnt) begin
+      mr_pending_q <= 1'b0;
+    end
+  end
+
+  assign mr_busy = mr_pending_q;
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  always_comb begin
+    req_cmd = '0;
+    if (state_q == H_MRW_ISSUE) begin
+      req_cmd.op        = MNT_MRS;
+      req_cmd.rank_mask = mr_ranks_q;
+      req_cmd.mr        = mr_num_q;
+      req_cmd.value     = mr_value_q;
+    end
+    req           = (state_q == H_MRW_ISSUE) && !gnt;
+    req_cmd.valid = req;
+  end
+
+  always_comb begin
+    block = '0;
+    close = '0;
+    unique case (state_q)
+      H_UPD_WAIT, H_UPD_ACK, H_CTRL_WAIT, H_CTRL_REQ, H_CTRL_END: begin
+        block = rank_cfg;
+      end
+      H_MSTR_WAIT, H_MSTR_ACK: begin
+        block = rank_cfg;
+        close = rank_cfg;
+      end
+      H_MRW_CLOSE, H_MRW_ISSUE: begin
+        block = mr_ranks_q;
+        close = mr_ranks_q;
+      end
+      default: ;
+    endcase
+  end
+
+  assign dfi_phyupd_ack  = (state_q == H_UPD_ACK);
+  assign dfi_phymstr_ack = (state_q == H_MSTR_ACK);
+  assign dfi_ctrlupd_req = (state_q == H_CTRL_REQ);
+  assign phymstr_active  = (state_q == H_MSTR_ACK);
+
+endmodule

@@ -1,0 +1,285 @@
+// ============================================================================
+// tdmc_refresh.sv : refresh, ZQ calibration and power-down control
+// ============================================================================
+module tdmc_refresh
+  import tdmc_pkg::*;
+#(
+    parameter int unsigned RANKS = MAX_RANKS
+) (
+    input  logic                                clk,
+    input  logic                                rst_n,
+           tdmc_cfg_if.unit                     csr,
+           tdmc_cmd_if.sink                     cmd,
+           tdmc_maint_if.source                 maint,
+    input  logic                                init_done,
+    // Upper bits are unused when RANKS is below MAX_RANKS
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                [MAX_RANKS-1:0] prof_hold,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                [MAX_RANKS-1:0] rank_sref,
+    output logic                [MAX_RANKS-1:0] rank_pdown,
+    output logic                                zq_done
+);
+
+  // ==========================================================================
+  // Widths and margins
+  // ==========================================================================
+  localparam int unsigned REFI_W = 14;
+  localparam int unsigned LEAD_W = 12;
+  localparam int unsigned DEBT_W = 6;
+  localparam int unsigned NCK_SUM_W = 13;
+  localparam int unsigned KILO_W = 10;
+  localparam int unsigned POSTPONE_HW = 8;
+
+  // Covers the block reaching the scheduler, the PREA pick and the REF
+  // request. Two tRFC are counted because a REF of the other rank may hold
+  // the request slot while it waits for its own tRFC.
+  localparam int unsigned LEAD_MARGIN = 16;
+
+  // ==========================================================================
+  // Derived configuration
+  // ==========================================================================
+  // Registered over two stages. The timing fields only change while the
+  // controller is not initialized, so the two-cycle lag is never observed.
+  logic [NCK_SUM_W-1:0] write_recovery_q;
+  logic [NCK_SUM_W-1:0] read_recovery_q;
+  logic [NCK_SUM_W-1:0] row_close_q;
+  logic [NCK_SUM_W-1:0] wait_sum_q;
+  logic [   LEAD_W-1:0] lead_cycles_q;
+  logic [NCK_SUM_W-1:0] close_nck;
+  logic [   REFI_W-1:0] refi_cycles;
+  logic [          3:0] postpone_limit;
+  logic [          3:0] pullin_limit;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [MAX_RANKS-1:0] rank_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_recovery_q <= '0;
+      read_recovery_q  <= '0;
+      row_close_q      <= '0;
+      wait_sum_q       <= '0;
+      lead_cycles_q    <= '1;
+    end else begin
+      write_recovery_q <= NCK_SUM_W'(csr.cfg.timing.cwl) + NCK_SUM_W'(csr.cfg.timing.al) +
+                          NCK_SUM_W'(csr.cfg.timing.t_wr) + NCK_SUM_W'(4);
+      read_recovery_q <= NCK_SUM_W'(csr.cfg.timing.al) + NCK_SUM_W'(csr.cfg.timing.t_rtp);
+      row_close_q <= NCK_SUM_W'(csr.cfg.timing.t_ras);
+      wait_sum_q       <= NCK_SUM_W'(csr.cfg.timing.t_rp) + NCK_SUM_W'(csr.cfg.timing.t_xp) +
+                          NCK_SUM_W'(csr.cfg.timing.t_zqcs) +
+                          (NCK_SUM_W'(csr.cfg.timing.t_rfc) << 1);
+      lead_cycles_q <= LEAD_W'((close_nck + wait_sum_q) >> 2) + LEAD_W'(LEAD_MARGIN);
+    end
+  end
+
+  always_comb begin
+    close_nck = row_close_q;
+    if (write_recovery_q > close_nck) begin
+      close_nck = write_recovery_q;
+    end
+    if (read_recovery_q > close_nck) begin
+      close_nck = read_recovery_q;
+    end
+  end
+
+  // Counting in controller cycles rounds tREFI down, never late
+  assign refi_cycles = csr.cfg.timing.t_refi[15:2];
+
+  always_comb begin
+    postpone_limit = csr.cfg.refresh.postpone_max;
+    if (postpone_limit == 4'd0) begin
+      postpone_limit = 4'd1;
+    end else if (postpone_limit > 4'(POSTPONE_HW)) begin
+      postpone_limit = 4'(POSTPONE_HW);
+    end
+    pullin_limit = csr.cfg.refresh.pullin_max;
+    if (pullin_limit > 4'(POSTPONE_HW)) begin
+      pullin_limit = 4'(POSTPONE_HW);
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      rank_cfg[r] = (r < RANKS) && ((r == 0) || csr.cfg.geom.two_ranks);
+    end
+  end
+
+  // ==========================================================================
+  // ZQ prescaler
+  // ==========================================================================
+  logic [KILO_W-1:0] kilo_q;
+  logic              kilo_tick;
+
+  assign kilo_tick = (kilo_q == '1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !init_done) begin
+      kilo_q <= '0;
+    end else begin
+      kilo_q <= kilo_q + KILO_W'(1);
+    end
+  end
+
+  // ==========================================================================
+  // Per-rank control
+  // ==========================================================================
+  logic    [MAX_RANKS-1:0] rank_req;
+  mnt_op_e [MAX_RANKS-1:0] rank_op;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [MAX_RANKS-1:0] rank_gnt;
+  logic    [MAX_RANKS-1:0] rank_traffic;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [MAX_RANKS-1:0] rank_block;
+  logic    [MAX_RANKS-1:0] rank_close;
+  logic    [MAX_RANKS-1:0] rank_in_ref;
+  logic    [MAX_RANKS-1:0] rank_zq;
+
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      rank_traffic[r] = (cmd.act.valid && (int'(cmd.act.rank) == r)) ||
+                        (cmd.cas.valid && (int'(cmd.cas.rank) == r));
+    end
+  end
+
+  for (genvar r = 0; r < MAX_RANKS; r++) begin : g_rank
+    if (r < RANKS) begin : g_used
+      tdmc_refresh_rank #(
+          .REFI_W(REFI_W),
+          .LEAD_W(LEAD_W),
+          .DEBT_W(DEBT_W)
+      ) u_rank (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .enable        (init_done && rank_cfg[r]),
+          .ref_en        (csr.cfg.refresh.ref_en),
+          .refi_cycles   (refi_cycles),
+          .lead_cycles   (lead_cycles_q),
+          .postpone_limit(postpone_limit),
+          .pullin_limit  (pullin_limit),
+          .zq_en         (csr.cfg.refresh.zq_en),
+          .zq_interval   (csr.cfg.refresh.zq_interval),
+          .pd_en         (csr.cfg.refresh.pd_en),
+          .pd_idle       (csr.cfg.refresh.pd_idle),
+          .sr_en         (csr.cfg.refresh.sr_en),
+          .sr_idle       (csr.cfg.refresh.sr_idle),
+          .kilo_tick     (kilo_tick),
+          .pending       (maint.pending[r]),
+          .top_pending   (maint.top_pending[r]),
+          .closed        (maint.closed[r]),
+          .traffic       (rank_traffic[r]),
+          .hold          (prof_hold[r]),
+          .offline       (csr.cfg.misc.rank_offline[r]),
+          .partner_ref   (|(rank_in_ref & ~(MAX_RANKS'(1) << r))),
+          .issue_req     (rank_req[r]),
+          .issue_op      (rank_op[r]),
+          .gnt           (rank_gnt[r]),
+          .block         (rank_block[r]),
+          .close         (rank_close[r]),
+          .in_forced_ref (rank_in_ref[r]),
+          .sref          (rank_sref[r]),
+          .pdown         (rank_pdown[r]),
+          .zq_issued     (rank_zq[r])
+      );
+    end else begin : g_unused
+      assign rank_req[r]    = 1'b0;
+      assign rank_op[r]     = MNT_NOP;
+      assign rank_block[r]  = 1'b0;
+      assign rank_close[r]  = 1'b0;
+      assign rank_in_ref[r] = 1'b0;
+      assign rank_sref[r]   = 1'b0;
+      assign rank_pdown[r]  = 1'b0;
+      assign rank_zq[r]     = 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Command arbiter
+  // ==========================================================================
+  // The request drops in its grant cycle so that the scheduler never picks it
+  // twice. A request left waiting (a REF held by tRFC, say) is withdrawn when
+  // the other rank asks, so one rank never stalls the other. A grant in the
+  // cycle after a withdrawal still belongs to the withdrawn request. A
+  // request whose rank gave it up is withdrawn at once.
+  localparam int unsigned WAIT_W = 3;
+  localparam int unsigned WAIT_LIMIT = 7;
+
+  logic                 req_q;
+  logic                 late_q;
+  logic    [RANK_W-1:0] owner_q;
+  mnt_op_e              op_q;
+  logic    [RANK_W-1:0] last_owner_q;
+  logic    [WAIT_W-1:0] wait_q;
+  logic                 pick_valid;
+  logic    [RANK_W-1:0] pick_rank;
+  logic                 other_waiting;
+  logic                 withdraw;
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick_rank  = '0;
+    for (int k = MAX_RANKS; k >= 1; k--) begin
+      if (rank_req[RANK_W'(int'(last_owner_q)+k)]) begin
+        pick_valid = 1'b1;
+        pick_rank  = RANK_W'(int'(last_owner_q) + k);
+      end
+    end
+  end
+
+  assign other_waiting = |(rank_req & ~(MAX_RANKS'(1) << owner_q));
+  assign withdraw      = req_q && !maint.gnt &&
+                         ((other_waiting && (wait_q == WAIT_W'(WAIT_LIMIT))) || !rank_req[owner_q]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !init_done) begin
+      req_q        <= 1'b0;
+      late_q       <= 1'b0;
+      owner_q      <= '0;
+      op_q         <= MNT_NOP;
+      last_owner_q <= '0;
+      wait_q       <= '0;
+    end else begin
+      late_q <= withdraw;
+      if (req_q) begin
+        wait_q <= (wait_q == WAIT_W'(WAIT_LIMIT)) ? wait_q : wait_q + WAIT_W'(1);
+        if (maint.gnt || withdraw) begin
+          req_q        <= 1'b0;
+          last_owner_q <= owner_q;
+        end
+      end else if (pick_valid && !late_q) begin
+        req_q   <= 1'b1;
+        owner_q <= pick_rank;
+        op_q    <= rank_op[pick_rank];
+        wait_q  <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      rank_gnt[r] = (req_q || late_q) && maint.gnt && (int'(owner_q) == r);
+    end
+  end
+
+  // ==========================================================================
+  // Maintenance interface
+  // ==========================================================================
+  always_comb begin
+    maint.block         = rank_block;
+    maint.close         = rank_close;
+    maint.req           = req_q && !maint.gnt;
+    maint.cmd           = '0;
+    maint.cmd.valid     = maint.req;
+    maint.cmd.op        = op_q;
+    maint.cmd.rank_mask = MAX_RANKS'(1) << owner_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      zq_done <= 1'b0;
+    end else begin
+      zq_done <= |rank_zq;
+    end
+  end
+
+endmodule

@@ -1,0 +1,289 @@
+// ============================================================================
+// tdmc_refresh_rank.sv : refresh, ZQ and power state of one rank
+// ============================================================================
+module tdmc_refresh_rank
+  import tdmc_pkg::*;
+#(
+    parameter int unsigned REFI_W = 14,
+    parameter int unsigned LEAD_W = 12,
+    parameter int unsigned IDLE_W = 24,
+    parameter int unsigned DEBT_W = 6
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+
+    // Configuration
+    input logic              ref_en,
+    input logic [REFI_W-1:0] refi_cycles,
+    input logic [LEAD_W-1:0] lead_cycles,
+    input logic [       3:0] postpone_limit,
+    input logic [       3:0] pullin_limit,
+    input logic              zq_en,
+    input logic [      15:0] zq_interval,
+    input logic              pd_en,
+    input logic [      11:0] pd_idle,
+    input logic              sr_en,
+    input logic [      15:0] sr_idle,
+    input logic              kilo_tick,
+
+    // Rank status
+    input logic pending,
+    input logic top_pending,
+    input logic closed,
+    input logic traffic,
+    input logic hold,
+    input logic offline,
+    input logic partner_ref,
+
+    // Command request toward the arbiter
+    output logic    issue_req,
+    output mnt_op_e issue_op,
+    input  logic    gnt,
+
+    output logic block,
+    output logic close,
+    output logic in_forced_ref,
+    output logic sref,
+    output logic pdown,
+    output logic zq_issued
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  localparam int unsigned PULLIN_IDLE = 32;
+  localparam int unsigned ZQ_GAP = 256;
+  localparam int unsigned ZQ_GAP_W = 9;
+  localparam logic signed [DEBT_W-1:0] DEBT_MAX = {1'b0, {(DEBT_W - 1) {1'b1}}};
+  localparam logic signed [DEBT_W-1:0] DEBT_MIN = {1'b1, {(DEBT_W - 1) {1'b0}}};
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_CLOSE,
+    ST_ISSUE,
+    ST_PD,
+    ST_SR
+  } state_e;
+
+  state_e                     state_q;
+  state_e                     state_d;
+  mnt_op_e                    op_q;
+  mnt_op_e                    op_d;
+  logic        [  REFI_W-1:0] refi_count_q;
+  logic signed [  DEBT_W-1:0] debt_q;
+  logic        [         3:0] gap_q;
+  logic        [  IDLE_W-1:0] idle_q;
+  logic        [        15:0] zq_count_q;
+  logic        [ZQ_GAP_W-1:0] zq_gap_q;
+  logic                       forced_q;
+  logic                       forced_d;
+  logic                       hold_missed_q;
+
+  // ==========================================================================
+  // Refresh interval and owed count
+  // ==========================================================================
+  logic signed [  DEBT_W-1:0] postpone_s;
+  logic signed [  DEBT_W-1:0] pullin_s;
+  logic                       owed;
+  logic                       ref_grant;
+  logic                       sr_exit_grant;
+  logic                       tick;
+  logic                       window_open;
+  logic                       last_moment;
+
+  assign postpone_s    = DEBT_W'(signed'({1'b0, postpone_limit}));
+  assign pullin_s      = DEBT_W'(signed'({1'b0, pullin_limit}));
+  assign owed          = (debt_q > 0);
+  assign ref_grant     = gnt && (op_q == MNT_REF);
+  assign sr_exit_grant = gnt && (state_q == ST_ISSUE) && (op_q == MNT_SRX);
+
+  assign tick          = enable && ref_en && (refi_count_q == '0) && (state_q != ST_SR) && !hold;
+  assign window_open   = ref_en && ((debt_q >= postpone_s) || (gap_q >= postpone_limit));
+  assign last_moment   = (REFI_W'(lead_cycles) >= refi_count_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      refi_count_q  <= refi_cycles - REFI_W'(1);
+      debt_q        <= '0;
+      gap_q         <= '0;
+      hold_missed_q <= 1'b0;
+    end else begin
+      if (refi_count_q == '0 || sr_exit_grant) begin
+        refi_count_q <= refi_cycles - REFI_W'(1);
+      end else begin
+        refi_count_q <= refi_count_q - REFI_W'(1);
+      end
+
+      // A REF is owed for every tick and paid by every grant
+      if (sr_exit_grant) begin
+        debt_q <= '0;
+      end else if (!hold && hold_missed_q && debt_q < 1) begin
+        debt_q <= DEBT_W'(1);
+      end else if (tick && !ref_grant && debt_q != DEBT_MAX) begin
+        debt_q <= debt_q + DEBT_W'(1);
+      end else if (ref_grant && !tick && debt_q != DEBT_MIN) begin
+        debt_q <= debt_q - DEBT_W'(1);
+      end
+
+      if (ref_grant || sr_exit_grant || !ref_en) begin
+        gap_q <= '0;
+      end else if (tick && gap_q != '1) begin
+        gap_q <= gap_q + 4'd1;
+      end
+
+      // Ticks lost to the profiler hold are paid by one REF on release
+      if (hold && enable && ref_en && refi_count_q == '0) begin
+        hold_missed_q <= 1'b1;
+      end else if (!hold) begin
+        hold_missed_q <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Idle and ZQ timers
+  // ==========================================================================
+  logic zq_due;
+
+  assign zq_due = zq_en && (zq_interval != '0) && (zq_count_q >= zq_interval);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      idle_q     <= '0;
+      zq_count_q <= '0;
+      zq_gap_q   <= '0;
+    end else begin
+      if (pending || traffic) begin
+        idle_q <= '0;
+      end else if (idle_q != '1) begin
+        idle_q <= idle_q + IDLE_W'(1);
+      end
+
+      if (zq_issued) begin
+        zq_count_q <= '0;
+      end else if (kilo_tick && zq_count_q != '1) begin
+        zq_count_q <= zq_count_q + 16'd1;
+      end
+
+      if (ref_grant && forced_q) begin
+        zq_gap_q <= ZQ_GAP_W'(ZQ_GAP - 1);
+      end else if (zq_gap_q != '0) begin
+        zq_gap_q <= zq_gap_q - ZQ_GAP_W'(1);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Start conditions
+  // ==========================================================================
+  logic force_start;
+  logic due_start;
+  logic join_start;
+  logic pullin_start;
+  logic zq_start;
+  logic sr_want;
+  logic pd_want;
+  logic ref_wake;
+
+  assign force_start = window_open && !hold && (!top_pending || last_moment);
+  assign due_start = ref_en && !hold && owed && !pending;
+  assign join_start = ref_en && !hold && owed && partner_ref && !top_pending;
+  assign pullin_start = ref_en && !hold && (debt_q > -pullin_s) && !pending &&
+                        (idle_q >= IDLE_W'(PULLIN_IDLE));
+  assign zq_start = zq_due && !top_pending && (zq_gap_q == '0) && !window_open;
+  assign sr_want      = sr_en && !hold && !offline && !pending && (debt_q <= 0) && !last_moment &&
+                        (idle_q[IDLE_W-1:8] >= sr_idle);
+  assign pd_want = pd_en && !pending && (idle_q >= IDLE_W'(pd_idle));
+  assign ref_wake = ref_en && !hold && (owed || window_open);
+
+  // ==========================================================================
+  // Rank state
+  // ==========================================================================
+  always_comb begin
+    state_d  = state_q;
+    op_d     = op_q;
+    forced_d = forced_q;
+    unique case (state_q)
+      ST_IDLE: begin
+        if (force_start || due_start || join_start) begin
+          state_d  = ST_CLOSE;
+          op_d     = MNT_REF;
+          forced_d = force_start && !due_start;
+        end else if (zq_start) begin
+          state_d = ST_CLOSE;
+          op_d    = MNT_ZQCS;
+        end else if (sr_want) begin
+          state_d = ST_CLOSE;
+          op_d    = MNT_SRE;
+        end else if (pullin_start) begin
+          state_d  = ST_CLOSE;
+          op_d     = MNT_REF;
+          forced_d = 1'b0;
+        end else if (pd_want) begin
+          state_d = ST_ISSUE;
+          op_d    = MNT_PDE;
+        end
+      end
+      ST_CLOSE: begin
+        if (hold && (op_q == MNT_REF)) begin
+          state_d = ST_IDLE;
+        end else if (closed) begin
+          state_d = ST_ISSUE;
+        end
+      end
+      ST_ISSUE: begin
+        // A REF not yet granted is given up when the profiler hold starts
+        if (hold && (op_q == MNT_REF) && !gnt) begin
+          state_d = ST_IDLE;
+        end else if (gnt) begin
+          unique case (op_q)
+            MNT_PDE: state_d = ST_PD;
+            MNT_SRE: state_d = ST_SR;
+            default: state_d = ST_IDLE;
+          endcase
+        end
+      end
+      ST_PD: begin
+        if (pending || ref_wake || zq_start || sr_want || !pd_en) begin
+          state_d = ST_ISSUE;
+          op_d    = MNT_PDX;
+        end
+      end
+      ST_SR: begin
+        if (pending || !sr_en || hold || offline) begin
+          state_d = ST_ISSUE;
+          op_d    = MNT_SRX;
+        end
+      end
+      default: state_d = ST_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      state_q  <= ST_IDLE;
+      op_q     <= MNT_NOP;
+      forced_q <= 1'b0;
+    end else begin
+      state_q  <= state_d;
+      op_q     <= op_d;
+      forced_q <= forced_d;
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign issue_req = (state_q == ST_ISSUE);
+  assign issue_op = op_q;
+  assign block = (state_q != ST_IDLE);
+  assign close      = ((state_q == ST_CLOSE) || (state_q == ST_ISSUE)) &&
+                      ((op_q == MNT_REF) || (op_q == MNT_ZQCS) || (op_q == MNT_SRE));
+  assign in_forced_ref = ((state_q == ST_CLOSE) || (state_q == ST_ISSUE)) && (op_q == MNT_REF) &&
+                         forced_q;
+  assign sref = (state_q == ST_SR) || ((state_q == ST_ISSUE) && (op_q == MNT_SRX));
+  assign pdown = (state_q == ST_PD) || ((state_q == ST_ISSUE) && (op_q == MNT_PDX));
+  assign zq_issued = gnt && (state_q == ST_ISSUE) && (op_q == MNT_ZQCS);
+
+endmodule
