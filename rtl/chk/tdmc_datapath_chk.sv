@@ -1,0 +1,43 @@
+// ============================================================================
+// tdmc_datapath_chk.sv : read path tag FIFO and capture assertions
+// ============================================================================
+module tdmc_datapath_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic tag_push,
+    input logic tag_pop,
+    input logic tag_full,
+    input logic tag_empty,
+    input logic cap_valid,
+    input logic syn_valid,
+    input logic res_valid
+);
+
+  // ==========================================================================
+  // Read CAS tag FIFO
+  // ==========================================================================
+  a_tag_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_push |-> !tag_full)
+  else $error("read CAS tag FIFO overflow");
+
+  a_tag_pop_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_pop |-> !tag_empty)
+  else $error("read CAS tag FIFO underflow");
+
+  // Every captured line finds its read CAS tag waiting
+  a_line_has_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_valid |-> !tag_empty)
+  else $error("read data captured with no read CAS outstanding");
+
+  // ==========================================================================
+  // One result a cycle, each from one captured line
+  // ==========================================================================
+  a_result_from_line :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> $past(syn_valid))
+  else $error("read result without a decoded line");
+
+  a_line_to_result :
+  assert property (@(posedge clk) disable iff (!rst_n) syn_valid |=> res_valid)
+  else $error("decoded line lost before the result");
+
+endmodule
