@@ -1,0 +1,36 @@
+// ============================================================================
+// tdmc_csr_bind.sv : binds the register file checker
+// ============================================================================
+bind tdmc_csr tdmc_csr_chk u_csr_chk (
+    .pclk              (pclk),
+    .presetn           (presetn),
+    .paddr             (paddr),
+    .psel              (psel),
+    .penable           (penable),
+    .pwrite            (pwrite),
+    .pwdata            (pwdata),
+    .pstrb             (pstrb),
+    .prdata            (prdata),
+    .pready            (pready),
+    .pslverr           (pslverr),
+    .req               (req),
+    .req_write         (req_write),
+    .req_addr          (req_addr),
+    .req_wdata         (req_wdata),
+    .req_strb          (req_strb),
+    .apb_rst           (apb_rst),
+    .core_rst_seen     (core_rst_seen),
+    .ack_sync          (u_apb_slave.ack_sync),
+    .core_rst_sync     (u_apb_slave.core_rst_sync),
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .req_sync          (u_bridge.req_sync),
+    .apb_rst_sync      (u_bridge.apb_rst_sync),
+    .core_rst_seen_sync(u_bridge.core_rst_seen_sync),
+    .ack               (ack),
+    .ack_rdata         (ack_rdata),
+    .ack_err           (ack_err),
+    .core_rst          (core_rst),
+    .acc_valid         (acc_valid),
+    .rsp_valid         (rsp_valid)
+);
