@@ -20,16 +20,20 @@ all: lint elab test
 # ----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each shipped build
 # ----------------------------------------------------------------------------
-LINT_BUILDS := default asap7
+LINT_BUILDS := default asap7 proof
+MACRO_MODELS := rtl/tdmc_fakeregfile_model.sv $(wildcard dv/macros/fakeregfile_*.sv)
+PROOF_PARAMS := -GENTRIES=8 -GRANKS=1 -GBANKS=2
 
 lint: regs-check
-	@mkdir -p $(BUILD)/lint
-	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module $(TOP) rtl/lint_waivers.vlt
-	$(VERILATOR) --lint-only -Wall +define+TDMC_ASAP7_MACROS -f $(RTL_F) \
-	    rtl/tdmc_fakeregfile_model.sv --top-module $(TOP) rtl/lint_waivers.vlt
-	$(SLANG) -f $(RTL_F) --top $(TOP) -Weverything --error-limit 50
-	$(SLANG) -D TDMC_ASAP7_MACROS -f $(RTL_F) rtl/tdmc_fakeregfile_model.sv \
-	    --top $(TOP) -Weverything --error-limit 50
+	$(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt -f $(RTL_F) --top-module $(TOP)
+	$(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt +define+TDMC_ASAP7_MACROS \
+	    -f $(RTL_F) $(MACRO_MODELS) --top-module $(TOP)
+	$(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt $(PROOF_PARAMS) \
+	    -f $(RTL_F) --top-module $(TOP)
+	$(SLANG) -Werror -f $(RTL_F) --top $(TOP)
+	$(SLANG) -Werror -D TDMC_ASAP7_MACROS -f $(RTL_F) $(MACRO_MODELS) --top $(TOP)
+	$(SLANG) -Werror $(PROOF_PARAMS) -f $(RTL_F) --top $(TOP)
+	$(SLANG) -Werror -f $(RTL_F) -f $(CHK_F) --top $(TOP)
 	@echo "lint: clean on builds $(LINT_BUILDS)"
 
 regs-check:
