@@ -1,0 +1,504 @@
+// ============================================================================
+// tdmc_dfi_phy_model.sv : DFI 4.0 PHY model at a 1:4 ratio
+// ============================================================================
+
+// Write burst being collected from the data phases
+class tdmc_dfi_capture;
+  int             first;
+  int             seen;
+  tdmc_dram_burst data;
+
+  function new();
+    data = new();
+    seen = 0;
+  endfunction
+endclass
+
+// Read burst waiting for its return phases
+class tdmc_dfi_return;
+  int             first;
+  tdmc_dram_burst data;
+
+  function new();
+  endfunction
+endclass
+
+class tdmc_dfi_phy_model;
+
+  localparam int PHASES = tdmc_pkg::DFI_PHASES;
+  localparam int RANKS  = tdmc_pkg::MAX_RANKS;
+  localparam int ADDR_W = tdmc_pkg::DFI_ADDR_W;
+  localparam int DATA_W = tdmc_pkg::DFI_DATA_W;
+  localparam int MASK_W = tdmc_pkg::DFI_MASK_W;
+  localparam int BEAT_W = tdmc_pkg::BEAT_W;
+  localparam int LANES  = tdmc_pkg::LANES;
+
+  virtual tdmc_dfi_if  vif;
+  tdmc_ddr4_rank_model dram;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+  // DFI latencies in nCK, the values firmware programs
+  int tphy_wrlat          = 14;
+  int tphy_wrdata         = 2;
+  int trddata_en          = 20;
+
+  // nCK from the first dfi_rddata_en phase to the first dfi_rddata_valid
+  // phase. Values under 8 can put the first phase in the past.
+  int rd_latency          = 12;
+
+  // Cycles from dfi_init_start to dfi_init_complete, negative for never
+  int init_complete_delay = 32;
+
+  int ctrlupd_ack_delay   = 2;
+  bit ctrlupd_ack_enable  = 1'b1;
+  int handshake_timeout   = 100000;
+  bit report_as_error     = 1'b1;
+
+  // Checks that ACT is in phase 0, PRE and PREA in 1, RD and WR in 2, every
+  // other command and every CKE change after initialization in 3, and that
+  // no dfi_cs_n is low without a command
+  bit check_phases        = 1'b1;
+
+  // ==========================================================================
+  // Results
+  // ==========================================================================
+  int     error_count;
+  string  error_log       [$];
+  int     cycle;
+  int     init_count;
+  int     ctrlupd_count;
+  int     phyupd_count;
+  int     phymstr_count;
+  longint write_bursts;
+  longint read_bursts;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  local bit              seen_first;
+  local bit [RANKS-1:0]  cke_last;
+  local bit              reset_prev;
+  local bit              reset_checked;
+  local bit              wren_expect[int];
+  local bit              rden_expect[int];
+  local tdmc_dfi_capture captures[$];
+  local tdmc_dfi_return  returns[$];
+
+  local bit              init_start_q;
+  local int              init_countdown;
+  local bit              init_complete_drv;
+  local int              ctrlupd_wait;
+  local bit              ctrlupd_ack_drv;
+
+  // Handshakes started by tests and driven from step
+  local bit              phyupd_want;
+  local bit [1:0]        phyupd_type_drv;
+  local bit              phyupd_req_drv;
+  bit                    phyupd_acked;
+  int                    phyupd_ack_cycle;
+  int                    phyupd_req_cycle;
+  local bit              phymstr_want;
+  local bit [1:0]        phymstr_type_drv;
+  local bit [RANKS-1:0]  phymstr_cs_drv;
+  local bit              phymstr_sel_drv;
+  local bit              phymstr_req_drv;
+  bit                    phymstr_acked;
+  int                    phymstr_ack_cycle;
+  int                    phymstr_req_cycle;
+  local bit              phyupd_ack_q;
+  local bit              phymstr_ack_q;
+
+  function new(virtual tdmc_dfi_if bus, tdmc_ddr4_rank_model model);
+    vif  = bus;
+    dram = model;
+    cycle     = -1;
+  endfunction
+
+  function void set_latencies(int wrlat, int wrdata, int rddata_en);
+    tphy_wrlat  = wrlat;
+    tphy_wrdata = wrdata;
+    trddata_en  = rddata_en;
+  endfunction
+
+  function void set_from_cfg(tdmc_pkg::dfi_cfg_t cfg);
+    set_latencies(int'(cfg.tphy_wrlat), int'(cfg.tphy_wrdata), int'(cfg.trddata_en));
+  endfunction
+
+  function void error(string text);
+    error_count++;
+    error_log.push_back(text);
+    if (report_as_error) $error("DFI %s", text);
+    else $display("[%0t] DFI %s", $time, text);
+  endfunction
+
+  function bit busy();
+    return captures.size() != 0 || returns.size() != 0 || wren_expect.size() != 0 ||
+        rden_expect.size() != 0;
+  endfunction
+
+  // ==========================================================================
+  // Main loop
+  // ==========================================================================
+  task run();
+    drive_outputs('0, '0, '1);
+    forever begin
+      @(vif.phy_cb);
+      step();
+    end
+  endtask
+
+  local function void drive_outputs(logic [PHASES*DATA_W-1:0] data, logic [PHASES-1:0] valid,
+                                    logic [PHASES*MASK_W-1:0] dbi);
+    vif.phy_cb.rddata            <= data;
+    vif.phy_cb.rddata_valid      <= valid;
+    vif.phy_cb.rddata_dbi        <= dbi;
+    vif.phy_cb.init_complete     <= init_complete_drv;
+    vif.phy_cb.ctrlupd_ack       <= ctrlupd_ack_drv;
+    vif.phy_cb.phyupd_req        <= phyupd_req_drv;
+    vif.phy_cb.phyupd_type       <= phyupd_type_drv;
+    vif.phy_cb.phymstr_req       <= phymstr_req_drv;
+    vif.phy_cb.phymstr_type      <= phymstr_type_drv;
+    vif.phy_cb.phymstr_cs_state  <= phymstr_cs_drv;
+    vif.phy_cb.phymstr_state_sel <= phymstr_sel_drv;
+  endfunction
+
+  local function void step();
+    bit                          rst_n        = vif.phy_cb.rst_n;
+    logic [PHASES*ADDR_W-1:0]    address      = vif.phy_cb.address;
+    logic [PHASES*2-1:0]         bank         = vif.phy_cb.bank;
+    logic [PHASES*2-1:0]         bg           = vif.phy_cb.bg;
+    logic [PHASES-1:0]           act_n        = vif.phy_cb.act_n;
+    logic [PHASES*RANKS-1:0]     cs_n         = vif.phy_cb.cs_n;
+    logic [PHASES*RANKS-1:0]     cke          = vif.phy_cb.cke;
+    logic [PHASES-1:0]           reset_n      = vif.phy_cb.reset_n;
+    logic [PHASES-1:0]           clk_disable  = vif.phy_cb.dram_clk_disable;
+    logic [PHASES-1:0]           wrdata_en    = vif.phy_cb.wrdata_en;
+    logic [PHASES*DATA_W-1:0]    wrdata       = vif.phy_cb.wrdata;
+    logic [PHASES*MASK_W-1:0]    wrdata_mask  = vif.phy_cb.wrdata_mask;
+    logic [PHASES-1:0]           rddata_en    = vif.phy_cb.rddata_en;
+    bit                          init_start   = vif.phy_cb.init_start;
+    bit                          ctrlupd_req  = vif.phy_cb.ctrlupd_req;
+    bit                          phyupd_ack   = vif.phy_cb.phyupd_ack;
+    bit                          phymstr_ack  = vif.phy_cb.phymstr_ack;
+    bit                          outputs_reset;
+    bit                          any_command  = 1'b0;
+    bit                          any_cas      = 1'b0;
+    bit                          phyupd_window;
+    bit                          phymstr_window;
+    bit                          ctrlupd_window;
+
+    cycle++;
+
+    // Outputs sampled at the first edge come from before any reset
+    if (!seen_first) begin
+      seen_first = 1'b1;
+      reset_prev = !rst_n;
+      drive_outputs('0, '0, '1);
+      return;
+    end
+
+    // Handshake windows in effect during the sampled cycle
+    phyupd_window  = phyupd_req_drv && phyupd_ack;
+    phymstr_window = phymstr_req_drv && phymstr_ack;
+    ctrlupd_window = ctrlupd_req && ctrlupd_ack_drv;
+
+    // The sampled outputs were produced under reset when the previous edge
+    // saw rst_n low
+    outputs_reset = reset_prev;
+    reset_prev    = !rst_n;
+    if (outputs_reset) begin
+      if (!reset_checked) begin
+        flush();
+        check_reset_values(reset_n, cke, cs_n, wrdata_en, rddata_en, init_start, ctrlupd_req,
+                           phyupd_ack, phymstr_ack);
+        reset_checked = 1'b1;
+      end
+      for (int p = 0; p < PHASES; p++) begin
+        bit write;
+        void'(dram.pins(cycle * 4 + p, 1'b0, cke[p*RANKS+:RANKS], '1, 1'b1, '0, '0, '0,
+                        write));
+      end
+      ctrlupd_wait    = 0;
+      ctrlupd_ack_drv = 1'b0;
+      phyupd_ack_q    = 1'b0;
+      phymstr_ack_q   = 1'b0;
+      drive_outputs('0, '0, '1);
+      return;
+    end
+    reset_checked = 1'b0;
+
+    // Commands
+    for (int p = 0; p < PHASES; p++) begin
+      int nck = cycle * 4 + p;
+      bit write;
+      int rank;
+      if (cs_n[p*RANKS+:RANKS] != '1) any_command = 1'b1;
+      if (check_phases) check_phase(nck, p, cs_n[p*RANKS+:RANKS], act_n[p], address[p*ADDR_W+:ADDR_W],
+                                    cke[p*RANKS+:RANKS]);
+      if (clk_disable[p] && dram.clock_running_needed())
+        error($sformatf("dfi_dram_clk_disable high at nCK %0d while a rank is out of self-refresh", nck));
+      rank = dram.pins(nck, reset_n[p], cke[p*RANKS+:RANKS], cs_n[p*RANKS+:RANKS], act_n[p],
+                       address[p*ADDR_W+:ADDR_W], bg[p*2+:2], bank[p*2+:2], write);
+      if (rank >= 0) begin
+        any_cas = 1'b1;
+        if (write) schedule_write(nck);
+        else schedule_read(nck);
+      end
+    end
+    dram.tick(cycle * 4);
+
+    // Write enables and data
+    for (int p = 0; p < PHASES; p++) begin
+      int nck      = cycle * 4 + p;
+      bit expected = wren_expect.exists(nck);
+      if (expected) wren_expect.delete(nck);
+      if (wrdata_en[p] && !expected) error($sformatf("dfi_wrdata_en at nCK %0d without a write CAS", nck));
+      if (!wrdata_en[p] && expected) error($sformatf("dfi_wrdata_en missing at nCK %0d", nck));
+      capture(nck, wrdata[p*DATA_W+:DATA_W], wrdata_mask[p*MASK_W+:MASK_W]);
+    end
+
+    // Read enables
+    for (int p = 0; p < PHASES; p++) begin
+      int nck      = cycle * 4 + p;
+      bit expected = rden_expect.exists(nck);
+      if (expected) rden_expect.delete(nck);
+      if (rddata_en[p] && !expected) error($sformatf("dfi_rddata_en at nCK %0d without a read CAS", nck));
+      if (!rddata_en[p] && expected) error($sformatf("dfi_rddata_en missing at nCK %0d", nck));
+    end
+
+    // Bus rules during handshakes
+    if (phymstr_window && (any_command || wrdata_en != '0 || rddata_en != '0))
+      error($sformatf("controller drove the DFI in cycle %0d while the PHY master was granted", cycle));
+    if (phyupd_window && (any_command || wrdata_en != '0 || rddata_en != '0))
+      error($sformatf("controller drove the DFI in cycle %0d during a PHY update", cycle));
+    if (ctrlupd_window && (any_cas || wrdata_en != '0 || rddata_en != '0 || busy()))
+      error($sformatf("data traffic in cycle %0d during a controller update", cycle));
+    if (phymstr_ack && !phymstr_ack_q) begin
+      for (int r = 0; r < RANKS; r++)
+        if (!dram.rank_idle(r)) error($sformatf("PHY master granted in cycle %0d with a bank of rank %0d open", cycle, r));
+      if (busy() || dram.data_pending())
+        error($sformatf("PHY master granted in cycle %0d with data in flight", cycle));
+    end
+    if (phyupd_ack && !phyupd_ack_q && (busy() || dram.data_pending()))
+      error($sformatf("PHY update acknowledged in cycle %0d with data in flight", cycle));
+
+    handshakes(init_start, ctrlupd_req, phyupd_ack, phymstr_ack);
+    drive_read_data();
+  endfunction
+
+  local function void check_phase(int nck, int p, logic [RANKS-1:0] cs_n, logic act_n,
+                                   logic [ADDR_W-1:0] address, logic [RANKS-1:0] cke);
+    for (int r = 0; r < RANKS; r++) begin
+      tdmc_dram_cmd_e kind;
+      int             slot;
+      if (cke[r] != cke_last[r] && p != 3 && dram.state[r] != tdmc_ddr4_rank_model::ST_POWERUP &&
+          dram.state[r] != tdmc_ddr4_rank_model::ST_RESET)
+        error($sformatf("CKE of rank %0d changes in phase %0d at nCK %0d", r, p, nck));
+      cke_last[r] = cke[r];
+      if (cs_n[r]) continue;
+      if (!tdmc_ddr4_rank_model::decode(cs_n[r], act_n, address, kind)) begin
+        error($sformatf("dfi_cs_n of rank %0d low without a command at nCK %0d", r, nck));
+        continue;
+      end
+      case (kind)
+        DRAM_ACT:                             slot = 0;
+        DRAM_PRE, DRAM_PREA:                  slot = 1;
+        DRAM_RD, DRAM_RDA, DRAM_WR, DRAM_WRA: slot = 2;
+        default:                              slot = 3;
+      endcase
+      if (slot != p) error($sformatf("%s to rank %0d in phase %0d at nCK %0d", kind.name(), r, p, nck));
+    end
+  endfunction
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+  local function void flush();
+    wren_expect.delete();
+    rden_expect.delete();
+    captures.delete();
+    returns.delete();
+    dram.abort_pending();
+  endfunction
+
+  local function void check_reset_values(logic [PHASES-1:0] reset_n, logic [PHASES*RANKS-1:0] cke,
+                                         logic [PHASES*RANKS-1:0] cs_n, logic [PHASES-1:0] wrdata_en,
+                                         logic [PHASES-1:0] rddata_en, bit init_start,
+                                         bit ctrlupd_req, bit phyupd_ack, bit phymstr_ack);
+    string wrong = "";
+    if (reset_n != '0) wrong = {wrong, " dfi_reset_n"};
+    if (cke != '0) wrong = {wrong, " dfi_cke"};
+    if (cs_n != '1) wrong = {wrong, " dfi_cs_n"};
+    if (wrdata_en != '0) wrong = {wrong, " dfi_wrdata_en"};
+    if (rddata_en != '0) wrong = {wrong, " dfi_rddata_en"};
+    if (init_start) wrong = {wrong, " dfi_init_start"};
+    if (ctrlupd_req) wrong = {wrong, " dfi_ctrlupd_req"};
+    if (phyupd_ack) wrong = {wrong, " dfi_phyupd_ack"};
+    if (phymstr_ack) wrong = {wrong, " dfi_phymstr_ack"};
+    if (wrong != "") error($sformatf("not at reset value during core reset:%s", wrong));
+  endfunction
+
+  // ==========================================================================
+  // Write data
+  // ==========================================================================
+  local function void schedule_write(int nck);
+    tdmc_dfi_capture item = new();
+    for (int k = 0; k < 4; k++) wren_expect[nck + tphy_wrlat + k] = 1'b1;
+    item.first = nck + tphy_wrlat + tphy_wrdata;
+    captures.push_back(item);
+  endfunction
+
+  local function void capture(int nck, logic [DATA_W-1:0] data, logic [MASK_W-1:0] mask);
+    foreach (captures[i]) begin
+      int k = nck - captures[i].first;
+      if (k >= 0 && k < 4) begin
+        captures[i].data.beat[2*k]    = data[0+:BEAT_W];
+        captures[i].data.beat[2*k+1]  = data[BEAT_W+:BEAT_W];
+        captures[i].data.dbi_n[2*k]   = mask[0+:LANES];
+        captures[i].data.dbi_n[2*k+1] = mask[LANES+:LANES];
+        captures[i].seen++;
+      end
+    end
+    while (captures.size() != 0 && captures[0].seen == 4) begin
+      tdmc_dfi_capture done = captures.pop_front();
+      write_bursts++;
+      if (!dram.write_data(done.data)) error($sformatf("write data at nCK %0d with no write waiting", nck));
+    end
+  endfunction
+
+  // ==========================================================================
+  // Read data
+  // ==========================================================================
+  local function void schedule_read(int nck);
+    tdmc_dfi_return item = new();
+    for (int k = 0; k < 4; k++) rden_expect[nck + trddata_en + k] = 1'b1;
+    item.first = nck + trddata_en + rd_latency;
+    if (item.first < (cycle + 1) * 4) begin
+      error($sformatf("rd_latency %0d too short for the read CAS at nCK %0d", rd_latency, nck));
+      item.first = (cycle + 1) * 4;
+    end
+    if (returns.size() != 0 && item.first < returns[$].first + 4) item.first = returns[$].first + 4;
+    returns.push_back(item);
+  endfunction
+
+  // Outputs for the next cycle
+  local function void drive_read_data();
+    logic [PHASES*DATA_W-1:0] data  = '0;
+    logic [PHASES-1:0]        valid = '0;
+    logic [PHASES*MASK_W-1:0] dbi   = '1;
+    for (int p = 0; p < PHASES; p++) begin
+      int nck = (cycle + 1) * 4 + p;
+      int k;
+      if (returns.size() == 0 || nck < returns[0].first) continue;
+      k = nck - returns[0].first;
+      if (returns[0].data == null) begin
+        returns[0].data = dram.take_read();
+        if (returns[0].data == null) begin
+          error($sformatf("no read data available for the burst due at nCK %0d", nck));
+          returns[0].data = new();
+        end
+      end
+      data[p*DATA_W+:BEAT_W]            = returns[0].data.beat[2*k];
+      data[p*DATA_W+BEAT_W+:BEAT_W]     = returns[0].data.beat[2*k+1];
+      dbi[p*MASK_W+:LANES]              = returns[0].data.dbi_n[2*k];
+      dbi[p*MASK_W+LANES+:LANES]        = returns[0].data.dbi_n[2*k+1];
+      valid[p]                          = 1'b1;
+      if (k == 3) begin
+        void'(returns.pop_front());
+        read_bursts++;
+      end
+    end
+    drive_outputs(data, valid, dbi);
+  endfunction
+
+  // ==========================================================================
+  // Handshakes
+  // ==========================================================================
+  local function void handshakes(bit init_start, bit ctrlupd_req, bit phyupd_ack, bit phymstr_ack);
+    // Initialization
+    if (init_start && !init_start_q) begin
+      init_count++;
+      init_complete_drv = 1'b0;
+      init_countdown    = init_complete_delay;
+      if (init_complete_delay == 0) init_complete_drv = 1'b1;
+    end
+    init_start_q = init_start;
+    if (init_countdown > 0) begin
+      init_countdown--;
+      if (init_countdown == 0) init_complete_drv = 1'b1;
+    end
+
+    // Controller update
+    if (!ctrlupd_req) begin
+      ctrlupd_wait    = 0;
+      ctrlupd_ack_drv = 1'b0;
+    end else if (ctrlupd_ack_enable && !ctrlupd_ack_drv) begin
+      if (ctrlupd_wait >= ctrlupd_ack_delay) begin
+        ctrlupd_ack_drv = 1'b1;
+        ctrlupd_count++;
+      end else ctrlupd_wait++;
+    end
+
+    // PHY update
+    if (phyupd_req_drv && phyupd_ack && !phyupd_acked) begin
+      phyupd_acked     = 1'b1;
+      phyupd_ack_cycle = cycle;
+    end
+    if (phyupd_want && !phyupd_req_drv) phyupd_req_cycle = cycle + 1;
+    phyupd_req_drv = phyupd_want;
+    phyupd_ack_q   = phyupd_ack;
+
+    // PHY master
+    if (phymstr_req_drv && phymstr_ack && !phymstr_acked) begin
+      phymstr_acked     = 1'b1;
+      phymstr_ack_cycle = cycle;
+    end
+    if (phymstr_want && !phymstr_req_drv) phymstr_req_cycle = cycle + 1;
+    phymstr_req_drv = phymstr_want;
+    phymstr_ack_q   = phymstr_ack;
+  endfunction
+
+  // Request a PHY update, hold it for hold_cycles after the acknowledge and
+  // return the acknowledge latency in cycles, or -1 when it never came
+  task phyupd(int upd_type, int hold_cycles, output int latency);
+    int start;
+    phyupd_type_drv = 2'(upd_type);
+    phyupd_acked    = 1'b0;
+    phyupd_want     = 1'b1;
+    @(vif.phy_cb);
+    start = cycle;
+    while (!phyupd_acked && cycle - start < handshake_timeout) @(vif.phy_cb);
+    latency = phyupd_acked ? phyupd_ack_cycle - phyupd_req_cycle : -1;
+    if (phyupd_acked) repeat (hold_cycles) @(vif.phy_cb);
+    phyupd_want = 1'b0;
+    phyupd_count++;
+    start = cycle;
+    do @(vif.phy_cb); while (phyupd_ack_q && cycle - start < handshake_timeout);
+    if (phyupd_ack_q) error("dfi_phyupd_ack stayed high after the request dropped");
+  endtask
+
+  // Request the PHY master interface, hold it for hold_cycles after the grant
+  // and return the grant latency in cycles, or -1 when it never came
+  task phymstr(int mstr_type, bit [RANKS-1:0] cs_state, bit state_sel, int hold_cycles,
+               output int latency);
+    int start;
+    phymstr_type_drv = 2'(mstr_type);
+    phymstr_cs_drv   = cs_state;
+    phymstr_sel_drv  = state_sel;
+    phymstr_acked    = 1'b0;
+    phymstr_want     = 1'b1;
+    @(vif.phy_cb);
+    start = cycle;
+    while (!phymstr_acked && cycle - start < handshake_timeout) @(vif.phy_cb);
+    latency = phymstr_acked ? phymstr_ack_cycle - phymstr_req_cycle : -1;
+    if (phymstr_acked) repeat (hold_cycles) @(vif.phy_cb);
+    phymstr_want = 1'b0;
+    phymstr_count++;
+    start = cycle;
+    do @(vif.phy_cb); while (phymstr_ack_q && cycle - start < handshake_timeout);
+    if (phymstr_ack_q) error("dfi_phymstr_ack stayed high after the request dropped");
+  endtask
+
+endclass

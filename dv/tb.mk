@@ -1,0 +1,121 @@
+# ============================================================================
+# tb.mk : top-level testbench build and runs with Verilator
+# ============================================================================
+TB_DIR        ?= build/tb
+TB_RTL_F      ?= rtl/tdmc_top.f
+TB_WAIVERS    ?= $(wildcard rtl/lint_waivers.vlt)
+TB_CHK_F      ?= $(wildcard rtl/tdmc_chk.f)
+TB_REF_F      ?= $(wildcard dv/ref/tdmc_ref.f)
+TB_TEST_DIR   ?= dv/tests
+TB_JOBS       ?= 2
+TB_VERILATOR  ?= verilator
+TEST          ?= smoke
+SEED          ?= 1
+TB_PLUSARGS   ?=
+
+# ----------------------------------------------------------------------------
+# Sources
+# ----------------------------------------------------------------------------
+TB_MODEL_SRCS := dv/models/tdmc_dfi_if.sv \
+                 dv/models/tdmc_model_pkg.sv
+TB_SRCS       := dv/bfm/tdmc_axi_if.sv \
+                 dv/bfm/tdmc_apb_if.sv \
+                 dv/tb/tdmc_tb_ctrl_if.sv \
+                 dv/tb/tdmc_tb_pkg.sv
+TB_TOP_SRCS   := dv/bfm/tdmc_axi_checker.sv \
+                 dv/tb/tdmc_tb_top.sv
+TB_TESTS      := $(sort $(wildcard $(TB_TEST_DIR)/tdmc_test_*.sv))
+TB_TEST_NAMES := $(patsubst $(TB_TEST_DIR)/tdmc_test_%.sv,%,$(TB_TESTS))
+TB_DEPS       := $(wildcard $(TB_RTL_F) $(TB_CHK_F) $(TB_REF_F) $(TB_WAIVERS) dv/models/*.sv \
+                   dv/bfm/*.sv dv/tb/*.sv $(shell cat $(TB_RTL_F) $(TB_CHK_F) $(TB_REF_F) 2>/dev/null)) \
+                 $(TB_TESTS)
+
+# Random initial state in every flop the design does not reset
+TB_VFLAGS     := --binary --timing --assert -j $(TB_JOBS) --timescale 1ns/1ps \
+                 --x-assign unique --x-initial unique \
+                 -Idv/models -Idv/bfm -Idv/tb -I$(TB_TEST_DIR) -I$(TB_DIR)
+TB_RUNFLAGS   := +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+.PHONY: tb sim model-selftest tb-lint tb-clean
+
+# ----------------------------------------------------------------------------
+# Test list
+# ----------------------------------------------------------------------------
+# Every dv/tests/tdmc_test_<name>.sv holds class tdmc_test_<name>; the list
+# package maps +TEST=<name> to its constructor
+$(TB_DIR)/tdmc_test_list_pkg.sv: $(TB_TESTS) dv/tb.mk
+	@mkdir -p $(TB_DIR)
+	@{ echo "package tdmc_test_list_pkg;"; \
+	   echo "  import tdmc_pkg::*;"; \
+	   echo "  import tdmc_model_pkg::*;"; \
+	   echo "  import tdmc_tb_pkg::*;"; \
+	   for name in $(TB_TEST_NAMES); do echo "  \`include \"tdmc_test_$$name.sv\""; done; \
+	   echo "  function automatic tdmc_test_base tdmc_test_create(string name, tdmc_tb_env env);"; \
+	   echo "    case (name)"; \
+	   for name in $(TB_TEST_NAMES); do \
+	     echo "      \"$$name\": begin tdmc_test_$$name test = new(env); return test; end"; done; \
+	   echo "      default: return null;"; \
+	   echo "    endcase"; \
+	   echo "  endfunction"; \
+	   echo "  function automatic string tdmc_test_names();"; \
+	   echo "    return \"$(TB_TEST_NAMES)\";"; \
+	   echo "  endfunction"; \
+	   echo "endpackage"; } > $@.$$$$.tmp; \
+	 if cmp -s $@.$$$$.tmp $@; then rm -f $@.$$$$.tmp; else mv $@.$$$$.tmp $@; fi
+
+# ----------------------------------------------------------------------------
+# Testbench
+# ----------------------------------------------------------------------------
+tb: $(TB_DIR)/obj/tdmc_tb
+
+$(TB_DIR)/obj/tdmc_tb: $(TB_DEPS) $(TB_DIR)/tdmc_test_list_pkg.sv dv/tb.mk
+	@mkdir -p $(TB_DIR)
+	$(TB_VERILATOR) $(TB_VFLAGS) $(TB_WAIVERS) -f $(TB_RTL_F) $(if $(TB_CHK_F),-f $(TB_CHK_F)) \
+	    $(TB_MODEL_SRCS) $(TB_SRCS) $(if $(TB_REF_F),-f $(TB_REF_F)) \
+	    $(TB_DIR)/tdmc_test_list_pkg.sv $(TB_TOP_SRCS) \
+	    --top-module tdmc_tb_top -Mdir $(TB_DIR)/obj -o tdmc_tb
+
+# A run passes only when the simulator exits cleanly and the testbench
+# printed its pass line
+sim: tb
+	@rm -f $(TB_DIR)/$(TEST)_$(SEED).log
+	@$(TB_DIR)/obj/tdmc_tb +TEST=$(TEST) $(TB_RUNFLAGS) $(TB_PLUSARGS) \
+	    > $(TB_DIR)/$(TEST)_$(SEED).log 2>&1; status=$$?; \
+	 tail -n 20 $(TB_DIR)/$(TEST)_$(SEED).log; \
+	 if [ $$status -ne 0 ] || ! grep -q "^TEST PASSED: $(TEST) " $(TB_DIR)/$(TEST)_$(SEED).log; then \
+	   echo "sim: $(TEST) seed $(SEED) FAILED (log $(TB_DIR)/$(TEST)_$(SEED).log)"; exit 1; fi; \
+	 echo "sim: $(TEST) seed $(SEED) passed"
+
+# ----------------------------------------------------------------------------
+# Model self-test
+# ----------------------------------------------------------------------------
+$(TB_DIR)/selftest/tdmc_model_selftest: $(TB_MODEL_SRCS) $(wildcard dv/models/*.sv) dv/tb.mk
+	@mkdir -p $(TB_DIR)/selftest
+	$(TB_VERILATOR) $(TB_VFLAGS) rtl/tdmc_pkg.sv $(TB_MODEL_SRCS) dv/models/tdmc_model_selftest.sv \
+	    --top-module tdmc_model_selftest -Mdir $(TB_DIR)/selftest -o tdmc_model_selftest
+
+model-selftest: $(TB_DIR)/selftest/tdmc_model_selftest
+	@$(TB_DIR)/selftest/tdmc_model_selftest > $(TB_DIR)/selftest/selftest.log 2>&1; status=$$?; \
+	 tail -n 5 $(TB_DIR)/selftest/selftest.log; \
+	 if [ $$status -ne 0 ] || ! grep -q "^TEST PASSED: model_selftest" $(TB_DIR)/selftest/selftest.log; then \
+	   echo "model-selftest: FAILED (log $(TB_DIR)/selftest/selftest.log)"; exit 1; fi
+
+# ----------------------------------------------------------------------------
+# Lint of the testbench, with its waivers in dv/tb/tdmc_tb_lint.vlt
+# ----------------------------------------------------------------------------
+tb-lint: $(TB_DIR)/tdmc_test_list_pkg.sv
+	$(TB_VERILATOR) --lint-only -Wall --timing --timescale 1ns/1ps -Idv/models \
+	    dv/tb/tdmc_tb_lint.vlt rtl/tdmc_pkg.sv $(TB_MODEL_SRCS) dv/models/tdmc_model_selftest.sv \
+	    --top-module tdmc_model_selftest
+	$(TB_VERILATOR) --lint-only -Wall --timing --timescale 1ns/1ps \
+	    -Idv/models -Idv/bfm -Idv/tb -I$(TB_TEST_DIR) -I$(TB_DIR) dv/tb/tdmc_tb_lint.vlt \
+	    $(TB_WAIVERS) -f $(TB_RTL_F) $(TB_MODEL_SRCS) $(TB_SRCS) $(if $(TB_REF_F),-f $(TB_REF_F)) \
+	    $(TB_DIR)/tdmc_test_list_pkg.sv $(TB_TOP_SRCS) --top-module tdmc_tb_top
+	slang --timescale 1ns/1ps -I dv/models rtl/tdmc_pkg.sv $(TB_MODEL_SRCS) \
+	    dv/models/tdmc_model_selftest.sv --top tdmc_model_selftest
+	slang --timescale 1ns/1ps -I dv/models -I dv/bfm -I dv/tb -I $(TB_TEST_DIR) -I $(TB_DIR) \
+	    -f $(TB_RTL_F) $(TB_MODEL_SRCS) $(TB_SRCS) $(if $(TB_REF_F),-f $(TB_REF_F)) \
+	    $(TB_DIR)/tdmc_test_list_pkg.sv $(TB_TOP_SRCS) --top tdmc_tb_top
+
+tb-clean:
+	rm -rf $(TB_DIR)
