@@ -256,7 +256,9 @@ module tdmc_top
   // ==========================================================================
   // QoS and admission
   // ==========================================================================
-  tdmc_admit u_admit (
+  tdmc_admit #(
+      .ENTRIES (ENTRIES)
+  ) u_admit (
       .clk     (clk),
       .rst_n   (rst_n),
       .csr     (csr_bus.unit),

@@ -1,0 +1,353 @@
+// ============================================================================
+// tdmc_admit.sv : QoS arbitration and admission of line requests
+// ============================================================================
+module tdmc_admit
+  import tdmc_pkg::*;
+#(
+    parameter int unsigned ENTRIES = NUM_ENTRIES
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+          tdmc_cfg_if.unit       csr,
+          tdmc_line_req_if.admit port_rd[NUM_PORTS],
+          tdmc_line_req_if.admit port_wr[NUM_PORTS],
+          tdmc_line_req_if.admit scrub,
+          tdmc_line_req_if.admit prof,
+          tdmc_admit_if.admit    grant
+);
+
+  // ==========================================================================
+  // Requester numbering
+  // ==========================================================================
+  localparam int unsigned NUM_REQ = 2 * NUM_PORTS + 2;
+  localparam int unsigned REQ_W = $clog2(NUM_REQ);
+  localparam int unsigned REQ_WR = NUM_PORTS;
+  localparam int unsigned REQ_SCRUB = 2 * NUM_PORTS;
+  localparam int unsigned REQ_PROF = 2 * NUM_PORTS + 1;
+  localparam int unsigned NUM_CAND = NUM_PORTS + 1;
+  localparam int unsigned CAND_PROF = NUM_PORTS;
+  localparam int unsigned KEY_W = 1;
+
+  logic      [  NUM_REQ-1:0] req_valid;
+  line_req_t [  NUM_REQ-1:0] req_line;
+  logic      [NUM_PORTS-1:0] wr_excl_ok;
+  logic      [  NUM_REQ-1:0] req_ready;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_flatten
+    assign req_valid[p]        = port_rd[p].valid;
+    assign req_line[p]         = port_rd[p].req;
+    assign req_valid[REQ_WR+p] = port_wr[p].valid;
+    assign req_line[REQ_WR+p]  = port_wr[p].req;
+    assign wr_excl_ok[p]       = port_wr[p].excl_ok;
+    assign port_rd[p].ready    = req_ready[p];
+    assign port_wr[p].ready    = req_ready[REQ_WR+p];
+  end
+
+  assign req_valid[REQ_SCRUB] = scrub.valid;
+  assign req_line[REQ_SCRUB]  = scrub.req;
+  assign req_valid[REQ_PROF]  = prof.valid;
+  assign req_line[REQ_PROF]   = prof.req;
+  assign scrub.ready          = req_ready[REQ_SCRUB];
+  assign prof.ready           = req_ready[REQ_PROF];
+
+  function automatic logic [SRC_W-1:0] source_of(int unsigned id);
+    if (id == REQ_SCRUB) return SRC_W'(SRC_SCRUB);
+    if (id == REQ_PROF) return SRC_W'(SRC_PROF);
+    return SRC_W'(id % NUM_PORTS);
+  endfunction
+
+  function automatic logic is_write_op(req_op_e op);
+    return op == OP_WRITE || op == OP_PWRITE || op == OP_FILL;
+  endfunction
+
+  // ==========================================================================
+  // Quotas
+  // ==========================================================================
+  logic [NUM_SRC-1:0][5:0] quota_res;
+  logic [NUM_SRC-1:0][5:0] quota_max;
+  logic [NUM_SRC-1:0]      quota_ok;
+  logic                    take_valid;
+  logic [  SRC_W-1:0]      take_src;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      quota_res[p] = csr.cfg.port_qos[p].quota_res;
+      quota_max[p] = csr.cfg.port_qos[p].quota_max;
+    end
+    quota_res[SRC_SCRUB] = '0;
+    quota_max[SRC_SCRUB] = 6'd1;
+    quota_res[SRC_PROF]  = '0;
+    quota_max[SRC_PROF]  = csr.cfg.misc.prof_quota;
+  end
+
+  tdmc_admit_quota #(
+      .ENTRIES(ENTRIES)
+  ) u_quota (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .quota_res (quota_res),
+      .quota_max (quota_max),
+      .take_valid(take_valid),
+      .take_src  (take_src),
+      .drop_valid(grant.drop_valid),
+      .drop_src  (grant.drop_src),
+      .free_valid(grant.free_valid),
+      .free_src  (grant.free_src),
+      .quota_ok  (quota_ok)
+  );
+
+  // ==========================================================================
+  // Token buckets
+  // ==========================================================================
+  logic [NUM_PORTS-1:0] tokens_guar;
+  logic [NUM_PORTS-1:0] tokens_max;
+  logic [NUM_PORTS-1:0] charge_valid;
+  logic                 charge_double;
+  logic                 charge_guar;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_bucket
+    tdmc_qos_bucket u_bucket (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .rate_guar    (csr.cfg.port_qos[p].rate_guar),
+        .rate_max     (csr.cfg.port_qos[p].rate_max),
+        .burst        (csr.cfg.port_qos[p].burst),
+        .charge_valid (charge_valid[p]),
+        .charge_double(charge_double),
+        .charge_guar  (charge_guar),
+        .tokens_guar  (tokens_guar[p]),
+        .tokens_max   (tokens_max[p])
+    );
+  end
+
+  // ==========================================================================
+  // Stream choice and latency class per port
+  // ==========================================================================
+  logic [NUM_PORTS-1:0]              last_wr_q;
+  logic [NUM_PORTS-1:0]              pick_wr;
+  logic [NUM_PORTS-1:0]              port_valid;
+  logic [  NUM_REQ-1:0][CLASS_W-1:0] req_cls;
+  logic [ NUM_CAND-1:0]              cand_request;
+  logic [ NUM_CAND-1:0][  KEY_W-1:0] cand_key;
+
+  always_comb begin
+    req_cls = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      for (int unsigned stream = 0; stream < 2; stream++) begin
+        logic        [CLASS_W-1:0] mapped;
+        int unsigned               id;
+        id = p + stream * REQ_WR;
+        mapped = csr.cfg.qos_map[req_line[id].qos];
+        req_cls[id] = (mapped > csr.cfg.port_qos[p].def_class) ? mapped
+                                                               : csr.cfg.port_qos[p].def_class;
+      end
+      pick_wr[p]    = req_valid[REQ_WR+p] & (~req_valid[p] | ~last_wr_q[p]);
+      port_valid[p] = req_valid[p] | req_valid[REQ_WR+p];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      cand_request[p] = port_valid[p] & quota_ok[p] & (tokens_guar[p] | tokens_max[p]);
+      cand_key[p]     = tokens_guar[p];
+    end
+    cand_request[CAND_PROF] = req_valid[REQ_PROF] & quota_ok[SRC_PROF];
+    cand_key[CAND_PROF]     = '0;
+  end
+
+  // ==========================================================================
+  // Arbitration
+  // ==========================================================================
+  logic [NUM_CAND-1:0] cand_grant;
+  logic                accept;
+  logic                lock_q;
+  logic [   REQ_W-1:0] lock_id_q;
+  logic [ NUM_REQ-1:0] win;
+
+  // Requests are never accepted while the unit is held in reset
+  assign accept = rst_n & ~lock_q;
+
+  tdmc_admit_arb #(
+      .WIDTH(NUM_CAND),
+      .KEY_W(KEY_W)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(cand_request),
+      .key    (cand_key),
+      .accept (accept),
+      .grant  (cand_grant)
+  );
+
+  // A locked requester keeps the grant without a token test, so the lines of
+  // one exclusive write stay back to back. It still needs a free entry.
+  always_comb begin
+    win = '0;
+    if (!rst_n) begin
+      win = '0;
+    end else if (lock_q) begin
+      win[lock_id_q] = req_valid[lock_id_q] & quota_ok[source_of(32'(lock_id_q))];
+    end else if (|cand_grant) begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        win[p]        = cand_grant[p] & ~pick_wr[p];
+        win[REQ_WR+p] = cand_grant[p] & pick_wr[p];
+      end
+      win[REQ_PROF] = cand_grant[CAND_PROF];
+    end else begin
+      win[REQ_SCRUB] = req_valid[REQ_SCRUB] & quota_ok[SRC_SCRUB];
+    end
+  end
+
+  assign req_ready = win;
+
+  // ==========================================================================
+  // Winner
+  // ==========================================================================
+  logic                              win_any;
+  logic      [            REQ_W-1:0] win_id;
+  line_req_t                         win_line;
+  logic      [$bits(line_req_t)-1:0] win_bits;
+  logic      [            SRC_W-1:0] win_src;
+  logic      [          CLASS_W-1:0] win_cls;
+  logic                              win_discard;
+  logic                              win_guar;
+  logic                              granted;
+
+  // The win vector is one-hot, so the winner's fields are an AND-OR mux
+  always_comb begin
+    win_id      = '0;
+    win_bits    = '0;
+    win_src     = '0;
+    win_cls     = '0;
+    win_discard = 1'b0;
+    win_guar    = 1'b0;
+    for (int unsigned id = 0; id < NUM_REQ; id++) begin
+      win_id   = win_id | (REQ_W'(id) & {REQ_W{win[id]}});
+      win_bits = win_bits | ({req_line[id]} & {$bits(line_req_t) {win[id]}});
+      win_src  = win_src | (source_of(id) & {SRC_W{win[id]}});
+      win_cls  = win_cls | (req_cls[id] & {CLASS_W{win[id]}});
+    end
+    win_line = line_req_t'(win_bits);
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (win[REQ_WR+p] && req_line[REQ_WR+p].excl && !wr_excl_ok[p]) begin
+        win_discard = 1'b1;
+      end
+      if (win[p] || win[REQ_WR+p]) begin
+        win_guar = tokens_guar[p];
+      end
+    end
+  end
+
+  assign win_any    = |win;
+  assign granted    = win_any & ~win_discard;
+  assign take_valid = granted;
+  assign take_src   = win_src;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      charge_valid[p] = granted & (win[p] | win[REQ_WR+p]);
+    end
+  end
+
+  assign charge_double = win_line.op == OP_PWRITE;
+  assign charge_guar   = win_guar;
+
+  // ==========================================================================
+  // Lock, stream alternation and grant register
+  // ==========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lock_q      <= 1'b0;
+      lock_id_q   <= '0;
+      last_wr_q   <= '0;
+      grant.valid <= 1'b0;
+    end else begin
+      if (win_any) begin
+        lock_q    <= win_line.lock;
+        lock_id_q <= win_id;
+      end
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (win[p]) begin
+          last_wr_q[p] <= 1'b0;
+        end else if (win[REQ_WR+p]) begin
+          last_wr_q[p] <= 1'b1;
+        end
+      end
+      grant.valid <= granted;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (granted) begin
+      grant.req <= win_line;
+      grant.src <= win_src;
+      grant.cls <= win_cls;
+    end
+  end
+
+  // ==========================================================================
+  // Exclusive monitor snoop
+  // ==========================================================================
+  logic snoop_valid;
+
+  assign snoop_valid = granted & is_write_op(win_line.op) & (win_src != SRC_W'(SRC_SCRUB));
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_snoop
+    assign port_rd[p].snoop_valid     = snoop_valid;
+    assign port_rd[p].snoop_line_addr = win_line.line_addr;
+    assign port_wr[p].snoop_valid     = snoop_valid;
+    assign port_wr[p].snoop_line_addr = win_line.line_addr;
+  end
+
+  assign scrub.snoop_valid     = 1'b0;
+  assign scrub.snoop_line_addr = '0;
+  assign prof.snoop_valid      = 1'b0;
+  assign prof.snoop_line_addr  = '0;
+
+  // ==========================================================================
+  // Responses for dropped lines
+  // ==========================================================================
+  logic                  resp_valid_q;
+  logic      [SRC_W-1:0] resp_src_q;
+  logic                  resp_write_q;
+  logic      [BUF_W-1:0] resp_buf_idx_q;
+  axi_resp_e             resp_code_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      resp_valid_q <= 1'b0;
+    end else begin
+      resp_valid_q <= grant.drop_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant.drop_valid) begin
+      resp_src_q     <= grant.drop_src;
+      resp_write_q   <= grant.drop_write;
+      resp_buf_idx_q <= grant.drop_buf_idx;
+      resp_code_q    <= grant.drop_code;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_resp
+    assign port_rd[p].resp_valid   = resp_valid_q & (int'(resp_src_q) == p) & ~resp_write_q;
+    assign port_rd[p].resp_write   = resp_write_q;
+    assign port_rd[p].resp_buf_idx = resp_buf_idx_q;
+    assign port_rd[p].resp_code    = resp_code_q;
+    assign port_wr[p].resp_valid   = resp_valid_q & (int'(resp_src_q) == p) & resp_write_q;
+    assign port_wr[p].resp_write   = resp_write_q;
+    assign port_wr[p].resp_buf_idx = resp_buf_idx_q;
+    assign port_wr[p].resp_code    = resp_code_q;
+  end
+
+  assign scrub.resp_valid   = resp_valid_q & (resp_src_q == SRC_W'(SRC_SCRUB));
+  assign scrub.resp_write   = resp_write_q;
+  assign scrub.resp_buf_idx = resp_buf_idx_q;
+  assign scrub.resp_code    = resp_code_q;
+  assign prof.resp_valid    = resp_valid_q & (resp_src_q == SRC_W'(SRC_PROF));
+  assign prof.resp_write    = resp_write_q;
+  assign prof.resp_buf_idx  = resp_buf_idx_q;
+  assign prof.resp_code     = resp_code_q;
+
+endmodule

@@ -1,0 +1,120 @@
+// ============================================================================
+// tdmc_qos_bucket.sv : guaranteed and maximum rate token buckets
+// ============================================================================
+module tdmc_qos_bucket (
+
+    input logic clk,
+    input logic rst_n,
+
+    input logic [8:0] rate_guar,
+    input logic [8:0] rate_max,
+    input logic [7:0] burst,
+
+    input logic charge_valid,
+    input logic charge_double,
+    input logic charge_guar,
+
+    output logic tokens_guar,
+    output logic tokens_max
+);
+
+  // ==========================================================================
+  // Bucket arithmetic
+  // ==========================================================================
+  // Tokens are 1/256 line. Depth tops out at 255 lines and a double charge
+  // can take a bucket at most three lines below zero, so 18 signed bits hold
+  // every reachable value.
+  localparam int unsigned TOKEN_W = 18;
+  localparam int unsigned LINE_UNIT = 256;
+
+  typedef logic signed [TOKEN_W-1:0] token_t;
+
+  typedef struct packed {
+    logic valid;
+    logic double_cost;
+    logic guar;
+  } charge_t;
+
+  charge_t       charge_q;
+  token_t        level_guar_q;
+  token_t        level_max_q;
+  token_t        level_guar_next;
+  token_t        level_max_next;
+  token_t        cap;
+  logic    [2:0] guar_ge_q;
+  logic    [2:0] max_ge_q;
+  logic    [2:0] guar_ge_next;
+  logic    [2:0] max_ge_next;
+
+  function automatic token_t refill(token_t level, logic [8:0] rate, logic charge,
+                                    logic double_cost, token_t depth);
+    token_t sum;
+    token_t cost;
+    cost = '0;
+    if (charge) begin
+      cost = double_cost ? token_t'(2 * LINE_UNIT) : token_t'(LINE_UNIT);
+    end
+    sum = level + token_t'(rate) - cost;
+    return (sum > depth) ? depth : sum;
+  endfunction
+
+  // At least one, two and three lines of tokens
+  function automatic logic [2:0] lines_at_least(token_t level);
+    logic [TOKEN_W-1:0] bits;
+    logic               positive;
+    bits     = $unsigned(level);
+    positive = ~bits[TOKEN_W-1];
+    return {
+      positive & (|bits[TOKEN_W-2:10] | (bits[9] & bits[8])),
+      positive & (|bits[TOKEN_W-2:9]),
+      positive & (|bits[TOKEN_W-2:8])
+    };
+  endfunction
+
+  assign cap = token_t'({burst, 8'h00});
+  assign level_guar_next = refill(
+      level_guar_q, rate_guar, charge_q.valid & charge_q.guar, charge_q.double_cost, cap
+  );
+  assign level_max_next = refill(level_max_q, rate_max, charge_q.valid, charge_q.double_cost, cap);
+  assign guar_ge_next = lines_at_least(level_guar_next);
+  assign max_ge_next = lines_at_least(level_max_next);
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  // The charge of a grant is applied one cycle late. The threshold flags are
+  // registered with one, two and three lines of headroom and picked by the
+  // pending charge, so the token test stays exact and off the adder path.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      charge_q     <= '0;
+      level_guar_q <= '0;
+      level_max_q  <= '0;
+      guar_ge_q    <= '0;
+      max_ge_q     <= '0;
+    end else begin
+      charge_q.valid       <= charge_valid;
+      charge_q.double_cost <= charge_double;
+      charge_q.guar        <= charge_guar;
+      level_guar_q         <= level_guar_next;
+      level_max_q          <= level_max_next;
+      guar_ge_q            <= guar_ge_next;
+      max_ge_q             <= max_ge_next;
+    end
+  end
+
+  // ==========================================================================
+  // Token flags
+  // ==========================================================================
+  always_comb begin
+    tokens_guar = guar_ge_q[0];
+    tokens_max  = max_ge_q[0];
+    if (charge_q.valid) begin
+      tokens_max = charge_q.double_cost ? max_ge_q[2] : max_ge_q[1];
+      if (charge_q.guar) begin
+        tokens_guar = charge_q.double_cost ? guar_ge_q[2] : guar_ge_q[1];
+      end
+    end
+  end
+
+endmodule
