@@ -652,7 +652,10 @@ than ``(POSTPONE_MAX + 1) x T_REFI`` between refreshes outside self-refresh.
 Near the limit the rank is closed to new ACT and CAS, its banks are precharged
 and REF is issued whatever row hits are pending. When both ranks carry traffic
 their refreshes are issued in one window. ZQCS is issued per rank every
-ZQ_INTERVAL x 1024 cycles with the rank precharged. It is deferred while a
+ZQ_INTERVAL x 1024 cycles with the rank precharged. The interval is counted in
+units of 1024 cycles from the end of initialization, so the first ZQCS follows
+initialization by at least ZQ_INTERVAL x 1024 cycles and each later one follows
+the previous by at least (ZQ_INTERVAL - 1) x 1024 cycles. It is deferred while a
 top-class request targets the rank and never placed straight after a forced
 REF.
 

@@ -376,6 +376,7 @@
   bit  top_at_block[RANKS];
   int  last_zqcs[RANKS];
   int  zq_seen[RANKS];
+  bit  zq_first[RANKS];
   int  idle_cycles[RANKS];
   int  sre_seen[RANKS];
   int  pde_seen[RANKS];
@@ -417,6 +418,7 @@
         last_ref_pin[r] = cyc;
         hold_missed[r] = 1'b0;
         last_zqcs[r] = cyc;
+        zq_first[r] = 1'b1;
         last_forced_ref[r] = -100000;
         last_ref_at[r] = -100000;
         pair_wait[r] = -1;
@@ -555,6 +557,13 @@
         zq_seen[r]++;
         `CHECK(cyc - last_zqcs[r] >= (int'(cfg.refresh.zq_interval) - 1) * 1024,
                "ZQCS before its interval")
+        // The prescaler starts with initialization, so the first ZQCS after it
+        // owes a whole interval; a few cycles cover the request pipeline.
+        if (zq_first[r]) begin
+          `CHECK(cyc - last_zqcs[r] >= int'(cfg.refresh.zq_interval) * 1024 - 8,
+                 "first ZQCS before a whole interval after initialization")
+        end
+        zq_first[r] = 1'b0;
         `CHECK(!top_at_block[r], "ZQCS started with a top-class request waiting")
         `CHECK(cyc - last_forced_ref[r] >= ZQ_GAP, "ZQCS straight after a forced REF")
         last_zqcs[r] = cyc;

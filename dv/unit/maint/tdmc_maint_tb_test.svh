@@ -269,7 +269,15 @@
     random_traffic(3 * REFI_CYC);
     cfg.geom.two_ranks <= 1'b1;
     set_traffic(0, 0, 0, 0);
+
+    // First ZQCS a whole interval after initialization
+    cfg.refresh.zq_en <= 1'b1;
+    cfg.refresh.zq_interval <= 16'd2;
     run_init();
+    base_forced[0] = zq_seen[0];
+    wait_cycles(3 * 1024);
+    `CHECK(zq_seen[0] > base_forced[0], "no ZQCS within three intervals of initialization")
+    cfg.refresh.zq_en <= 1'b0;
 
     // DFI init timeout
     phy_init_never = 1'b1;

@@ -13,7 +13,7 @@ MAINT_SRC   := $(shell sed 's|^|$(MAINT_ROOT)/|' $(MAINT_ROOT)/dv/unit/maint/fil
 build: $(MAINT_BIN)
 
 $(MAINT_BIN): $(MAINT_SRC)
-	cd $(MAINT_ROOT) && verilator --binary --timing --assert -j 2 -Wno-fatal -CFLAGS -O1 \
+	cd $(MAINT_ROOT) && mkdir -p build/maint && verilator --binary --timing --assert -j 2 -Wno-fatal -CFLAGS -O1 \
 	  -Idv/unit/maint -f dv/unit/maint/files.f dv/unit/maint/tdmc_maint_tb.sv \
 	  --top-module tdmc_maint_tb -Mdir build/maint/obj > build/maint/build.log 2>&1 \
 	  || (cat build/maint/build.log; exit 1)
