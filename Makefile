@@ -13,7 +13,7 @@ VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
 
-.PHONY: all lint elab test model regs-check clean
+.PHONY: all lint elab test mutants mutants-ci model regs-check clean
 
 all: lint elab test
 
@@ -50,8 +50,20 @@ elab:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
+# The top-level testbench is built once; a failed build fails every top test
 test:
+	-$(MAKE) -s -f dv/tb.mk tb TB_JOBS=$(JOBS)
 	python3 dv/run_tests.py --jobs $(JOBS)
+
+# ----------------------------------------------------------------------------
+# Mutants: deliberate test bugs applied to copies under build/mutants
+# ----------------------------------------------------------------------------
+mutants:
+	python3 dv/mutants/run_mutants.py --jobs $(JOBS)
+
+# Units whose share runs in CI are named in the table header
+mutants-ci:
+	python3 dv/mutants/run_mutants.py --ci --jobs $(JOBS)
 
 # ----------------------------------------------------------------------------
 # Ordering models (outside CI)
