@@ -1,0 +1,1032 @@
+// ============================================================================
+// tdmc_sched_tb.sv : unit testbench for the scheduler and timing engine
+// ============================================================================
+module tdmc_sched_tb
+  import tdmc_pkg::*;
+#(
+    parameter int unsigned ENTRIES = NUM_ENTRIES,
+    parameter int unsigned RANKS   = MAX_RANKS,
+    parameter int unsigned BANKS   = BANKS_PER_RANK
+);
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1250ps clk = ~clk;
+  end
+
+  tdmc_cfg_if cfg_bus ();
+  tdmc_queue_if queue ();
+  tdmc_bank_if bank ();
+  tdmc_cmd_if cmd ();
+  tdmc_maint_if maint_ref ();
+  tdmc_maint_if maint_init ();
+  tdmc_rd_result_if rd_result ();
+
+  logic [MAX_RANKS-1:0] rank_pending;
+  logic                 bus_idle;
+
+  tdmc_sched #(
+      .ENTRIES(ENTRIES),
+      .RANKS  (RANKS),
+      .BANKS  (BANKS)
+  ) u_sched (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .csr         (cfg_bus.unit),
+      .queue       (queue.sched),
+      .bank        (bank.sched),
+      .cmd         (cmd.sched),
+      .maint_ref   (maint_ref.sched),
+      .maint_init  (maint_init.sched),
+      .rd_result   (rd_result.sink),
+      .rank_pending(rank_pending),
+      .bus_idle    (bus_idle)
+  );
+
+  tdmc_timing #(
+      .RANKS(RANKS),
+      .BANKS(BANKS)
+  ) u_timing (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .csr  (cfg_bus.unit),
+      .cmd  (cmd.sink),
+      .bank (bank.timing)
+  );
+
+  tdmc_sched_ref_timing #(
+      .RANKS(RANKS)
+  ) u_ref (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .t    (cfg_bus.cfg.timing),
+      .act  (cmd.act),
+      .pre  (cmd.pre),
+      .cas  (cmd.cas),
+      .mnt  (cmd.mnt)
+  );
+
+  // ==========================================================================
+  // Test state
+  // ==========================================================================
+  typedef struct {
+    req_op_e     op;
+    int unsigned rank;
+    int unsigned bg;
+    int unsigned ba;
+    int unsigned row;
+    int unsigned col;
+    int unsigned cls;
+    int unsigned src;
+    int          status;
+  } req_t;
+
+  typedef struct {
+    bit          live;
+    int unsigned serial;
+    req_t        req;
+    longint      inserted;
+    int          pred_serial;
+    bit          read_done;
+    bit          result_seen;
+    bit          write_allowed;
+    longint      freed_at;
+  } rec_t;
+
+  typedef struct {
+    longint      due;
+    int unsigned entry;
+    req_op_e     op;
+    rd_status_e  status;
+  } result_t;
+
+  int unsigned errors;
+  longint      cycle;
+  int unsigned seed;
+  longint      dump_at = -5;
+  string       phase_name;
+
+  req_t        pending_q       [      $];
+  rec_t        rec             [ENTRIES];
+  bit          done_serial     [int unsigned];
+  int unsigned next_serial;
+  int          tail            [longint];
+  result_t     result_q        [      $];
+  int          expect_cancel;
+  longint      max_wait;
+  longint      max_wait_line;
+  int unsigned completed;
+  int unsigned insert_gap_pct;
+  int unsigned err_pct;
+  longint      last_result_due;
+
+  // Throughput probe
+  longint      first_cas;
+  longint      last_cas;
+  int unsigned cas_count;
+  bit          measure;
+
+  // Age tracking of selected serials
+  longint      wait_of         [int unsigned];
+
+  function automatic void check(bit cond, string what);
+    if (!cond) begin
+      errors++;
+      if (errors <= 30) begin
+        $display("[%s] cycle %0d: %s", phase_name, cycle, what);
+      end
+    end
+  endfunction
+
+  function automatic longint line_of(req_t r);
+    return (longint'(r.row) << 12) | (longint'(r.rank) << 11) | (longint'(r.bg) << 9) |
+        (longint'(r.ba) << 7) | longint'(r.col);
+  endfunction
+
+  // ==========================================================================
+  // Configuration
+  // ==========================================================================
+  task automatic config_ddr4(bit short_timing);
+    cfg_bus.cfg = '0;
+    // The short set programs tCCD_L at 4 nCK, below the DDR4 minimum, so that
+    // back-to-back picks of one bank are legal and the pick pipeline itself
+    // has to keep an entry from issuing twice.
+    if (short_timing) begin
+      cfg_bus.cfg.timing.cl       = 8;
+      cfg_bus.cfg.timing.cwl      = 6;
+      cfg_bus.cfg.timing.t_rcd    = 6;
+      cfg_bus.cfg.timing.t_rp     = 5;
+      cfg_bus.cfg.timing.t_ras    = 12;
+      cfg_bus.cfg.timing.t_rc     = 17;
+      cfg_bus.cfg.timing.t_rtp    = 4;
+      cfg_bus.cfg.timing.t_wr     = 6;
+      cfg_bus.cfg.timing.t_ccd_s  = 4;
+      cfg_bus.cfg.timing.t_ccd_l  = 4;
+      cfg_bus.cfg.timing.t_rrd_s  = 4;
+      cfg_bus.cfg.timing.t_rrd_l  = 4;
+      cfg_bus.cfg.timing.t_faw    = 16;
+      cfg_bus.cfg.timing.t_wtr_s  = 2;
+      cfg_bus.cfg.timing.t_wtr_l  = 4;
+      cfg_bus.cfg.timing.t_rtw    = 8;
+      cfg_bus.cfg.timing.t_rfc    = 40;
+      cfg_bus.cfg.timing.t_xs     = 48;
+      cfg_bus.cfg.timing.t_xsdll  = 64;
+      cfg_bus.cfg.timing.t_xpr    = 48;
+      cfg_bus.cfg.timing.t_zqinit = 64;
+      cfg_bus.cfg.timing.t_zqoper = 32;
+      cfg_bus.cfg.timing.t_zqcs   = 16;
+    end else begin
+      cfg_bus.cfg.timing.cl       = 26;
+      cfg_bus.cfg.timing.cwl      = 16;
+      cfg_bus.cfg.timing.t_rcd    = 22;
+      cfg_bus.cfg.timing.t_rp     = 22;
+      cfg_bus.cfg.timing.t_ras    = 52;
+      cfg_bus.cfg.timing.t_rc     = 74;
+      cfg_bus.cfg.timing.t_rtp    = 12;
+      cfg_bus.cfg.timing.t_wr     = 24;
+      cfg_bus.cfg.timing.t_ccd_s  = 4;
+      cfg_bus.cfg.timing.t_ccd_l  = 8;
+      cfg_bus.cfg.timing.t_rrd_s  = 4;
+      cfg_bus.cfg.timing.t_rrd_l  = 8;
+      cfg_bus.cfg.timing.t_faw    = 34;
+      cfg_bus.cfg.timing.t_wtr_s  = 4;
+      cfg_bus.cfg.timing.t_wtr_l  = 12;
+      cfg_bus.cfg.timing.t_rtw    = 20;
+      cfg_bus.cfg.timing.t_rfc    = 560;
+      cfg_bus.cfg.timing.t_xs     = 576;
+      cfg_bus.cfg.timing.t_xsdll  = 1024;
+      cfg_bus.cfg.timing.t_xpr    = 576;
+      cfg_bus.cfg.timing.t_zqinit = 1024;
+      cfg_bus.cfg.timing.t_zqoper = 512;
+      cfg_bus.cfg.timing.t_zqcs   = 128;
+    end
+    cfg_bus.cfg.timing.al          = short_timing ? 6'd2 : 6'd0;
+    cfg_bus.cfg.timing.t_rtrs      = 2;
+    cfg_bus.cfg.timing.t_cke       = 8;
+    cfg_bus.cfg.timing.t_ckesr     = 9;
+    cfg_bus.cfg.timing.t_xp        = 10;
+    cfg_bus.cfg.timing.t_mod       = 24;
+    cfg_bus.cfg.timing.t_mrd       = 8;
+    cfg_bus.cfg.timing.t_refi      = 12480;
+
+    cfg_bus.cfg.sched.wm_high      = 6'(ENTRIES * 7 / 8);
+    cfg_bus.cfg.sched.wm_low       = 6'(ENTRIES / 12);
+    cfg_bus.cfg.sched.min_batch    = 8;
+    cfg_bus.cfg.sched.wr_idle_exit = 16;
+    cfg_bus.cfg.sched.age_thresh   = 12'd400;
+    cfg_bus.cfg.sched.escal_time   = 12'd200;
+    cfg_bus.cfg.sched.page_policy  = PAGE_OPEN;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg_bus.cfg.port_qos[p].quota_max = 6'(ENTRIES);
+    end
+    cfg_bus.cfg.misc.prof_quota = 6'(ENTRIES);
+    cfg_bus.cfg.dfi.tphy_wrlat = 4;
+    cfg_bus.cfg.dfi.tphy_wrdata = 2;
+    cfg_bus.cfg.dfi.trddata_en = 20;
+    cfg_bus.cmd = '0;
+  endtask
+
+  // ==========================================================================
+  // Admission stand-in
+  // ==========================================================================
+  task automatic drive_insert();
+    int free_idx;
+    int pred_serial;
+    req_t r;
+    entry_t e;
+    longint line;
+
+    queue.insert_valid = 1'b0;
+    queue.insert_idx   = '0;
+    queue.insert_entry = '0;
+    if (pending_q.size() == 0) begin
+      return;
+    end
+    if (($urandom % 100) < insert_gap_pct) begin
+      return;
+    end
+    free_idx = -1;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (!rec[i].live && (rec[i].freed_at != cycle)) begin
+        free_idx = i;
+        break;
+      end
+    end
+    if (free_idx < 0) begin
+      return;
+    end
+
+    r            = pending_q.pop_front();
+    line         = line_of(r);
+    e            = '0;
+    e.op         = r.op;
+    e.src        = SRC_W'(r.src);
+    e.buf_idx    = BUF_W'(next_serial);
+    e.addr.rank  = RANK_W'(r.rank);
+    e.addr.bg    = BG_W'(r.bg);
+    e.addr.ba    = BA_W'(r.ba);
+    e.addr.row   = ROW_W'(r.row);
+    e.addr.col   = LCOL_W'(r.col);
+    e.line_addr  = LINE_ADDR_W'(line);
+    e.attr.index = REGION_W'(next_serial % 17);
+    e.cls        = CLASS_W'(r.cls);
+    e.pred_valid = 1'b0;
+
+    pred_serial  = -1;
+    if (tail.exists(line)) begin
+      int p;
+      p = tail[line];
+      if (rec[p].live && (line_of(rec[p].req) == line)) begin
+        e.pred_valid = 1'b1;
+        e.pred       = ENTRY_W'(p);
+        pred_serial  = int'(rec[p].serial);
+      end
+    end
+
+    rec[free_idx].live          = 1'b1;
+    rec[free_idx].serial        = next_serial;
+    rec[free_idx].req           = r;
+    rec[free_idx].inserted      = cycle;
+    rec[free_idx].pred_serial   = pred_serial;
+    rec[free_idx].read_done     = 1'b0;
+    rec[free_idx].result_seen   = 1'b0;
+    rec[free_idx].write_allowed = !((r.op == OP_PWRITE) || (r.op == OP_SCRUB));
+
+    tail[line]                  = free_idx;
+
+    queue.insert_valid          = 1'b1;
+    queue.insert_idx            = ENTRY_W'(free_idx);
+    queue.insert_entry          = e;
+    next_serial++;
+  endtask
+
+  // ==========================================================================
+  // Read path stand-in
+  // ==========================================================================
+  task automatic drive_result();
+    rd_result.valid = 1'b0;
+    rd_result.info  = '0;
+    rd_result.data  = '0;
+    rd_result.ecc   = '0;
+    if ((result_q.size() != 0) && (result_q[0].due <= cycle)) begin
+      result_t res;
+      res                        = result_q.pop_front();
+      rd_result.valid            = 1'b1;
+      rd_result.info.tag.entry   = ENTRY_W'(res.entry);
+      rd_result.info.tag.op      = res.op;
+      rd_result.info.status      = res.status;
+      rec[res.entry].result_seen = 1'b1;
+      if (res.op == OP_SCRUB) begin
+        rec[res.entry].write_allowed = (res.status == RD_CORRECTED);
+      end else begin
+        rec[res.entry].write_allowed = (res.status == RD_OK) || (res.status == RD_CORRECTED);
+      end
+      if (!rec[res.entry].write_allowed) begin
+        expect_cancel = int'(res.entry);
+      end
+    end
+  endtask
+
+  function automatic rd_status_e pick_status(req_t r);
+    if (r.status >= 0) begin
+      return rd_status_e'(r.status);
+    end
+    if (($urandom % 100) < err_pct) begin
+      return (($urandom % 2) == 0) ? RD_UNCORR : RD_CONTRA;
+    end
+    return (($urandom % 2) == 0) ? RD_OK : RD_CORRECTED;
+  endfunction
+
+  // ==========================================================================
+  // Scoreboard on the issued command stream
+  // ==========================================================================
+  function automatic void finish_entry(int idx);
+    longint waited;
+    waited = cycle - rec[idx].inserted;
+    if (waited > max_wait) begin
+      max_wait      = waited;
+      max_wait_line = line_of(rec[idx].req);
+    end
+    wait_of[rec[idx].serial] = waited;
+    if ($test$plusargs("trace_wait") && (waited > 600)) begin
+      $display("[tb]   serial %0d op %0d rank %0d bank %0d row %0d waited %0d (cycle %0d)",
+               rec[idx].serial, rec[idx].req.op, rec[idx].req.rank,
+               rec[idx].req.bg * 4 + rec[idx].req.ba, rec[idx].req.row, waited, cycle);
+    end
+    done_serial[rec[idx].serial] = 1'b1;
+    rec[idx].live                = 1'b0;
+    rec[idx].freed_at            = cycle;
+    completed++;
+  endfunction
+
+  task automatic monitor();
+    bit retire0_seen;
+    retire0_seen = 1'b0;
+
+    if (cmd.cas.valid) begin
+      int   idx;
+      rec_t rc;
+      int   fb;
+      idx = int'(cmd.cas.tag.entry);
+      rc  = rec[idx];
+      fb  = int'(cmd.cas.rank) * 16 + int'(cmd.cas.bg) * 4 + int'(cmd.cas.ba);
+      check(rc.live, $sformatf("CAS for entry %0d that is not live", idx));
+      check(
+          (int'(cmd.cas.rank) == rc.req.rank) && (int'(cmd.cas.bg) == rc.req.bg) &&
+            (int'(cmd.cas.ba) == rc.req.ba) && (int'(cmd.cas.col) == rc.req.col),
+          $sformatf("CAS coordinates of entry %0d", idx));
+      check(u_ref.open_row[fb] == rc.req.row, $sformatf("CAS of entry %0d to the wrong row", idx));
+      check(cmd.cas.tag.op == rc.req.op, $sformatf("CAS tag op of entry %0d", idx));
+      check(cmd.cas.tag.line_addr == LINE_ADDR_W'(line_of(rc.req)), $sformatf(
+            "CAS tag line of entry %0d", idx));
+      check(cmd.cas.tag.buf_idx == BUF_W'(rc.serial), $sformatf("CAS tag buffer of entry %0d", idx
+            ));
+      if (rc.pred_serial >= 0) begin
+        check(done_serial.exists(rc.pred_serial), $sformatf(
+              "entry %0d (serial %0d, inserted %0d) issued before its predecessor serial %0d",
+              idx,
+              rc.serial,
+              rc.inserted,
+              rc.pred_serial
+              ));
+      end
+      if (cmd.cas.write) begin
+        check(
+            (rc.req.op == OP_WRITE) || (rc.req.op == OP_FILL) ||
+              (((rc.req.op == OP_PWRITE) || (rc.req.op == OP_SCRUB)) && rc.read_done &&
+               rc.result_seen && rc.write_allowed),
+            $sformatf("write CAS of entry %0d not allowed", idx));
+      end else begin
+        check(
+            (rc.req.op == OP_READ) || (rc.req.op == OP_COMPARE) ||
+              (((rc.req.op == OP_PWRITE) || (rc.req.op == OP_SCRUB)) && !rc.read_done),
+            $sformatf("read CAS of entry %0d not allowed", idx));
+      end
+
+      if (measure) begin
+        if (cas_count == 0) begin
+          first_cas = cycle;
+        end
+        last_cas = cycle;
+        cas_count++;
+      end
+
+      if (!cmd.cas.write && ((rc.req.op == OP_PWRITE) || (rc.req.op == OP_SCRUB))) begin
+        result_t res;
+        longint  due;
+        rec[idx].read_done = 1'b1;
+        due = cycle + 8 + longint'($urandom % 12);
+        if (due <= last_result_due) begin
+          due = last_result_due + 1;
+        end
+        last_result_due = due;
+        res.due         = due;
+        res.entry       = idx;
+        res.op          = rc.req.op;
+        res.status      = pick_status(rc.req);
+        result_q.push_back(res);
+        check(!queue.retire_valid[0] || (int'(queue.retire_idx[0]) != idx), $sformatf(
+              "retire on the read CAS of entry %0d", idx));
+      end else if (rc.live) begin
+        check(queue.retire_valid[0] && (int'(queue.retire_idx[0]) == idx), $sformatf(
+              "final CAS of entry %0d without retire", idx));
+        retire0_seen = 1'b1;
+        finish_entry(idx);
+      end
+    end
+    check(!queue.retire_valid[0] || retire0_seen, "retire[0] without a final CAS");
+
+    if (queue.retire_valid[1]) begin
+      int idx;
+      idx = int'(queue.retire_idx[1]);
+      check(idx == expect_cancel, $sformatf("retire[1] for entry %0d unexpected", idx));
+      check(rec[idx].live, $sformatf("retire[1] for entry %0d that is not live", idx));
+      if (rec[idx].live) begin
+        finish_entry(idx);
+      end
+      expect_cancel = -1;
+    end else begin
+      check(expect_cancel < 0, $sformatf("no retire[1] for cancelled entry %0d", expect_cancel));
+      expect_cancel = -1;
+    end
+  endtask
+
+  // ==========================================================================
+  // Maintenance sources
+  // ==========================================================================
+  typedef struct {
+    bit          active;
+    int unsigned step;
+    mnt_op_e     op;
+    int unsigned rank_mask;
+    int unsigned hold;
+    bit          needs_close;
+  } mnt_job_t;
+
+  mnt_job_t    ref_job;
+  mnt_job_t    init_job;
+  mnt_job_t    init_q         [$];
+  int unsigned ref_period;
+  longint      ref_next;
+  int unsigned ref_rank;
+  int unsigned ref_count;
+  int unsigned init_count;
+  longint      blocked_cycles;
+
+  // A job blocks and closes its ranks when needed, waits for closed, holds
+  // req until gnt and then releases the block.
+  task automatic run_job(ref mnt_job_t job, virtual tdmc_maint_if port, ref int unsigned count);
+    if (!job.active) begin
+      port.block = '0;
+      port.close = '0;
+      port.req   = 1'b0;
+      port.cmd   = '0;
+      return;
+    end
+    case (job.step)
+      0: begin
+        port.block = job.needs_close ? MAX_RANKS'(job.rank_mask) : '0;
+        port.close = job.needs_close ? MAX_RANKS'(job.rank_mask) : '0;
+        if (!job.needs_close || ((port.closed & MAX_RANKS'(job.rank_mask)) == MAX_RANKS'(job.rank_mask))) begin
+          job.step = 1;
+        end
+      end
+      1: begin
+        port.req           = 1'b1;
+        port.cmd.valid     = 1'b1;
+        port.cmd.op        = job.op;
+        port.cmd.rank_mask = MAX_RANKS'(job.rank_mask);
+        port.cmd.mr        = 3'(job.hold);
+        port.cmd.value     = 14'(job.hold * 3);
+        if (port.gnt) begin
+          check(cmd.mnt.valid && (cmd.mnt.op == job.op),
+                "gnt without the command on the interface");
+          count++;
+          job.step = 2;
+        end
+      end
+      default: begin
+        port.req = 1'b0;
+        port.cmd = '0;
+        if (job.hold == 0) begin
+          port.block = '0;
+          port.close = '0;
+          job.active = 1'b0;
+        end else begin
+          job.hold--;
+        end
+      end
+    endcase
+    if (port.block != '0) begin
+      blocked_cycles++;
+    end
+  endtask
+
+  virtual tdmc_maint_if init_port = maint_init;
+  virtual tdmc_maint_if ref_port = maint_ref;
+
+  task automatic drive_maint();
+    if (!init_job.active && (init_q.size() != 0)) begin
+      init_job        = init_q.pop_front();
+      init_job.active = 1'b1;
+      init_job.step   = 0;
+    end
+    run_job(init_job, init_port, init_count);
+
+    if (!ref_job.active && (ref_period != 0) && (cycle >= ref_next)) begin
+      ref_job.active      = 1'b1;
+      ref_job.step        = 0;
+      ref_job.op          = MNT_REF;
+      ref_job.rank_mask   = 1 << ref_rank;
+      ref_job.hold        = 0;
+      ref_job.needs_close = 1'b1;
+      ref_next            = cycle + ref_period;
+      ref_rank            = (ref_rank + 1) % RANKS;
+    end
+    run_job(ref_job, ref_port, ref_count);
+  endtask
+
+  // ==========================================================================
+  // Cycle loop
+  // ==========================================================================
+  initial begin
+    rst_n = 1'b0;
+    forever begin
+      @(negedge clk);
+      if (rst_n) begin
+        cycle++;
+        if ((cycle % 2000) == 0 && $test$plusargs("trace")) begin
+          $display("[tb] cycle %0d pending %0d live %0d init %0d/%0d", cycle, pending_q.size(),
+                   any_live(), init_job.active, init_job.step);
+          $fflush();
+        end
+        if ((cycle == dump_at) || (cycle == dump_at + 1)) begin
+          $display(
+              "mode_write %0d block %b ref job %0d step %0d init job %0d step %0d result_q %0d",
+              u_sched.mode_write, u_sched.rank_block, ref_job.active, ref_job.step,
+              init_job.active, init_job.step, result_q.size());
+          $display("act_ok %b pre_ok %b rd_ok %b wr_ok %b open %b", bank.act_ok, bank.pre_ok,
+                   bank.rd_ok, bank.wr_ok, bank.open);
+          for (int i = 0; i < ENTRIES; i++) begin
+            $display(
+                "e%0d op%0d v%0d rdy%0d wait%0d wr%0d pv%0d pred%0d bank%0d open%0d hit%0d s1 c%0d a%0d p%0d key%0d",
+                i, u_sched.entry[i].op, u_sched.valid[i], u_sched.ready[i], u_sched.waiting[i],
+                u_sched.want_write[i], u_sched.entry[i].pred_valid, u_sched.entry[i].pred,
+                u_sched.entry_bank[i], u_sched.row_open[i], u_sched.row_hit[i], u_sched.s1_cas[i],
+                u_sched.s1_act[i], u_sched.s1_pre[i], u_sched.s1_key[i]);
+          end
+          $fflush();
+        end
+        monitor();
+        drive_insert();
+        drive_result();
+        drive_maint();
+      end else begin
+        queue.insert_valid = 1'b0;
+        rd_result.valid    = 1'b0;
+        maint_ref.req      = 1'b0;
+        maint_ref.block    = '0;
+        maint_ref.close    = '0;
+        maint_ref.cmd      = '0;
+        maint_init.req     = 1'b0;
+        maint_init.block   = '0;
+        maint_init.close   = '0;
+        maint_init.cmd     = '0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Test helpers
+  // ==========================================================================
+  task automatic clear_models();
+    pending_q.delete();
+    result_q.delete();
+    tail.delete();
+    done_serial.delete();
+    wait_of.delete();
+    for (int i = 0; i < ENTRIES; i++) begin
+      rec[i].live     = 1'b0;
+      rec[i].freed_at = -1;
+    end
+    init_q.delete();
+    init_job.active = 1'b0;
+    ref_job.active  = 1'b0;
+    expect_cancel   = -1;
+    last_result_due = 0;
+    max_wait        = 0;
+    completed       = 0;
+  endtask
+
+  task automatic apply_reset(int unsigned cycles_low);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles_low) @(negedge clk);
+    clear_models();
+    #1;
+    rst_n = 1'b1;
+  endtask
+
+  function automatic void push_init(mnt_op_e op, int unsigned rank_mask, int unsigned hold,
+                                    bit needs_close);
+    mnt_job_t job;
+    job.active      = 1'b0;
+    job.step        = 0;
+    job.op          = op;
+    job.rank_mask   = rank_mask;
+    job.hold        = hold;
+    job.needs_close = needs_close;
+    init_q.push_back(job);
+  endfunction
+
+  task automatic bring_up();
+    int unsigned all;
+    all = (1 << RANKS) - 1;
+    push_init(MNT_CKE, all, 0, 1'b0);
+    push_init(MNT_MRS, all, 3, 1'b0);
+    push_init(MNT_MRS, all, 1, 1'b0);
+    push_init(MNT_ZQCL, all, 0, 1'b0);
+    wait_until_idle(20000);
+  endtask
+
+  task automatic wait_until_idle(int unsigned limit);
+    int unsigned n;
+    n = 0;
+    while (((pending_q.size() != 0) || (result_q.size() != 0) || any_live() || init_job.active ||
+            (init_q.size() != 0)) && (n < limit)) begin
+      @(negedge clk);
+      n++;
+    end
+    check(n < limit, $sformatf("drain timed out after %0d cycles", limit));
+  endtask
+
+  function automatic bit any_live();
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (rec[i].live) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic req_t make_req(req_op_e op, int unsigned rank, int unsigned bg,
+                                    int unsigned ba, int unsigned row, int unsigned col,
+                                    int unsigned cls, int unsigned src);
+    req_t r;
+    r.op     = op;
+    r.rank   = rank;
+    r.bg     = bg;
+    r.ba     = ba;
+    r.row    = row;
+    r.col    = col;
+    r.cls    = cls;
+    r.src    = src;
+    r.status = -1;
+    return r;
+  endfunction
+
+  function automatic req_t random_req(int unsigned rows, int unsigned cols, int unsigned pct_write,
+                                      int unsigned pct_rmw);
+    req_t r;
+    int unsigned draw;
+    int unsigned bank_no;
+    draw = $urandom % 100;
+    bank_no = $urandom % BANKS;
+    r = make_req(
+        OP_READ,
+        $urandom % RANKS,
+        bank_no / 4,
+        bank_no % 4,
+        $urandom % rows,
+        $urandom % cols,
+        $urandom % 4,
+        $urandom % NUM_PORTS
+    );
+    if (draw < pct_rmw) begin
+      r.op  = (($urandom % 4) == 0) ? OP_SCRUB : OP_PWRITE;
+      r.src = (r.op == OP_SCRUB) ? SRC_SCRUB : r.src;
+    end else if (draw < pct_rmw + pct_write) begin
+      r.op = OP_WRITE;
+    end
+    return r;
+  endfunction
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+  int unsigned age_bound;
+
+  task automatic begin_phase(string name);
+    phase_name = name;
+    max_wait   = 0;
+    completed  = 0;
+    $display("[tb] %s", name);
+    $fflush();
+  endtask
+
+  // Alternating bank groups, all row hits: one CAS a cycle
+  task automatic test_stream(bit write);
+    int unsigned n;
+    begin_phase(write ? "stream writes" : "stream reads");
+    n = 400;
+    insert_gap_pct = 0;
+    for (int i = 0; i < n; i++) begin
+      int unsigned bg;
+      bg = (BANKS > 4) ? (i % 2) : 0;
+      pending_q.push_back(make_req(
+                          write ? OP_WRITE : OP_READ,
+                          0,
+                          bg,
+                          (BANKS > 4) ? 0 : i % 2,
+                          5,
+                          (i / 2) % 128,
+                          1,
+                          i % NUM_PORTS
+                          ));
+    end
+    cas_count = 0;
+    measure   = 1'b1;
+    wait_until_idle(20000);
+    measure = 1'b0;
+    if (BANKS > 4) begin
+      real rate;
+      rate = real'(cas_count - 1) / real'(last_cas - first_cas);
+      $display("[tb]   %0d CAS in %0d cycles, %.3f per cycle", cas_count, last_cas - first_cas + 1,
+               rate);
+      check(rate >= 0.97, $sformatf("streaming rate %.3f below one CAS a cycle", rate));
+    end
+  endtask
+
+  // Random mix with chained lines, RMWs, scrubs and refresh
+  task automatic test_random(int unsigned count, int unsigned rows, int unsigned cols);
+    begin_phase($sformatf("random mix %0d", count));
+    insert_gap_pct = 20;
+    err_pct        = 20;
+    for (int i = 0; i < count; i++) begin
+      pending_q.push_back(random_req(rows, cols, 35, 15));
+    end
+    wait_until_idle(200000);
+    $display("[tb]   completed %0d, longest wait %0d cycles, refreshes %0d", completed, max_wait,
+             ref_count);
+    check(max_wait <= age_bound, $sformatf("wait %0d past the age bound %0d", max_wait, age_bound));
+  endtask
+
+  // Lone write, then a read of the same line with nothing else queued
+  task automatic test_lone_write();
+    int unsigned first;
+    begin_phase("lone write then chained reads");
+    insert_gap_pct = 0;
+    first = next_serial;
+    pending_q.push_back(make_req(OP_WRITE, 0, 0, 1, 9, 3, 0, 0));
+    pending_q.push_back(make_req(OP_READ, 0, 0, 1, 9, 3, 0, 1));
+    pending_q.push_back(make_req(OP_READ, 0, 0, 1, 9, 3, 0, 2));
+    wait_until_idle(2000);
+    for (int unsigned s = first; s < first + 3; s++) begin
+      check(wait_of.exists(s) && (wait_of[s] < 120), $sformatf(
+            "lone chain entry %0d waited %0d", s, wait_of.exists(s) ? wait_of[s] : -1));
+    end
+  endtask
+
+  // Higher-class row hits stream into one bank while a class-0 entry needs
+  // another row. Its PRE waits until it turns urgent, after which the hits
+  // below it are held back until the PRE has issued.
+  task automatic test_hit_flood();
+    int unsigned victim;
+    logic [11:0] saved_escal;
+    begin_phase("row-hit flood against a row miss");
+    saved_escal = cfg_bus.cfg.sched.escal_time;
+    cfg_bus.cfg.sched.escal_time = '0;
+    insert_gap_pct = 0;
+    for (int i = 0; i < 40; i++) begin
+      pending_q.push_back(make_req(OP_READ, 0, 0, 0, 7, i % 128, 2, 1));
+    end
+    victim = next_serial + 40;
+    for (int i = 0; i < 2000; i++) begin
+      if (i == 0) begin
+        pending_q.push_back(make_req(OP_READ, 0, 0, 0, 8, 1, 0, 0));
+      end
+      pending_q.push_back(make_req(OP_READ, 0, 0, 0, 7, (i + 40) % 128, 2, 1));
+    end
+    wait_until_idle(100000);
+    $display("[tb]   row miss waited %0d cycles", wait_of.exists(victim) ? wait_of[victim] : -1);
+    check(wait_of.exists(victim) && (wait_of[victim] > longint'(cfg_bus.cfg.sched.age_thresh)),
+          "row miss served before it was urgent, the flood did not hold it");
+    check(wait_of.exists(victim
+          ) && (wait_of[victim] <= longint'(cfg_bus.cfg.sched.age_thresh) + 40),
+          "urgent row miss not served within 40 cycles of turning urgent");
+    cfg_bus.cfg.sched.escal_time = saved_escal;
+  endtask
+
+  // Reads stream while one write blocks a read of its line. Write mode is
+  // entered for the write and must not be left at the low watermark before
+  // the write has issued.
+  task automatic test_blocking_write(int unsigned read_cls);
+    int unsigned write_serial;
+    int unsigned read_serial;
+    int unsigned lone_serial;
+    begin_phase($sformatf("write blocking a class-%0d read under read traffic", read_cls));
+    insert_gap_pct = 0;
+    cfg_bus.cfg.sched.wm_low = (ENTRIES > 8) ? 6'd4 : 6'd1;
+    write_serial = 0;
+    read_serial = 0;
+    lone_serial = 0;
+    for (int i = 0; i < 1500; i++) begin
+      int unsigned bank_no;
+      bank_no = (i % (BANKS > 2 ? BANKS - 1 : 1)) + 1;
+      if (i == 100) begin
+        write_serial = next_serial + i;
+        read_serial  = next_serial + i + 1;
+        pending_q.push_back(make_req(OP_WRITE, 0, 0, 0, 3, 3, 0, 2));
+        pending_q.push_back(make_req(OP_READ, 0, 0, 0, 3, 3, read_cls, 3));
+      end
+      if (i == 600) begin
+        lone_serial = next_serial + i + 2;
+        pending_q.push_back(make_req(OP_WRITE, 0, 0, 0, 4, 9, 0, 2));
+      end
+      pending_q.push_back(make_req(OP_READ, 0, bank_no / 4, bank_no % 4, 2, i % 128, 0, 0));
+    end
+    wait_until_idle(100000);
+    $display("[tb]   blocking write %0d, blocked read %0d, lone write %0d cycles", wait_of.exists(
+             write_serial) ? wait_of[write_serial] : -1, wait_of.exists(read_serial
+             ) ? wait_of[read_serial] : -1, wait_of.exists(lone_serial
+             ) ? wait_of[lone_serial] : -1);
+    check(wait_of.exists(write_serial) && (wait_of[write_serial] < 100),
+          "blocking write waited 100 cycles or more");
+    check(wait_of.exists(read_serial) && (wait_of[read_serial] < 120),
+          "read behind a write waited 120 cycles or more");
+    check(wait_of.exists(lone_serial
+          ) && (wait_of[lone_serial] <= longint'(cfg_bus.cfg.sched.age_thresh) + 60),
+          "lone write not served within 60 cycles of turning urgent");
+    cfg_bus.cfg.sched.wm_low = 6'(ENTRIES / 12);
+  endtask
+
+  // Partial writes from port 0 against read streams from the other ports.
+  // The write phases need write mode, which the reads never ask for.
+  task automatic test_rmw_against_reads();
+    int unsigned first;
+    longint worst;
+    begin_phase("partial writes against three read streams");
+    insert_gap_pct = 0;
+    err_pct        = 10;
+    first          = next_serial;
+    for (int i = 0; i < 1500; i++) begin
+      int unsigned bank_no;
+      bank_no = i % BANKS;
+      if ((i % 75) == 10) begin
+        pending_q.push_back(make_req(
+                            OP_PWRITE, RANKS - 1, bank_no / 4, bank_no % 4, 12, i % 128, 0, 0));
+      end
+      pending_q.push_back(make_req(OP_READ, 0, bank_no / 4, bank_no % 4, 13, i % 128, 0, 1 + (i % 3)
+                          ));
+    end
+    wait_until_idle(100000);
+    worst = 0;
+    for (int unsigned s = first; s < next_serial; s++) begin
+      if (wait_of.exists(s) && (wait_of[s] > worst)) begin
+        worst = wait_of[s];
+      end
+    end
+    $display("[tb]   longest wait %0d cycles", worst);
+    check(worst <= longint'(cfg_bus.cfg.sched.age_thresh) + 100,
+          "partial write or read not served within 100 cycles of the threshold");
+  endtask
+
+  // Reads and writes to the banks of one bank group, all row hits
+  task automatic test_same_group();
+    begin_phase("one bank group, read and write hits");
+    insert_gap_pct = 0;
+    for (int i = 0; i < 600; i++) begin
+      pending_q.push_back(make_req(
+                          ((i / 40) % 2) ? OP_WRITE : OP_READ,
+                          0,
+                          0,
+                          i % (BANKS > 4 ? 4 : BANKS),
+                          6,
+                          i % 128,
+                          0,
+                          i % NUM_PORTS
+                          ));
+    end
+    wait_until_idle(20000);
+  endtask
+
+  // A cancelled RMW releases the read chained behind it
+  task automatic test_cancel();
+    req_t r;
+    int unsigned read_serial;
+    begin_phase("cancelled RMW releases its successor");
+    insert_gap_pct = 0;
+    r = make_req(OP_PWRITE, 0, 0, 1, 4, 6, 0, 0);
+    r.status = RD_UNCORR;
+    pending_q.push_back(r);
+    read_serial = next_serial + 1;
+    pending_q.push_back(make_req(OP_READ, 0, 0, 1, 4, 6, 0, 1));
+    r = make_req(OP_SCRUB, 0, 0, 1, 4, 6, 0, SRC_SCRUB);
+    r.status = RD_OK;
+    pending_q.push_back(r);
+    pending_q.push_back(make_req(OP_WRITE, 0, 0, 1, 4, 6, 0, 2));
+    wait_until_idle(5000);
+    check(wait_of.exists(read_serial), "read behind a cancelled RMW never issued");
+  endtask
+
+  // Self-refresh, power-down and a read straight after exit
+  task automatic test_power();
+    int unsigned all;
+    begin_phase("power states and maintenance");
+    all = 1;
+    push_init(MNT_SRE, all, 30, 1'b1);
+    push_init(MNT_SRX, all, 0, 1'b0);
+    wait_until_idle(20000);
+    for (int i = 0; i < 8; i++) begin
+      pending_q.push_back(make_req(OP_READ, 0, 0, i % 2, 11, i, 0, 0));
+    end
+    push_init(MNT_ZQCS, all, 0, 1'b1);
+    push_init(MNT_PDE, all, 20, 1'b0);
+    push_init(MNT_PDX, all, 0, 1'b0);
+    wait_until_idle(20000);
+  endtask
+
+  initial begin
+    void'($value$plusargs("dump=%d", dump_at));
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    errors      = 0;
+    cycle       = 0;
+    next_serial = 0;
+    ref_period  = 0;
+    ref_rank    = 0;
+    ref_count   = 0;
+    init_count  = 0;
+    measure     = 1'b0;
+    err_pct     = 0;
+    phase_name  = "setup";
+    clear_models();
+    config_ddr4($test$plusargs("short"));
+    age_bound = 400 + 700;
+
+    apply_reset(4);
+    bring_up();
+
+    test_stream(1'b0);
+    test_stream(1'b1);
+    test_lone_write();
+    test_cancel();
+    test_same_group();
+    test_rmw_against_reads();
+    test_blocking_write(CLASS_TOP);
+    test_blocking_write(0);
+    test_hit_flood();
+
+    ref_period = 3000;
+    ref_next   = cycle + 100;
+    test_random(3000, 4, 8);
+    test_random(2000, 64, 128);
+
+    begin_phase("reset in mid traffic");
+    for (int i = 0; i < 300; i++) begin
+      pending_q.push_back(random_req(4, 8, 35, 15));
+    end
+    repeat (150) @(negedge clk);
+    ref_period = 0;
+    apply_reset(3);
+    bring_up();
+    ref_period = 3000;
+    ref_next   = cycle + 50;
+    test_random(1500, 8, 16);
+
+    ref_period = 0;
+    wait_until_idle(10000);
+    test_power();
+
+    cfg_bus.cfg.sched.page_policy = PAGE_CLOSED;
+    test_random(800, 8, 16);
+    cfg_bus.cfg.sched.page_policy = PAGE_ADAPTIVE;
+    test_random(800, 8, 16);
+
+    begin_phase("summary");
+    check(u_ref.errors == 0, $sformatf("%0d reference timing violations", u_ref.errors));
+    $display("[tb] commands checked %0d, refreshes %0d, maintenance %0d", u_ref.commands,
+             ref_count, init_count);
+    if (errors == 0) begin
+      $display("[tb] PASS ENTRIES=%0d RANKS=%0d BANKS=%0d seed=%0d", ENTRIES, RANKS, BANKS, seed);
+    end else begin
+      $display("[tb] FAIL %0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #50ms;
+    $display("[tb] FAIL watchdog");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,41 @@
+# ============================================================================
+# unit.mk : scheduler and timing engine unit testbench
+# ============================================================================
+# Run from the repository root: make -f dv/unit/sched/unit.mk run
+
+SCHED_BUILD ?= build/sched
+SCHED_FILES := dv/unit/sched/files.f
+SCHED_SEEDS ?= 1 2
+
+SCHED_VFLAGS := --binary --timing --assert -j 2 --x-assign fast --x-initial unique \
+                --unroll-count 8 -MAKEFLAGS OPT_FAST=-O1 --top-module tdmc_sched_tb \
+                -Wno-fatal -Wno-lint -Wno-style
+
+SCHED_SRCS := $(shell grep -v '^//' $(SCHED_FILES))
+
+.PHONY: run build clean
+
+build: $(SCHED_BUILD)/full/sim $(SCHED_BUILD)/proof/sim
+
+$(SCHED_BUILD)/full/sim: $(SCHED_FILES) $(SCHED_SRCS)
+	verilator $(SCHED_VFLAGS) -f $(SCHED_FILES) -Mdir $(SCHED_BUILD)/full -o sim
+
+$(SCHED_BUILD)/proof/sim: $(SCHED_FILES) $(SCHED_SRCS)
+	verilator $(SCHED_VFLAGS) -GENTRIES=8 -GRANKS=1 -GBANKS=2 -f $(SCHED_FILES) \
+	    -Mdir $(SCHED_BUILD)/proof -o sim
+
+# Every run must print PASS. Random initial state comes from the seed.
+run: build
+	@set -e; for s in $(SCHED_SEEDS); do \
+	  $(SCHED_BUILD)/full/sim +seed=$$s +verilator+rand+reset+2 +verilator+seed+$$s \
+	      > $(SCHED_BUILD)/full_$$s.log 2>&1 || true; \
+	  grep -E '^\[tb\] (PASS|FAIL)|Error' $(SCHED_BUILD)/full_$$s.log | head -5; \
+	  grep -q '^\[tb\] PASS' $(SCHED_BUILD)/full_$$s.log; \
+	  $(SCHED_BUILD)/proof/sim +seed=$$s +short +verilator+rand+reset+2 +verilator+seed+$$s \
+	      > $(SCHED_BUILD)/proof_$$s.log 2>&1 || true; \
+	  grep -E '^\[tb\] (PASS|FAIL)|Error' $(SCHED_BUILD)/proof_$$s.log | head -5; \
+	  grep -q '^\[tb\] PASS' $(SCHED_BUILD)/proof_$$s.log; \
+	done
+
+clean:
+	rm -rf $(SCHED_BUILD)/full $(SCHED_BUILD)/proof

@@ -1,0 +1,41 @@
+// ============================================================================
+// tdmc_sched_bind.sv : binds the scheduler checker into the scheduler
+// ============================================================================
+bind tdmc_sched tdmc_sched_chk #(
+    .ENTRIES(ENTRIES),
+    .RANKS  (RANKS)
+) u_sched_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cfg              (csr.cfg),
+    .insert_valid     (queue.insert_valid),
+    .insert_idx       (queue.insert_idx),
+    .insert_pred_valid(insert_pred_valid),
+    .insert_pred      (queue.insert_entry.pred),
+    .retire_valid     (retire_valid),
+    .retire_idx       (retire_idx),
+    .valid            (valid),
+    .pred_wait        (pred_wait),
+    .waiting          (waiting),
+    .entry            (entry),
+    .older            (older),
+    .result_valid     (rd_result.valid),
+    .result_info      (rd_result.info),
+    .act_ok           (bank.act_ok),
+    .pre_ok           (bank.pre_ok),
+    .rd_ok            (bank.rd_ok),
+    .wr_ok            (bank.wr_ok),
+    .prea_ok          (bank.prea_ok),
+    .mnt_ok           (bank.mnt_ok),
+    .act              (cmd.act),
+    .pre              (cmd.pre),
+    .cas              (cmd.cas),
+    .mnt              (cmd.mnt),
+    .rank_block       (rank_block),
+    .init_req         (maint_init.req),
+    .init_cmd         (maint_init.cmd),
+    .init_gnt         (maint_init.gnt),
+    .ref_req          (maint_ref.req),
+    .ref_cmd          (maint_ref.cmd),
+    .ref_gnt          (maint_ref.gnt)
+);

@@ -1,0 +1,300 @@
+// ============================================================================
+// tdmc_sched_chk.sv : scheduler queue, pick and handshake assertions
+// ============================================================================
+module tdmc_sched_chk
+  import tdmc_pkg::*;
+// verilator lint_off UNUSEDSIGNAL
+// The checker observes a subset of the configuration and command fields.
+#(
+    parameter int unsigned ENTRIES = NUM_ENTRIES,
+    parameter int unsigned RANKS   = MAX_RANKS
+) (
+    input logic clk,
+    input logic rst_n,
+    input cfg_t cfg,
+
+    // Queue
+    input logic                                insert_valid,
+    input logic     [ENTRY_W-1:0]              insert_idx,
+    input logic                                insert_pred_valid,
+    input logic     [ENTRY_W-1:0]              insert_pred,
+    input logic     [        1:0]              retire_valid,
+    input logic     [        1:0][ENTRY_W-1:0] retire_idx,
+    input logic     [ENTRIES-1:0]              valid,
+    input logic     [ENTRIES-1:0]              pred_wait,
+    input logic     [ENTRIES-1:0]              waiting,
+    input entry_t   [ENTRIES-1:0]              entry,
+    input logic     [ENTRIES-1:0][ENTRIES-1:0] older,
+    input logic                                result_valid,
+    input rd_info_t                            result_info,
+
+    // Masks and commands
+    input logic     [NUM_BANKS-1:0]       act_ok,
+    input logic     [NUM_BANKS-1:0]       pre_ok,
+    input logic     [NUM_BANKS-1:0]       rd_ok,
+    input logic     [NUM_BANKS-1:0]       wr_ok,
+    input logic     [MAX_RANKS-1:0]       prea_ok,
+    input logic     [MAX_RANKS-1:0][15:0] mnt_ok,
+    input act_cmd_t                       act,
+    input pre_cmd_t                       pre,
+    input cas_cmd_t                       cas,
+    input mnt_cmd_t                       mnt,
+    input logic     [MAX_RANKS-1:0]       rank_block,
+
+    // Maintenance sources
+    input logic     init_req,
+    input mnt_cmd_t init_cmd,
+    input logic     init_gnt,
+    input logic     ref_req,
+    input mnt_cmd_t ref_cmd,
+    input logic     ref_gnt
+);
+
+  function automatic logic bit_at(logic [ENTRIES-1:0] vector, logic [ENTRY_W-1:0] idx);
+    for (int j = 0; j < ENTRIES; j++) begin
+      if (ENTRY_W'(j) == idx) begin
+        return vector[j];
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // ==========================================================================
+  // History registers
+  // ==========================================================================
+  logic [NUM_BANKS-1:0]       act_ok_q;
+  logic [NUM_BANKS-1:0]       pre_ok_q;
+  logic [NUM_BANKS-1:0]       rd_ok_q;
+  logic [NUM_BANKS-1:0]       wr_ok_q;
+  logic [MAX_RANKS-1:0]       prea_ok_q;
+  logic [MAX_RANKS-1:0][15:0] mnt_ok_q;
+  logic [MAX_RANKS-1:0]       block_q;
+  logic [  ENTRIES-1:0]       valid_q;
+  logic [  ENTRIES-1:0][19:0] wait_cycles;
+  logic [         19:0]       age_cap;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      act_ok_q  <= '0;
+      pre_ok_q  <= '0;
+      rd_ok_q   <= '0;
+      wr_ok_q   <= '0;
+      prea_ok_q <= '0;
+      mnt_ok_q  <= '0;
+      block_q   <= '0;
+      valid_q   <= '0;
+    end else begin
+      act_ok_q  <= act_ok;
+      pre_ok_q  <= pre_ok;
+      rd_ok_q   <= rd_ok;
+      wr_ok_q   <= wr_ok;
+      prea_ok_q <= prea_ok;
+      mnt_ok_q  <= mnt_ok;
+      block_q   <= rank_block;
+      valid_q   <= valid;
+    end
+  end
+
+  // ==========================================================================
+  // Age cap
+  // ==========================================================================
+  // The cap is age_thresh plus a margin of (ENTRIES + 2 min_batch) slots of
+  // one full row cycle each, two refresh cycle times and one self-refresh
+  // exit. Cycles in which the rank of the entry is blocked are not counted.
+  always_comb begin
+    logic [19:0] row_cycle;
+    logic [19:0] slot;
+    logic [19:0] wl_wr;
+    logic [19:0] xs_max;
+    wl_wr = 20'(cfg.timing.al) + 20'(cfg.timing.cwl) + 20'd4 + 20'(cfg.timing.t_wr);
+    row_cycle = ((20'(cfg.timing.t_ras) > wl_wr) ? 20'(cfg.timing.t_ras) : wl_wr) +
+        20'(cfg.timing.t_rp) + 20'(cfg.timing.t_rcd) + 20'(cfg.timing.t_faw) +
+        20'(cfg.timing.t_rtw) + wl_wr - 20'(cfg.timing.t_wr) + 20'(cfg.timing.t_wtr_l);
+    slot = ((row_cycle + 20'd3) >> 2) + 20'd4;
+    xs_max = (cfg.timing.t_xsdll > cfg.timing.t_xs) ? 20'(cfg.timing.t_xsdll) :
+        20'(cfg.timing.t_xs);
+    age_cap = 20'(cfg.sched.age_thresh) + slot * (20'(ENTRIES) + 20'(2 * cfg.sched.min_batch)) +
+        ((20'(cfg.timing.t_rfc) + 20'd3) >> 1) + ((xs_max + 20'd3) >> 2) + 20'd8;
+  end
+
+  logic [ENTRIES-1:0][ENTRIES-1:0] older_col;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int j = 0; j < ENTRIES; j++) begin
+        older_col[i][j] = older[j][i];
+      end
+    end
+  end
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_age
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        wait_cycles[i] <= '0;
+      end else if (insert_valid && (insert_idx == ENTRY_W'(i))) begin
+        wait_cycles[i] <= '0;
+      end else if (valid[i] && !rank_block[entry[i].addr.rank] && (wait_cycles[i] != '1)) begin
+        wait_cycles[i] <= wait_cycles[i] + 20'd1;
+      end
+    end
+
+    a_age_cap :
+    assert property (@(posedge clk) disable iff (!rst_n) !valid[i] || (wait_cycles[i] <= age_cap))
+    else $error("entry %0d waited past the age cap", i);
+
+    // A retire this cycle may still name the predecessor of a waiting entry
+    a_pred_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !pred_wait[i] || (retire_valid[0] && (retire_idx[0] == entry[i].pred)) ||
+        (retire_valid[1] && (retire_idx[1] == entry[i].pred)) ||
+        ((entry[i].pred < ENTRY_W'(ENTRIES)) && (entry[i].pred != ENTRY_W'(i)) &&
+         bit_at(
+        valid, entry[i].pred
+    ) && bit_at(
+        older_col[i], entry[i].pred
+    )))
+    else $error("entry %0d waits on an invalid or younger entry", i);
+  end
+
+  // ==========================================================================
+  // Insert, retire and read results
+  // ==========================================================================
+  a_insert_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !insert_valid || ((insert_idx < ENTRY_W'(ENTRIES)) && !bit_at(
+      valid, insert_idx
+  )))
+  else $error("insert into a busy or missing entry");
+
+  a_insert_pred :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(insert_valid && insert_pred_valid) ||
+      ((insert_pred < ENTRY_W'(ENTRIES)) && (insert_pred != insert_idx) && bit_at(
+      valid, insert_pred
+  )))
+  else $error("insert waits on an invalid entry");
+
+  a_retire_valid0 :
+  assert property (@(posedge clk) disable iff (!rst_n) !retire_valid[0] || bit_at(
+      valid_q, retire_idx[0]
+  ))
+  else $error("retire[0] of an entry that was not queued");
+
+  a_retire_valid1 :
+  assert property (@(posedge clk) disable iff (!rst_n) !retire_valid[1] || bit_at(
+      valid_q, retire_idx[1]
+  ))
+  else $error("retire[1] of an entry that was not queued");
+
+  a_retire_twice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(retire_valid[0] && retire_valid[1] && (retire_idx[0] == retire_idx[1])))
+  else $error("one entry retired twice");
+
+  a_result_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(result_valid && ((result_info.tag.op == OP_PWRITE) || (result_info.tag.op == OP_SCRUB))) ||
+      bit_at(
+      waiting, result_info.tag.entry
+  ))
+  else $error("read result for an entry not waiting for one");
+
+  // ==========================================================================
+  // Every command was legal in the masks of its pick cycle
+  // ==========================================================================
+  a_act_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) !act.valid || act_ok_q[flat_bank(
+      act.rank, act.bg, act.ba
+  )])
+  else $error("ACT issued against its mask");
+
+  a_pre_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pre.valid || (pre.all ? prea_ok_q[pre.rank] : pre_ok_q[flat_bank(
+      pre.rank, pre.bg, pre.ba
+  )]))
+  else $error("PRE issued against its mask");
+
+  a_cas_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) !cas.valid || (cas.write ? wr_ok_q[flat_bank(
+      cas.rank, cas.bg, cas.ba
+  )] : rd_ok_q[flat_bank(
+      cas.rank, cas.bg, cas.ba
+  )]))
+  else $error("CAS issued against its mask");
+
+  for (genvar r = 0; r < RANKS; r++) begin : g_rank
+    a_mnt_legal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(mnt.valid && mnt.rank_mask[r]) || mnt_ok_q[r][mnt.op])
+    else $error("maintenance command issued against its mask");
+
+    a_block_act :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(act.valid && (act.rank == RANK_W'(r)) && block_q[r]))
+    else $error("ACT to a blocked rank");
+
+    a_block_cas :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(cas.valid && (cas.rank == RANK_W'(r)) && block_q[r]))
+    else $error("CAS to a blocked rank");
+  end
+
+  // ==========================================================================
+  // Picks of one cycle
+  // ==========================================================================
+  a_pre_act :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(pre.valid && act.valid && (pre.rank == act.rank) &&
+        (pre.all || ({pre.bg, pre.ba} == {act.bg, act.ba}))))
+  else $error("PRE and ACT to one bank in one cycle");
+
+  a_pre_cas :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(pre.valid && cas.valid && (pre.rank == cas.rank) &&
+        (pre.all || ({pre.bg, pre.ba} == {cas.bg, cas.ba}))))
+  else $error("PRE and CAS to one bank in one cycle");
+
+  a_mnt_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(mnt.valid && ((act.valid && mnt.rank_mask[act.rank]) ||
+                      (pre.valid && mnt.rank_mask[pre.rank]) ||
+                      (cas.valid && mnt.rank_mask[cas.rank]))))
+  else $error("maintenance command shares its rank with another command");
+
+  // ==========================================================================
+  // Maintenance handshake
+  // ==========================================================================
+  a_gnt_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n) (init_gnt || ref_gnt) == mnt.valid)
+  else $error("grant and maintenance command out of step");
+
+  a_gnt_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(init_gnt && ref_gnt))
+  else $error("two maintenance grants in one cycle");
+
+  a_init_gnt_req :
+  assert property (@(posedge clk) disable iff (!rst_n) init_gnt |-> init_req)
+  else $error("init grant without a request");
+
+  a_ref_gnt_req :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_gnt |-> ref_req)
+  else $error("refresh grant without a request");
+
+  a_init_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (init_req && !init_gnt) |=> (init_req && $stable(
+      init_cmd
+  )))
+  else $error("init request changed before its grant");
+
+  a_ref_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ref_req && !ref_gnt) |=> (ref_req && $stable(
+      ref_cmd
+  )))
+  else $error("refresh request changed before its grant");
+
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule

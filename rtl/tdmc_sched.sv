@@ -1,0 +1,453 @@
+// ============================================================================
+// tdmc_sched.sv : 48-entry reordering command scheduler
+// ============================================================================
+module tdmc_sched
+  import tdmc_pkg::*;
+#(
+    parameter int unsigned ENTRIES = NUM_ENTRIES,
+    parameter int unsigned RANKS   = MAX_RANKS,
+    // verilator lint_off UNUSEDPARAM
+    // Kept for the top-level parameter list. Entries carry flat bank
+    // indices, so the bank count per rank does not change the logic here.
+    parameter int unsigned BANKS   = BANKS_PER_RANK
+    // verilator lint_on UNUSEDPARAM
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+           tdmc_cfg_if.unit                       csr,
+           tdmc_queue_if.sched                    queue,
+           tdmc_bank_if.sched                     bank,
+           tdmc_cmd_if.sched                      cmd,
+           tdmc_maint_if.sched                    maint_ref,
+           tdmc_maint_if.sched                    maint_init,
+           tdmc_rd_result_if.sink                 rd_result,
+    output logic                  [MAX_RANKS-1:0] rank_pending,
+    output logic                                  bus_idle
+);
+
+  localparam int unsigned DRAIN_W = 8;
+
+  // Urgent entries share the top key value so that age alone orders them.
+  // The other entries rank by class.
+  localparam int unsigned KEY_W = CLASS_W + 1;
+  localparam logic [KEY_W-1:0] KEY_URGENT = {1'b1, {CLASS_W{1'b0}}};
+
+  // ==========================================================================
+  // Entry state
+  // ==========================================================================
+  entry_t [  ENTRIES-1:0]                  entry;
+  logic   [  ENTRIES-1:0]                  valid;
+  logic   [  ENTRIES-1:0]                  ready;
+  logic   [  ENTRIES-1:0]                  pred_wait;
+  logic   [  ENTRIES-1:0]                  waiting;
+  logic   [  ENTRIES-1:0]                  want_read;
+  logic   [  ENTRIES-1:0]                  want_write;
+  logic   [  ENTRIES-1:0]                  rmw_read;
+  logic   [  ENTRIES-1:0]                  urgent;
+  logic   [  ENTRIES-1:0][    CLASS_W-1:0] cls;
+  logic   [  ENTRIES-1:0]                  blocks_read;
+  logic   [  ENTRIES-1:0][FLAT_BANK_W-1:0] entry_bank;
+  logic   [  ENTRIES-1:0]                  row_open;
+  logic   [  ENTRIES-1:0]                  row_hit;
+  logic   [  ENTRIES-1:0]                  final_cas;
+  logic   [  ENTRIES-1:0]                  cancel;
+  logic   [  ENTRIES-1:0]                  cas_picked;
+  logic   [  ENTRIES-1:0]                  inherit_urgent;
+  logic   [  ENTRIES-1:0][    CLASS_W-1:0] inherit_cls;
+  logic   [  ENTRIES-1:0]                  inherit_read;
+  logic   [  ENTRIES-1:0][    ENTRIES-1:0] older;
+
+  logic   [          1:0]                  retire_valid;
+  logic   [          1:0][    ENTRY_W-1:0] retire_idx;
+  logic                                    insert_pred_valid;
+  logic                                    mode_write;
+  logic   [MAX_RANKS-1:0]                  rank_block;
+
+  always_comb begin
+    insert_pred_valid = queue.insert_entry.pred_valid;
+    for (int k = 0; k < 2; k++) begin
+      if (retire_valid[k] && (retire_idx[k] == queue.insert_entry.pred)) begin
+        insert_pred_valid = 1'b0;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
+    logic insert_en;
+    logic result_en;
+
+    assign insert_en = queue.insert_valid && (queue.insert_idx == ENTRY_W'(i));
+    assign result_en = rd_result.valid && (rd_result.info.tag.entry == ENTRY_W'(i)) &&
+        ((rd_result.info.tag.op == OP_PWRITE) || (rd_result.info.tag.op == OP_SCRUB));
+
+    tdmc_sched_entry u_entry (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .insert_en        (insert_en),
+        .insert_entry     (queue.insert_entry),
+        .insert_pred_valid(insert_pred_valid),
+        .retire_valid     (retire_valid),
+        .retire_idx       (retire_idx),
+        .cas_picked       (cas_picked[i]),
+        .result_en        (result_en),
+        .result_status    (rd_result.info.status),
+        .age_thresh       (csr.cfg.sched.age_thresh),
+        .escal_time       (csr.cfg.sched.escal_time),
+        .inherit_urgent   (inherit_urgent[i]),
+        .inherit_cls      (inherit_cls[i]),
+        .inherit_read     (inherit_read[i]),
+        .bank_open        (bank.open),
+        .bank_row         (bank.open_row),
+        .valid            (valid[i]),
+        .entry            (entry[i]),
+        .ready            (ready[i]),
+        .pred_wait        (pred_wait[i]),
+        .waiting          (waiting[i]),
+        .want_read        (want_read[i]),
+        .want_write       (want_write[i]),
+        .rmw_read         (rmw_read[i]),
+        .urgent           (urgent[i]),
+        .cls              (cls[i]),
+        .blocks_read      (blocks_read[i]),
+        .bank             (entry_bank[i]),
+        .row_open         (row_open[i]),
+        .row_hit          (row_hit[i]),
+        .final_cas        (final_cas[i]),
+        .cancel           (cancel[i])
+    );
+  end
+
+  tdmc_age_matrix #(
+      .ENTRIES(ENTRIES)
+  ) u_age (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .insert_valid(queue.insert_valid),
+      .insert_idx  (queue.insert_idx),
+      .older       (older)
+  );
+
+  // ==========================================================================
+  // Priority inheritance along the chain
+  // ==========================================================================
+  // Every entry waiting on entry x lends x its class and urgency. The result
+  // is registered, so a longer chain passes it on one link per cycle.
+  logic [ENTRIES-1:0][ENTRIES-1:0] waits_on;
+  logic [CLASS_TOP:1][ENTRIES-1:0] cls_at_least;
+
+  always_comb begin
+    for (int level = 1; level <= CLASS_TOP; level++) begin
+      for (int y = 0; y < ENTRIES; y++) begin
+        cls_at_least[level][y] = (cls[y] >= CLASS_W'(level));
+      end
+    end
+  end
+
+  for (genvar x = 0; x < ENTRIES; x++) begin : g_inherit
+    logic [CLASS_TOP:1] lent;
+
+    for (genvar y = 0; y < ENTRIES; y++) begin : g_succ
+      assign waits_on[x][y] = pred_wait[y] && (entry[y].pred == ENTRY_W'(x));
+    end
+
+    for (genvar level = 1; level <= CLASS_TOP; level++) begin : g_level
+      assign lent[level] = |(waits_on[x] & cls_at_least[level]);
+    end
+
+    assign inherit_urgent[x] = |(waits_on[x] & urgent);
+    assign inherit_read[x]   = |(waits_on[x] & (want_read | blocks_read));
+
+    always_comb begin
+      inherit_cls[x] = '0;
+      for (int level = 1; level <= CLASS_TOP; level++) begin
+        if (lent[level]) begin
+          inherit_cls[x] = CLASS_W'(level);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 1: eligibility
+  // ==========================================================================
+  logic [ENTRIES-1:0]            s1_cas;
+  logic [ENTRIES-1:0]            s1_act;
+  logic [ENTRIES-1:0]            s1_pre;
+  logic [ENTRIES-1:0]            s1_write;
+  logic [ENTRIES-1:0][KEY_W-1:0] s1_key;
+  logic [ENTRIES-1:0]            s1_ap;
+  logic [ENTRIES-1:0]            s1_final;
+
+  logic [ENTRIES-1:0][KEY_W-1:0] key;
+  logic [ENTRIES-1:0]            pressing;
+  logic [ENTRIES-1:0]            cas_ready;
+  logic [ENTRIES-1:0]            pre_need;
+  logic [ENTRIES-1:0]            act_need;
+  logic [ENTRIES-1:0]            in_mode;
+  logic [ENTRIES-1:0]            pre_blocked;
+  logic [ENTRIES-1:0]            withheld;
+  logic [ENTRIES-1:0]            other_hit;
+  logic [ENTRIES-1:0]            auto_pre;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      key[i]       = urgent[i] ? KEY_URGENT : {1'b0, cls[i]};
+      pressing[i]  = urgent[i] || (cls[i] == CLASS_W'(CLASS_TOP));
+      cas_ready[i] = ready[i] && row_hit[i];
+      pre_need[i]  = ready[i] && row_open[i] && !row_hit[i];
+      act_need[i]  = ready[i] && !row_open[i];
+      in_mode[i]   = (want_write[i] == mode_write);
+    end
+  end
+
+  // An entry j ranks above i on the same bank when its key is higher, or
+  // equal and j is older. Hits above a row miss hold its PRE back, and an
+  // urgent or top-class miss holds back the CASs of the hits below it until
+  // its PRE has issued, so a stream of hits cannot keep tRTP running. In
+  // the same way a pressing hit holds back the CASs below it to the other
+  // rank, which would otherwise keep the rank switch gap running. Rows
+  // are opened and closed only for the current direction, because a row
+  // opened for the other one would be closed again before its CAS.
+  logic [ENTRIES-1:0][ENTRIES-1:0] blocks_pre;
+  logic [ENTRIES-1:0][ENTRIES-1:0] holds_cas;
+  logic [ENTRIES-1:0][ENTRIES-1:0] hits_too;
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_row
+    for (genvar j = 0; j < ENTRIES; j++) begin : g_col
+      if (i == j) begin : g_self
+        assign blocks_pre[i][j] = 1'b0;
+        assign holds_cas[i][j]  = 1'b0;
+        assign hits_too[i][j]   = 1'b0;
+      end else begin : g_other
+        logic same_bank;
+        logic other_rank;
+        logic above;
+
+        assign same_bank = (entry_bank[j] == entry_bank[i]);
+        assign other_rank = (entry[j].addr.rank != entry[i].addr.rank);
+        assign above = (key[j] > key[i]) || ((key[j] == key[i]) && older[j][i]);
+
+        assign blocks_pre[i][j] = same_bank && cas_ready[j] && in_mode[j] && above;
+        assign holds_cas[i][j]  = above && in_mode[j] && pressing[j] &&
+            ((same_bank && pre_need[j]) ||
+             (other_rank && cas_ready[j] && !rank_block[entry[j].addr.rank]));
+        assign hits_too[i][j] = same_bank && row_hit[j];
+      end
+    end
+
+    assign pre_blocked[i] = |blocks_pre[i];
+    assign withheld[i]    = |holds_cas[i];
+    assign other_hit[i]   = |hits_too[i];
+  end
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      case (csr.cfg.sched.page_policy)
+        PAGE_CLOSED:   auto_pre[i] = 1'b1;
+        PAGE_ADAPTIVE: auto_pre[i] = !other_hit[i] && !rmw_read[i];
+        default:       auto_pre[i] = 1'b0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_cas   <= '0;
+      s1_act   <= '0;
+      s1_pre   <= '0;
+      s1_write <= '0;
+      s1_key   <= '0;
+      s1_ap    <= '0;
+      s1_final <= '0;
+    end else begin
+      s1_cas   <= cas_ready & ~withheld;
+      s1_act   <= act_need & in_mode;
+      s1_pre   <= pre_need & in_mode & ~pre_blocked;
+      s1_write <= want_write;
+      s1_key   <= key;
+      s1_ap    <= auto_pre;
+      s1_final <= final_cas;
+    end
+  end
+
+  // ==========================================================================
+  // Read/write mode
+  // ==========================================================================
+  logic [ENTRIES-1:0]             rd_issuable;
+  logic [ENTRIES-1:0]             wr_issuable;
+  logic [ENTRIES-1:0][ SRC_W-1:0] entry_src;
+  logic [ENTRIES-1:0]             top_class;
+  logic [ENTRIES-1:0][RANK_W-1:0] entry_rank;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      rd_issuable[i] = ready[i] && want_read[i];
+      wr_issuable[i] = ready[i] && want_write[i];
+      entry_src[i]   = entry[i].src;
+      top_class[i]   = (cls[i] == CLASS_W'(CLASS_TOP));
+      entry_rank[i]  = entry[i].addr.rank;
+    end
+  end
+
+  tdmc_sched_mode #(
+      .ENTRIES(ENTRIES)
+  ) u_mode (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wm_high     (csr.cfg.sched.wm_high),
+      .wm_low      (csr.cfg.sched.wm_low),
+      .min_batch   (csr.cfg.sched.min_batch),
+      .wr_idle_exit(csr.cfg.sched.wr_idle_exit),
+      .port_qos    (csr.cfg.port_qos),
+      .prof_quota  (csr.cfg.misc.prof_quota),
+      .rd_issuable (rd_issuable),
+      .wr_issuable (wr_issuable),
+      .src         (entry_src),
+      .urgent      (urgent),
+      .top_class   (top_class),
+      .blocks_read (blocks_read),
+      .cas_issued  (cmd.cas.valid),
+      .mode_write  (mode_write)
+  );
+
+  // ==========================================================================
+  // Maintenance
+  // ==========================================================================
+  logic                  prea_sel;
+  logic     [RANK_W-1:0] prea_rank;
+  logic                  mnt_sel;
+  mnt_cmd_t              mnt_sel_cmd;
+
+  tdmc_sched_maint #(
+      .ENTRIES(ENTRIES),
+      .RANKS  (RANKS)
+  ) u_maint (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .maint_init  (maint_init),
+      .maint_ref   (maint_ref),
+      .bank_open   (bank.open),
+      .prea_ok     (bank.prea_ok),
+      .mnt_ok      (bank.mnt_ok),
+      .act_now     (cmd.act.valid),
+      .act_rank    (cmd.act.rank),
+      .entry_valid (valid),
+      .entry_rank  (entry_rank),
+      .entry_top   (top_class),
+      .rank_block  (rank_block),
+      .prea_sel    (prea_sel),
+      .prea_rank   (prea_rank),
+      .mnt_sel     (mnt_sel),
+      .mnt_sel_cmd (mnt_sel_cmd),
+      .rank_pending(rank_pending)
+  );
+
+  // ==========================================================================
+  // Stage 2: selection and command issue
+  // ==========================================================================
+  act_cmd_t act_q;
+  pre_cmd_t pre_q;
+  cas_cmd_t cas_q;
+  mnt_cmd_t mnt_q;
+  logic     cas_retire;
+
+  tdmc_sched_pick #(
+      .ENTRIES(ENTRIES),
+      .KEY_W  (KEY_W)
+  ) u_pick (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s1_cas      (s1_cas),
+      .s1_act      (s1_act),
+      .s1_pre      (s1_pre),
+      .s1_write    (s1_write),
+      .s1_key      (s1_key),
+      .s1_ap       (s1_ap),
+      .s1_final    (s1_final),
+      .entry       (entry),
+      .older       (older),
+      .act_ok      (bank.act_ok),
+      .pre_ok      (bank.pre_ok),
+      .rd_ok       (bank.rd_ok),
+      .wr_ok       (bank.wr_ok),
+      .mode_write  (mode_write),
+      .rank_block  (rank_block),
+      .prea_sel    (prea_sel),
+      .prea_rank   (prea_rank),
+      .mnt_sel     (mnt_sel),
+      .mnt_sel_cmd (mnt_sel_cmd),
+      .cas_picked  (cas_picked),
+      .act_q       (act_q),
+      .pre_q       (pre_q),
+      .cas_q       (cas_q),
+      .mnt_q       (mnt_q),
+      .retire_valid(cas_retire)
+  );
+
+  assign cmd.act = act_q;
+  assign cmd.pre = pre_q;
+  assign cmd.cas = cas_q;
+  assign cmd.mnt = mnt_q;
+
+  // ==========================================================================
+  // Final events
+  // ==========================================================================
+  logic               cancel_valid;
+  logic [ENTRY_W-1:0] cancel_idx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cancel_valid <= 1'b0;
+      cancel_idx   <= '0;
+    end else begin
+      cancel_valid <= |cancel;
+      cancel_idx   <= rd_result.info.tag.entry;
+    end
+  end
+
+  assign retire_valid[0]    = cas_retire;
+  assign retire_idx[0]      = cas_q.tag.entry;
+  assign retire_valid[1]    = cancel_valid;
+  assign retire_idx[1]      = cancel_idx;
+  assign queue.retire_valid = retire_valid;
+  assign queue.retire_idx   = retire_idx;
+
+  // ==========================================================================
+  // Bus idle for PHY handshakes
+  // ==========================================================================
+  // Read data returns after trddata_en plus an unknown PHY latency, so the
+  // drain time after the last CAS carries a fixed allowance on top of the
+  // programmed latencies.
+  logic [DRAIN_W-1:0] drain;
+  logic [DRAIN_W-1:0] drain_load;
+  logic               cas_work;
+  logic [ENTRIES-1:0] live_work;
+
+  always_comb begin
+    logic [9:0] latency_sum;
+    latency_sum = 10'(csr.cfg.timing.cl) + 10'(csr.cfg.timing.cwl) + 10'(csr.cfg.timing.al) +
+        10'(csr.cfg.dfi.tphy_wrlat) + 10'(csr.cfg.dfi.tphy_wrdata) +
+        10'(csr.cfg.dfi.trddata_en) + 10'd8;
+    drain_load = DRAIN_W'(latency_sum >> 2) + DRAIN_W'(16);
+
+    for (int i = 0; i < ENTRIES; i++) begin
+      live_work[i] = (ready[i] && !rank_block[entry[i].addr.rank]) || waiting[i];
+    end
+    cas_work = |live_work;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain    <= '0;
+      bus_idle <= 1'b0;
+    end else begin
+      if (cmd.cas.valid) begin
+        drain <= drain_load;
+      end else if (drain != '0) begin
+        drain <= drain - DRAIN_W'(1);
+      end
+      bus_idle <= !cas_work && !cmd.cas.valid && (drain == '0);
+    end
+  end
+
+endmodule

@@ -1,0 +1,246 @@
+// ============================================================================
+// tdmc_sched_pick.sv : second selection stage and command registers
+// ============================================================================
+module tdmc_sched_pick
+  import tdmc_pkg::*;
+#(
+    parameter int unsigned ENTRIES = NUM_ENTRIES,
+    parameter int unsigned KEY_W   = CLASS_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // First stage results
+    input logic [ENTRIES-1:0]            s1_cas,
+    input logic [ENTRIES-1:0]            s1_act,
+    input logic [ENTRIES-1:0]            s1_pre,
+    input logic [ENTRIES-1:0]            s1_write,
+    input logic [ENTRIES-1:0][KEY_W-1:0] s1_key,
+    input logic [ENTRIES-1:0]            s1_ap,
+    input logic [ENTRIES-1:0]            s1_final,
+
+    // Entry payload
+    input entry_t [ENTRIES-1:0]              entry,
+    input logic   [ENTRIES-1:0][ENTRIES-1:0] older,
+
+    // Timing engine masks
+    input logic [NUM_BANKS-1:0] act_ok,
+    input logic [NUM_BANKS-1:0] pre_ok,
+    input logic [NUM_BANKS-1:0] rd_ok,
+    input logic [NUM_BANKS-1:0] wr_ok,
+
+    // Mode and maintenance
+    input logic                     mode_write,
+    input logic     [MAX_RANKS-1:0] rank_block,
+    input logic                     prea_sel,
+    input logic     [   RANK_W-1:0] prea_rank,
+    input logic                     mnt_sel,
+    input mnt_cmd_t                 mnt_sel_cmd,
+
+    output logic     [ENTRIES-1:0] cas_picked,
+    output act_cmd_t               act_q,
+    output pre_cmd_t               pre_q,
+    output cas_cmd_t               cas_q,
+    output mnt_cmd_t               mnt_q,
+    output logic                   retire_valid
+);
+
+  logic     [ENTRIES-1:0]                  picked_prev;
+  logic     [ENTRIES-1:0][FLAT_BANK_W-1:0] bank;
+  logic     [ENTRIES-1:0]                  cas_cand;
+  logic     [ENTRIES-1:0]                  act_cand;
+  logic     [ENTRIES-1:0]                  pre_cand;
+  logic     [ENTRIES-1:0]                  cas_bonus;
+  logic     [ENTRIES-1:0]                  row_bonus;
+  logic     [ENTRIES-1:0]                  cas_win;
+  logic     [ENTRIES-1:0]                  act_win;
+  logic     [ENTRIES-1:0]                  pre_win;
+  logic     [ RANK_W-1:0]                  last_rank;
+  logic     [   BG_W-1:0]                  last_bg;
+  logic                                    last_write;
+
+  act_cmd_t                                act_d;
+  pre_cmd_t                                pre_d;
+  cas_cmd_t                                cas_d;
+  logic                                    cas_final;
+  logic                                    act_go;
+  logic                                    pre_go;
+  logic                                    cas_go;
+
+  function automatic logic beats(logic [KEY_W-1:0] key_a, logic [KEY_W-1:0] key_b, logic bonus_a,
+                                 logic bonus_b, logic a_older);
+    if (key_a != key_b) begin
+      return key_a > key_b;
+    end
+    if (bonus_a != bonus_b) begin
+      return bonus_a;
+    end
+    return a_older;
+  endfunction
+
+  // ==========================================================================
+  // Candidates against the current masks
+  // ==========================================================================
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      logic urgent;
+      bank[i] = flat_bank(entry[i].addr.rank, entry[i].addr.bg, entry[i].addr.ba);
+      urgent = s1_key[i][KEY_W-1];
+      cas_cand[i]  = s1_cas[i] && !picked_prev[i] && (s1_write[i] == mode_write) &&
+          !rank_block[entry[i].addr.rank] && (s1_write[i] ? wr_ok[bank[i]] : rd_ok[bank[i]]);
+      act_cand[i]  = s1_act[i] && !picked_prev[i] && !rank_block[entry[i].addr.rank] &&
+          act_ok[bank[i]];
+      pre_cand[i]  = s1_pre[i] && !picked_prev[i] && !rank_block[entry[i].addr.rank] &&
+          pre_ok[bank[i]];
+      cas_bonus[i] = !urgent && (entry[i].addr.rank == last_rank) && (s1_write[i] == last_write) &&
+          (entry[i].addr.bg != last_bg);
+      row_bonus[i] = !urgent && (s1_write[i] == mode_write);
+    end
+  end
+
+  // ==========================================================================
+  // Priority through the age matrix
+  // ==========================================================================
+  logic [ENTRIES-1:0][ENTRIES-1:0] cas_beats;
+  logic [ENTRIES-1:0][ENTRIES-1:0] row_beats;
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_win
+    for (genvar j = 0; j < ENTRIES; j++) begin : g_pair
+      if (i == j) begin : g_self
+        assign cas_beats[i][j] = 1'b1;
+        assign row_beats[i][j] = 1'b1;
+      end else begin : g_other
+        assign cas_beats[i][j] = beats(
+            s1_key[i], s1_key[j], cas_bonus[i], cas_bonus[j], older[i][j]
+        );
+        assign row_beats[i][j] = beats(
+            s1_key[i], s1_key[j], row_bonus[i], row_bonus[j], older[i][j]
+        );
+      end
+    end
+
+    assign cas_win[i] = cas_cand[i] && (&(~cas_cand | cas_beats[i]));
+    assign act_win[i] = act_cand[i] && (&(~act_cand | row_beats[i]));
+    assign pre_win[i] = pre_cand[i] && (&(~pre_cand | row_beats[i]));
+  end
+
+  // ==========================================================================
+  // Payload of the winners
+  // ==========================================================================
+  act_cmd_t [ENTRIES-1:0] act_each;
+  pre_cmd_t [ENTRIES-1:0] pre_each;
+  cas_cmd_t [ENTRIES-1:0] cas_each;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      act_each[i]               = '0;
+      act_each[i].valid         = 1'b1;
+      act_each[i].rank          = entry[i].addr.rank;
+      act_each[i].bg            = entry[i].addr.bg;
+      act_each[i].ba            = entry[i].addr.ba;
+      act_each[i].row           = entry[i].addr.row;
+
+      pre_each[i]               = '0;
+      pre_each[i].valid         = 1'b1;
+      pre_each[i].rank          = entry[i].addr.rank;
+      pre_each[i].bg            = entry[i].addr.bg;
+      pre_each[i].ba            = entry[i].addr.ba;
+
+      cas_each[i]               = '0;
+      cas_each[i].valid         = 1'b1;
+      cas_each[i].write         = s1_write[i];
+      cas_each[i].ap            = s1_ap[i];
+      cas_each[i].rank          = entry[i].addr.rank;
+      cas_each[i].bg            = entry[i].addr.bg;
+      cas_each[i].ba            = entry[i].addr.ba;
+      cas_each[i].col           = entry[i].addr.col;
+      cas_each[i].tag.op        = entry[i].op;
+      cas_each[i].tag.src       = entry[i].src;
+      cas_each[i].tag.buf_idx   = entry[i].buf_idx;
+      cas_each[i].tag.entry     = ENTRY_W'(i);
+      cas_each[i].tag.attr      = entry[i].attr;
+      cas_each[i].tag.line_addr = entry[i].line_addr;
+    end
+  end
+
+  // The winners are one-hot, so the payload is an AND-OR of the entries
+  always_comb begin
+    act_d     = '0;
+    pre_d     = '0;
+    cas_d     = '0;
+    cas_final = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      act_d     = act_d | (act_each[i] & {$bits(act_cmd_t) {act_win[i]}});
+      pre_d     = pre_d | (pre_each[i] & {$bits(pre_cmd_t) {pre_win[i]}});
+      cas_d     = cas_d | (cas_each[i] & {$bits(cas_cmd_t) {cas_win[i]}});
+      cas_final = cas_final | (s1_final[i] && cas_win[i]);
+    end
+  end
+
+  // ==========================================================================
+  // Picks of one cycle against each other
+  // ==========================================================================
+  // Maintenance and PREA win their rank for the cycle. A PRE is dropped when
+  // it names the bank of this cycle's ACT or CAS.
+  always_comb begin
+    logic act_clash;
+    logic cas_clash;
+    act_clash = (mnt_sel && mnt_sel_cmd.rank_mask[act_d.rank]) ||
+        (prea_sel && (prea_rank == act_d.rank));
+    cas_clash = (mnt_sel && mnt_sel_cmd.rank_mask[cas_d.rank]) ||
+        (prea_sel && (prea_rank == cas_d.rank));
+
+    act_go = act_d.valid && !act_clash;
+    cas_go = cas_d.valid && !cas_clash;
+    pre_go = pre_d.valid && !prea_sel && !(mnt_sel && mnt_sel_cmd.rank_mask[pre_d.rank]) &&
+        !(act_d.valid && ({act_d.rank, act_d.bg, act_d.ba} == {pre_d.rank, pre_d.bg, pre_d.ba})) &&
+        !(cas_d.valid && ({cas_d.rank, cas_d.bg, cas_d.ba} == {pre_d.rank, pre_d.bg, pre_d.ba}));
+  end
+
+  assign cas_picked = cas_go ? cas_win : '0;
+
+  // ==========================================================================
+  // Command registers
+  // ==========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      act_q        <= '0;
+      pre_q        <= '0;
+      cas_q        <= '0;
+      mnt_q        <= '0;
+      picked_prev  <= '0;
+      retire_valid <= 1'b0;
+      last_rank    <= '0;
+      last_bg      <= '0;
+      last_write   <= 1'b0;
+    end else begin
+      act_q       <= act_d;
+      act_q.valid <= act_go;
+
+      if (prea_sel) begin
+        pre_q       <= '0;
+        pre_q.valid <= 1'b1;
+        pre_q.all   <= 1'b1;
+        pre_q.rank  <= prea_rank;
+      end else begin
+        pre_q       <= pre_d;
+        pre_q.valid <= pre_go;
+      end
+
+      cas_q        <= cas_d;
+      cas_q.valid  <= cas_go;
+      mnt_q        <= mnt_sel_cmd;
+
+      picked_prev  <= (act_go ? act_win : '0) | (pre_go ? pre_win : '0) | (cas_go ? cas_win : '0);
+
+      retire_valid <= cas_go && cas_final;
+
+      if (cas_go) begin
+        last_rank  <= cas_d.rank;
+        last_bg    <= cas_d.bg;
+        last_write <= cas_d.write;
+      end
+    end
+  end
+
+endmodule
