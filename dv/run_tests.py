@@ -11,7 +11,7 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-TEST_LIST = ROOT / "dv" / "tests.list"
+TEST_LISTS = [ROOT / "dv" / "tests.list", ROOT / "dv" / "tests" / "top.list"]
 KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
 LOG_DIR = ROOT / "build" / "logs"
 PASS_MARK = re.compile(r"^TEST PASSED\b", re.MULTILINE)
@@ -21,7 +21,11 @@ FAIL_MARK = re.compile(r"^(TEST FAILED|%Error|%Fatal)", re.MULTILINE)
 def read_list():
     # Lines: group name timeout-seconds command...
     tests = []
-    for line in TEST_LIST.read_text().splitlines():
+    lines = []
+    for path in TEST_LISTS:
+        if path.exists():
+            lines += path.read_text().splitlines()
+    for line in lines:
         line = line.strip()
         if not line or line.startswith("#"):
             continue
