@@ -209,6 +209,36 @@ software that needs to know reads the register back. The first access after
 either reset completes normally, and no access is replayed or invented by a
 reset of either side.
 
+The outcomes of an access that meets a reset are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - core reset while an access is in flight
+     - PSLVERR. The access was either not performed, or performed and then
+       undone by the reset. When the acknowledge reached the APB side before
+       the reset status did, the normal response is returned, and the
+       register still holds its reset value afterwards.
+   * - access started while the core domain is held in reset
+     - PSLVERR after eight ``pclk`` wait states, no effect
+   * - access started within about three ``pclk`` cycles after a core reset
+       shorter than the synchronizer delay
+     - PSLVERR, no effect, because such a reset cannot be told apart from one
+       in mid-access
+   * - access started after the APB side has seen the core leave reset
+     - performed once, completes normally
+   * - APB reset during an access
+     - the response is lost. The access is performed once if the core side
+       took the request before it saw the APB reset status, otherwise not at
+       all, and it is never replayed.
+
+Writes to a read-only register complete with OKAY and no effect. PADDR bits 1
+and 0 and PPROT are ignored. A W1C or W1S write in the same cycle as a new
+event keeps the new event.
+
 The controller needs no clock relation between the domains. An APB access takes
 about two ``pclk`` and four ``clk`` cycles for the synchronizers plus the APB
 setup and access phases.
@@ -227,7 +257,10 @@ streams, reads in AR order and writes in AW order. A write line enters its
 stream once its W data is in the port's buffer, and reads never wait behind
 writes.
 
-A port accepts W beats only for a burst whose AW it has accepted. A master that
+A WRAP burst whose wrap returns into its first line accesses that line twice,
+once for the beats before the wrap and once for those after it (a WRAP of four
+32-byte beats at 0x60 makes three line accesses). A port accepts W beats only
+for a burst whose AW it has accepted. A master that
 presents W before AW therefore waits until the AW handshake, which AXI permits.
 
 A write line with every strobe set is a full-line write. A line with some
@@ -264,8 +297,8 @@ of one ID leave in AW order. The response codes are listed below.
      - DECERR, no DRAM access
    * - line of a rank taken offline
      - SLVERR, no DRAM access
-   * - INCR crossing 4 KB, WRAP length not 2, 4, 8 or 16, or WRAP address not
-       aligned to the size
+   * - INCR crossing 4 KB, WRAP length not 2, 4, 8 or 16, WRAP address not
+       aligned to the size, AxSIZE above 5, or AxBURST 3
      - SLVERR on every beat or on B, no DRAM access
    * - exclusive access of illegal size or alignment
      - performed as a normal access, OKAY
@@ -276,7 +309,11 @@ SLVERR, OKAY. EXOKAY is given only for a successful exclusive write.
 Completion
 ----------
 
-A full-line write completes when it is admitted. A partial write completes when
+A full-line write completes when it is admitted. Its B may therefore leave
+before the data reaches the DRAM, and every later access to the line is ordered
+behind it by the chain. The port holds a full line's completion for eight cycles
+after the line handshake, which is when a DECERR or SLVERR answer from admission
+is known at the latest. A partial write completes when
 its merge is done. A read line completes when its decoded data is in the port's
 read buffer. B leaves when every line of its burst has completed. Admission
 happens in a finite time after the request regardless of traffic on other ports,
@@ -598,12 +635,20 @@ while it holds fewer than QUOTA_RES. Above its reservation it takes only entries
 beyond every other port's unused reservation. The scrubber holds at most one
 entry and the profiler at most PROF_CTRL.QUOTA.
 
+Buckets start empty after reset, and a bucket counts only once it holds a
+whole line of tokens. BURST or RATE_MAX set to 0 blocks the port. The later
+lines of an exclusive write skip the token test but are charged. A discarded
+exclusive write line costs neither tokens nor a queue entry. The scrubber and the
+profiler take only entries beyond the ports' unused reservations. The latency
+class orders requests in the scheduler only and plays no part in admission.
+
 A request's latency class is the larger of its port's DEF_CLASS and QOS_MAP for
 its AxQOS. The class rises by one for every ESCAL_TIME cycles the request waits
 in the queue, up to 3. An entry becomes urgent once it has waited AGE_THRESH
 cycles. Urgent entries go first, oldest first. The age cap, the longest time an
 entry may wait in the queue, is AGE_THRESH plus the margin given in section
-10.5.
+10.5, not counting cycles in which the entry's rank is blocked for
+maintenance.
 
 DRAM commands
 =============
@@ -621,12 +666,18 @@ all-banks on PRE, and the column is on bits 9 to 0. MRS puts the MR number on
 BG0, BA1 and BA0 and the value on bits 13 to 0. Phases without a command hold
 every ``dfi_cs_n`` high.
 
-For a write CAS in DRAM clock ``c``, ``dfi_wrdata_en`` is high on the four
+Every DFI output has one register stage after the command is picked. For a
+write CAS in DRAM clock ``c``, ``dfi_wrdata_en`` is high on the four
 phases from ``c + TPHY_WRLAT`` and the data is on the four phases from
 ``c + TPHY_WRLAT + TPHY_WRDATA``. For a read CAS in clock ``c``,
 ``dfi_rddata_en`` is high on the four phases from ``c + TRDDATA_EN``. The PHY
 returns read data with ``dfi_rddata_valid`` on four consecutive phases, in
-command order, starting on any phase.
+command order, starting on any phase. The write path needs TPHY_WRLAT +
+TPHY_WRDATA of at least 10 clocks. Read data that arrives with no read
+outstanding is dropped. ODT is driven on the ranks selected by DFI_ODT for 6
+clocks from a write CAS, and for a read from the CAS plus CL - CWL.
+``dfi_wrdata_cs_n`` and ``dfi_rddata_cs_n`` mark the rank on the data
+phases.
 
 Timing
 ------
@@ -637,7 +688,12 @@ controller cycles, so no command is ever early. Write recovery and
 write-to-read count from the end of the write burst, CWL + AL + 4 + tWR and
 CWL + AL + 4 + tWTR. Read to precharge is AL + tRTP. Read CAS to write CAS is
 T_RTW. A CAS to the other rank follows the previous burst by 4 + T_RTRS clocks
-in the same direction. CL is programmed with the read DBI adder included when
+in the same direction. A read CAS to one rank followed by a write CAS to the
+other takes T_RTW + T_RTRS clocks, and a write followed by a read of the other
+rank takes max(0, CWL + 4 + T_RTRS - CL) clocks beyond the write burst. Power-down
+entry waits CL + AL + 5 clocks after a read and CWL + AL + 4 + tWR after a write.
+An auto-precharge takes effect at the first cycle in which an explicit PRE to
+the bank would be legal. CL is programmed with the read DBI adder included when
 read DBI is on. The controller meets every constraint of DDR4 named in the
 timing registers, the four-activate window over the last four ACTs of a rank,
 and tXSDLL before the first read after self-refresh exit.
@@ -651,13 +707,22 @@ idle rank pulls refreshes in up to PULLIN_MAX ahead. No rank ever goes longer
 than ``(POSTPONE_MAX + 1) x T_REFI`` between refreshes outside self-refresh.
 Near the limit the rank is closed to new ACT and CAS, its banks are precharged
 and REF is issued whatever row hits are pending. When both ranks carry traffic
-their refreshes are issued in one window. ZQCS is issued per rank every
+their refreshes are issued in one window. The interval counter starts when
+initialization completes, with the first tick ``T_REFI/4 - 1`` cycles later,
+and restarts at self-refresh exit, which also clears the pulled-in credit. A
+rank's forced-refresh window opens when it owes POSTPONE_MAX refreshes (a value
+of 0 counts as 1), one T_REFI before the limit. The rank is then blocked for
+new ACT and CAS as soon as no top-class request is waiting for it, or at the
+last moment that still lets the precharge and REF meet the limit, and REF is
+issued as soon as its banks are closed. A busy rank that owes a refresh and has
+no top-class request joins the other rank's window. While the profiler holds a
+rank, its refresh ticks are dropped and one refresh is owed on release. ZQCS is issued per rank every
 ZQ_INTERVAL x 1024 cycles with the rank precharged. The interval is counted in
 units of 1024 cycles from the end of initialization, so the first ZQCS follows
 initialization by at least ZQ_INTERVAL x 1024 cycles and each later one follows
 the previous by at least (ZQ_INTERVAL - 1) x 1024 cycles. It is deferred while a
-top-class request targets the rank and never placed straight after a forced
-REF.
+top-class request targets the rank, skipped inside a forced-refresh window and
+issued no sooner than 256 cycles after a forced REF.
 
 Power
 -----
@@ -666,7 +731,7 @@ A rank idle for PD_IDLE cycles enters power-down and one idle for SR_IDLE x 256
 cycles enters self-refresh, after any postponed refreshes have been issued. A
 request to a rank in a low-power state wakes it, and the controller waits tXP,
 or tXS and tXSDLL. A rank taken offline for profiling never enters
-self-refresh.
+self-refresh. ``dfi_dram_clk_disable`` is held low.
 
 Scheduling
 ----------
@@ -674,8 +739,25 @@ Scheduling
 The scheduler prefers, in order: urgent entries oldest first, a higher class,
 row hits, the rank and direction of the last CAS with a different bank group,
 and age. It runs in read or write mode with the watermarks of SCHED_WM. Pages
-are kept open with auto-precharge chosen by CTRL.PAGE_POLICY. The age cap
-margin is given with the scheduler's measured results in the README.
+are kept open with auto-precharge chosen by CTRL.PAGE_POLICY. ACT and PRE are
+issued only for entries of the current direction. While a read is urgent or of
+the top class, a switch to write mode waits for MIN_BATCH read CASs. Write mode
+is left at the low watermark only when a read can issue, and for lack of writes
+only when no write is queued. An urgent or top-class entry that needs another
+row of a bank holds back lower-priority CASs to the open row until its PRE has
+issued, and one that needs the other rank holds back lower-priority CASs to
+the current rank.
+
+The age cap margin is ``(ENTRIES + 2 x MIN_BATCH) x slot + 2 x ceil(tRFC/4) +
+ceil(max(tXS, tXSDLL)/4) + 8`` cycles, where ``slot = ceil((max(tRAS, AL + CWL
++ 4 + tWR) + tRP + tRCD + tFAW + T_RTW + AL + CWL + 4 + tWTR_L)/4) + 4``. At
+DDR4-3200 with 8 Gb devices, 48 entries and MIN_BATCH 8 the slot is 50 cycles
+and the margin 3744 cycles. The bound is derived by reasoning and checked by
+an assertion in simulation. It is not yet proved.
+
+An entry's earliest CAS is three cycles after it is queued. A request chained
+behind another can issue its CAS three cycles after its predecessor's final
+event.
 
 Initialization
 --------------
@@ -713,8 +795,13 @@ line and SCRUB_PASSES the completed passes.
 The profiler runs on one rank that firmware has taken offline (RANK_OFFLINE).
 It fills rows PROF_ROW_START to PROF_ROW_END of every bank with raw data, holds
 that rank's refresh for PROF_HOLD units of 2^PRESCALE cycles, reads every line
-back and counts 1-to-0 and 0-to-1 flips per region. The expected pattern is an
-LFSR seeded from PROF_SEED and the line address.
+back and counts 1-to-0 and 0-to-1 flips per region. The expected pattern is a
+Galois LFSR with polynomial x^32 + x^22 + x^2 + x + 1 seeded with PROF_SEED XOR
+the line address. Bit ``i`` of the 576 stored bits of a line (data in bits 511
+to 0, the eight ECC lanes in bits 575 to 512) is the low state bit after ``i``
+steps. PROF_CTRL.START is ignored unless the rank is offline and PROF_ROW_END is
+at least PROF_ROW_START. The profiler's writes and reads are raw, with no coding
+and no region attributes.
 
 Registers
 =========
