@@ -68,8 +68,17 @@ mutants-ci:
 # ----------------------------------------------------------------------------
 # Ordering models (outside CI)
 # ----------------------------------------------------------------------------
+MODELS := tdmc_order_msg tdmc_order_pipe
+
 model:
-	@echo "model: see doc/ordering_models.rst"
+	@command -v rumur >/dev/null || { echo "rumur missing: apt-get install rumur"; exit 1; }
+	@mkdir -p $(BUILD)/model
+	@for m in $(MODELS); do \
+	  rumur --threads 1 --pack-state off --output $(BUILD)/model/$$m.c model/$$m.m && \
+	  gcc -O2 -mcx16 -o $(BUILD)/model/$$m $(BUILD)/model/$$m.c -lpthread && \
+	  timeout 300 $(BUILD)/model/$$m || { echo "model $$m: FAILED"; exit 1; }; \
+	done
+	@echo "model: every model passed"
 
 clean:
 	rm -rf $(BUILD)

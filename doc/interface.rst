@@ -842,6 +842,23 @@ the instance. The C header ``sw/tdmc_regs.h`` is generated from this table.
 Ordering models
 ===============
 
-The ordering protocol was model-checked before its RTL was written. The models,
-their sizes and their findings are described in the ordering models document,
-and the rules they fixed are stated in section 5.
+The ordering protocol is model-checked in two Murphi models that ``make
+model`` runs. One covers the messages between ports, admission, the queue and
+the read return, the other the admission and hazard pipeline cycle by cycle.
+Their sizes, what they leave out and their counterexamples are described in
+the ordering models document (doc/ordering_models.rst). The rules they fixed
+are listed below, and section 5 states the outcomes.
+
+- Every admission stage that holds a predecessor, and every waiting entry,
+  applies both final events of a cycle: the final CAS and the end of an entry
+  without one (a cancelled RMW, a scrub that needs no write-back).
+- A request dropped by admission (DECERR, offline rank, failed exclusive write)
+  never reaches the hazard compare and never becomes a tail.
+- Read data is routed by the requester's buffer line, never by queue entry.
+- An exclusive reservation is set when the exclusive read is admitted, and
+  every admitted write line, partial writes included, clears the overlapping
+  reservations.
+- A partial exclusive write gets EXOKAY once merged, or SLVERR when its merge
+  read is uncorrectable.
+- A scrub releases the requests chained behind it only at its write-back, or
+  at its read result when no write-back follows.

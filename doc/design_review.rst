@@ -1,0 +1,302 @@
+=============
+Design review
+=============
+
+.. sectnum::
+
+The plan was reviewed before design work began by reviewers who had only
+the requirements and the plan. They worked concrete cases through it, such
+as operations meeting on one line or bank, full queues, and errors and
+resets in mid-operation, recomputed its budgets, and reported only faults
+they could show with a failing case. The plan was then fixed. The ordering
+models added the counterexamples they found, and a second reading of the
+plan added five more cases. The models and their cases are described in
+the ordering protocol models document.
+
+Review table
+============
+
+Each fault is listed below with its severity, its fix and the test or run
+that covers it. Rows R1 to R12 come from the first review, M1 to M4 from the
+message model, P1 to P7 and L1 to L4 from the pipeline model with the entry
+index chosen at the grant and at the insert, and S1 to S5 from the second
+reading.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Number
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - R1
+     - A request still in the admission pipeline has matched the tail entry
+       of its line when that entry issues its final CAS and is freed. It is
+       inserted waiting on the old index. If the index is handed to the next
+       request for the line, the two wait on each other or on themselves.
+     - high
+     - Every admission stage applies the final-event broadcasts, a freed
+       index is not handed out in the cycle it is freed, and an assertion
+       checks that no entry waits on an invalid or younger entry.
+     - ``make model``, ``test_dr01_chain_reuse``
+   * - R2
+     - Port 0 writes a line and port 1 then reads it, with nothing else
+       queued. The read waits behind the write, and write mode needs about
+       40 writes or no reads, so neither issues. RMWs waiting for their
+       write phase under three read streams, and a flooding port whose
+       entries hold the mode, stall the same way.
+     - high
+     - Mode decisions count only entries that can issue, each port capped at
+       its quota. Write mode is also entered for an urgent write or a write
+       that blocks a waiting read, and is left when no write can issue.
+     - ``test_dr02_lone_write_chained_read``,
+       ``test_dr02_rmw_under_read_streams``, ``test_dr02_port_flood``,
+       formal age-cap proof
+   * - R3
+     - Two CAS to one bank group, picked in consecutive cycles from
+       eligibility computed before the first, are 4 nCK apart where tCCD_L
+       is 8. tWTR, tRRD_L and tFAW break the same way, and a PRE and a CAS
+       to one bank picked in one cycle break tRTP.
+     - high
+     - The legality masks include every command of the previous cycle, the
+       picks of one cycle are checked against each other, and a pick that
+       fails is dropped and retried.
+     - rank model timing checker in every test, ``test_dr03_timing_stress``,
+       formal timing proof
+   * - R4
+     - A copy master issues AW, then AR, and sends W only once the read data
+       has arrived. With one in-order request stream a port, the AW blocks
+       the AR behind it and nothing moves.
+     - high
+     - Each port has a read stream in AR order and a write stream in AW
+       order, and a write line enters its stream once its data is buffered.
+     - ``test_dr04_copy_master``
+   * - R5
+     - In per-byte inversion with read DBI on, a byte reads back
+       contradicted. A partial write to its line merges the bad byte and
+       re-encodes it as valid, so later reads return it with OKAY.
+     - high
+     - A merge read that is uncorrectable or contradicted cancels the write
+       phase. The line keeps its old, still detectable content and B is
+       SLVERR.
+     - ``test_dr05_rmw_on_bad_line`` in every mode
+   * - R6
+     - During the profiler's hold the scrubber opens rows of the offline
+       rank, which refreshes them, and writes raw data back as corrected.
+       The idle rank may also enter self-refresh. The flip counts come out
+       near zero or wrong.
+     - high
+     - Only the profiler's requests are admitted to an offline rank, the
+       scrubber skips it without logging, and an offline rank never enters
+       self-refresh.
+     - ``test_dr06_profiler_with_scrub``
+   * - R7
+     - A read to a rank leaving self-refresh waits only tXS, about 144
+       cycles, and not tXSDLL of 1024 nCK. Entering self-refresh also
+       dropped up to eight postponed refreshes.
+     - high
+     - tXSDLL is enforced before the first read, postponed refreshes are
+       issued before self-refresh entry, and only the pulled-in credit is
+       cleared on exit.
+     - ``test_dr07_self_refresh_exit``
+   * - R8
+     - With a toggle handshake across the APB bridge, an APB reset alone
+       after an odd number of accesses flips the request toggle and the core
+       replays an access. A core reset can let the APB side complete with
+       OKAY before it sees the reset.
+     - medium
+     - The bridge uses a four-phase level handshake, and after its own reset
+       each side waits until the other side's level is low.
+     - ``test_dr08_reset_mid_apb_access``, each reset alone and an access in
+       the first cycle after it
+   * - R9
+     - Streaming with 16 Gb devices, two ranks refreshed separately and read
+       DBI on reaches 81% of peak against the 85% target.
+     - high
+     - Both ranks are refreshed in one window, batches are near 80 CAS with
+       watermarks near 44 and 4, and the targets are measured with 8 Gb and
+       16 Gb devices.
+     - ``test_dr09_stream_bandwidth`` at 8 Gb and 16 Gb
+   * - R10
+     - A top-class read arrives as its rank reaches eight postponed
+       refreshes, with a precharge held by tWR and ZQCS due. It takes about
+       217 cycles against a bound of 200 at 8 Gb.
+     - medium
+     - The rank is blocked ahead of the refresh deadline, ZQCS is deferred
+       while a top-class request targets the rank, and top-class requests go
+       first after REF.
+     - ``test_dr10_latency_forced_refresh`` at 8 Gb and 16 Gb
+   * - R11
+     - Port 0's row-miss partial writes hold six of eight shared RMW slots
+       through a whole write batch, and the other ports' partial writes
+       drop to about 0.03 lines a cycle.
+     - medium
+     - The shared RMW buffer is removed. The merge goes into the partial
+       write's own write buffer line, and token buckets charge an RMW as two
+       lines.
+     - ``test_dr11_partial_write_share``
+   * - R12
+     - A top-class read chained behind a queued write waits until the write
+       turns urgent, because write mode is never entered while a top-class
+       read waits. No escalation threshold meets the latency bound.
+     - high
+     - A write, RMW or scrub that blocks a waiting read inherits the read's
+       class and urgency, which costs one turnaround.
+     - ``test_dr12_top_read_behind_write``
+   * - M1
+     - A partial write's merge read is uncorrectable and its write phase is
+       cancelled. Its entry never issues the write CAS that would release
+       it, so a read and a scrub of the line queued behind it wait forever.
+     - high
+     - The cancel is a final event on retire[1]. It frees the entry and the
+       write buffer line and releases the successors.
+     - ``make model``, ``test_rmw_cancel_releases_chain``
+   * - M2
+     - A scrub that released its successors at its read CAS lets a port
+       write of the line go ahead. The scrub's result is correctable, and
+       its write-back puts the old line over the port's data.
+     - high
+     - A scrub releases at its write-back CAS, or at its read result when
+       no write-back follows.
+     - ``make model``, ``test_scrub_writeback_vs_port_write``
+   * - M3
+     - An exclusive read's reservation is set when its data returns. A write
+       from another port admitted between the read's admission and its data
+       clears nothing, and the exclusive write then succeeds over it.
+     - high
+     - The reservation is set at the exclusive read's admission handshake.
+     - ``make model``, ``test_excl_write_after_read_admit``
+   * - M4
+     - A partial write from another port does not clear reservations
+       because it completes later, and an exclusive write after it
+       succeeds.
+     - high
+     - Every admitted write line clears overlapping reservations at its
+       handshake, partial writes included.
+     - ``make model``, ``test_excl_vs_partial_write``
+   * - P1
+     - Two requests to one line are granted in consecutive cycles. The
+       younger compares only against queue entries, misses the older one in
+       A2, and both become tails.
+     - high
+     - A1 compares against A2 and A3 as well as the tail entries.
+     - ``make model``, ``test_chain_back_to_back``
+   * - P2
+     - A1 matches the request that A3 inserts in the same cycle, but the
+       insert writes the old tail bit. The line has two tails.
+     - high
+     - The insert writes the tail bit cleared by the A1 match of the same
+       cycle.
+     - ``make model``, ``test_chain_compare_at_insert``
+   * - P3
+     - A request in A1 matches a tail entry in the cycle that entry issues
+       its final CAS, and keeps a wait on the freed index.
+     - high
+     - A match on an entry with a final event in the same cycle gives no
+       predecessor.
+     - ``make model``, ``test_chain_retire_at_compare``
+   * - P4
+     - The predecessor of a request in A2 issues its final CAS, and the
+       request reaches A3 waiting on the freed index.
+     - high
+     - A2 clears its wait on a final event naming its predecessor.
+     - ``make model``, ``test_chain_retire_in_pipeline``
+   * - P5
+     - The predecessor of the request in A3 issues its final CAS in the
+       insert cycle, and the entry is written waiting on the freed index.
+     - high
+     - The insert clears the wait on a final event of the same cycle.
+     - ``make model``, ``test_chain_retire_at_insert``
+   * - P6
+     - The admission stages apply only the final-CAS broadcast. An RMW
+       cancelled on retire[1] while a younger request matches it leaves
+       that request waiting on the freed index.
+     - high
+     - Every admission stage applies retire[0] and retire[1].
+     - ``make model``, ``test_chain_cancel_in_pipeline``
+   * - P7
+     - A request that is dropped in A1 clears the tail flag of the request
+       it matched. The next request for the line finds no tail and issues
+       before the older one.
+     - high
+     - A dropped request changes no tail bit and takes no predecessor.
+     - ``make model``, ``test_chain_dropped_request``
+   * - L1
+     - With the index chosen at the insert, the compare matches a tail
+       entry in the cycle that entry issues its final CAS. The insert one
+       cycle later no longer sees that event and waits on the freed index.
+     - high
+     - The compare leaves out an entry with a final event in its own cycle.
+     - ``make model``, ``test_chain_retire_at_compare``
+   * - L2
+     - A request linked to the request inserted in the cycle before is
+       inserted in the cycle that its predecessor issues its final CAS, and
+       waits on the freed index.
+     - high
+     - The insert clears the wait on a final event naming the linked or
+       matched predecessor in its cycle.
+     - ``make model``, ``test_chain_retire_at_insert``
+   * - L3
+     - As L2 for an RMW cancelled on retire[1], when the insert applies only
+       the final-CAS broadcast.
+     - high
+     - The compare and the insert apply retire[0] and retire[1].
+     - ``make model``, ``test_chain_cancel_in_pipeline``
+   * - L4
+     - Two requests to one line granted back to back. The younger compares
+       while the older is in the insert stage and not yet in the table, so
+       both become tails.
+     - high
+     - The compare links to a request of the same line in the insert stage.
+     - ``make model``, ``test_chain_back_to_back``
+   * - S1
+     - Port 1's read waits behind port 0's partial write, whose merge read
+       returns a double-bit error. The write CAS that would release the read
+       is never issued, so the read and every later access to the line wait
+       forever.
+     - high
+     - Fixed as M1. The cancel is a final event that frees the entry and
+       write buffer line and releases the successors, also in a cycle with
+       another entry's final CAS.
+     - ``make model``, ``test_rmw_cancel_releases_chain``
+   * - S2
+     - Row hits to a bank's open row keep restarting tRTP, so the precharge
+       that an urgent entry needs for another row never becomes legal. Its
+       priority does not help, because PRE and CAS have separate slots.
+     - high
+     - While an urgent or top-class entry needs another row in a bank, CAS
+       to the open row from lower-priority entries is withheld until the
+       precharge has issued.
+     - ``test_urgent_row_miss_vs_row_hits``, formal age-cap proof
+   * - S3
+     - A core reset of two clk cycles falls between two pclk edges during an
+       APB access. The APB side never sees it and holds its request, while
+       the core side waits for the request to go low, so the bus hangs until
+       presetn.
+     - high
+     - The core-reset status stays set after rst_n is released until the
+       APB side has acknowledged it, ended the pending access with PSLVERR
+       and dropped its request.
+     - ``test_core_reset_short_pulse_apb``
+   * - S4
+     - Write mode entered for one blocking or urgent write is left at once,
+       because the write count is already below the low watermark. The next
+       read restarts the turnaround, and the write passes the age cap while
+       reads continue.
+     - high
+     - The low-watermark exit is ignored while an issuable write is urgent
+       or blocks a waiting read. The exit for no issuable write during the
+       programmed time stays.
+     - ``test_blocking_write_under_read_stream``
+   * - S5
+     - A top-class read needs a row that a write has just used, and the
+       forced-refresh block starts one cycle before its ACT. The tWR wait,
+       the block and PREA to REF cost about 41 cycles plus tRFC against an
+       allowance of 30 plus tRFC.
+     - medium
+     - The forced-refresh window opens one tREFI before the limit, the block
+       starts when no top-class read waits for the rank, and REF is issued
+       as soon as the rank's banks are precharged.
+     - ``test_latency_forced_refresh_collision`` at 8 Gb and 16 Gb
