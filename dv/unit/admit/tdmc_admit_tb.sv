@@ -799,6 +799,89 @@ module tdmc_admit_tb;
   endtask
 
   // ==========================================================================
+  // Back-to-back grants at the reservation edge
+  // ==========================================================================
+  // Nothing retires. Port 2 has no reservation and fills the queue up to the
+  // unused reservations of ports 0 and 1. Port 0 then floods and is granted
+  // on consecutive cycles across its reservation. It must stop at exactly
+  // its reservation, because every free entry left is reserved for port 1.
+  localparam int unsigned EDGE_RES_FLOOD = 4;
+  localparam int unsigned EDGE_RES_IDLE = 2;
+
+  task automatic reservation_edge_phase();
+    int unsigned fill;
+    int unsigned total;
+    longint      last_grant;
+    longint      count_before;
+    int unsigned back_to_back;
+    config_base();
+    for (int i = 0; i < POOL; i++) pool[i] = pool[i] & LINE_ADDR_W'(24'hffffff);
+    cfg.misc.rank_offline = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg.port_qos[p].rate_guar = 9'd256;
+      cfg.port_qos[p].rate_max  = 9'd256;
+      cfg.port_qos[p].burst     = 8'd16;
+      cfg.port_qos[p].quota_res = '0;
+      cfg.port_qos[p].quota_max = 6'(ENTRIES);
+    end
+    cfg.port_qos[0].quota_res = 6'(EDGE_RES_FLOOD);
+    cfg.port_qos[1].quota_res = 6'(EDGE_RES_IDLE);
+    fill = ENTRIES - EDGE_RES_FLOOD - EDGE_RES_IDLE;
+    for (int r = 0; r < NUM_REQ; r++) valid_pct[r] = 0;
+    excl_pct    = 0;
+    pwrite_pct  = 0;
+    retire_pct  = '{0, 0};
+    generate_on = 1;
+
+    // Fill from port 2
+    valid_pct[2] = 100;
+    run(2 * ENTRIES + 20);
+    valid_pct[2] = 0;
+    if (used[2] != int'(fill))
+      fail($sformatf("edge phase: port 2 holds %0d entries, expected %0d", used[2], fill));
+
+    // Port 0 floods across its reservation
+    valid_pct[0] = 100;
+    last_grant   = -2;
+    back_to_back = 0;
+    @(negedge clk);
+    count_before = accept_count[0];
+    repeat (40) begin
+      @(negedge clk);
+      if (accept_count[0] != count_before) begin
+        if (last_grant == cycle - 1) back_to_back++;
+        last_grant   = cycle;
+        count_before = accept_count[0];
+      end
+    end
+    valid_pct[0] = 0;
+    if (back_to_back == 0) fail("edge phase: port 0 never granted twice in a row");
+    if (used[0] != int'(EDGE_RES_FLOOD))
+      fail($sformatf(
+           "edge phase: port 0 holds %0d entries, expected its reservation of %0d",
+           used[0],
+           EDGE_RES_FLOOD
+           ));
+
+    // Port 1 takes its reservation and the queue is full
+    valid_pct[1] = 100;
+    run(40);
+    valid_pct[1] = 0;
+    if (used[1] != int'(EDGE_RES_IDLE))
+      fail($sformatf(
+           "edge phase: port 1 holds %0d entries, expected its reservation of %0d",
+           used[1],
+           EDGE_RES_IDLE
+           ));
+    total = 0;
+    for (int s = 0; s < NUM_SRC; s++) total += used[s];
+    if (total != ENTRIES) fail($sformatf("edge phase: %0d entries in use, expected all", total));
+
+    retire_pct = '{100, 100};
+    drain();
+  endtask
+
+  // ==========================================================================
   // Test sequence
   // ==========================================================================
   initial begin
@@ -854,6 +937,7 @@ module tdmc_admit_tb;
     chain_timing_phase();
     scrub_phase();
     reservation_phase();
+    reservation_edge_phase();
     share_phase("share, full writes", 20000, 48, 80, 100, 100, 0);
     share_phase("share, partial-write flood", 20000, 40, 72, 100, 100, 100);
     // The guaranteed rates of this case add up to one line a cycle. A port

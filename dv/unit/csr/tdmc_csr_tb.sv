@@ -628,6 +628,7 @@ module tdmc_csr_tb;
     test_short_core_reset();
     test_apb_reset_mid_access();
     test_access_after_reset();
+    test_core_reset_inside_apb_reset();
     test_errmgr();
     test_scrub();
     test_profiler();

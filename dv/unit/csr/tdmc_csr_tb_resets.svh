@@ -247,3 +247,51 @@ task automatic test_access_after_reset();
   apb_check(A_PROBE, 32'd601);
   apb_write(A_PROBE, PROBE_RESET);
 endtask
+
+// ==========================================================================
+// Core reset inside an APB reset
+// ==========================================================================
+// The core reset starts and ends while presetn is low, so the APB side never
+// sees it. The first access after presetn rises starts after the core reset
+// has ended and must complete normally, and so must every later one.
+task automatic test_core_reset_inside_apb_reset();
+  logic        [31:0] rdata;
+  apb_result_e        result;
+  int                 writes;
+  int                 apb_width;
+  time                apb_end;
+  logic        [31:0] value;
+  $display("test: core reset inside an APB reset");
+  for (int core_width = 1; core_width <= 3; core_width += 2) begin
+    for (int delay = 0; delay <= 2; delay++) begin
+      for (int extra = 0; extra <= 2; extra++) begin
+        apb_width = (delay + core_width + 3) * CLK_HALF / pclk_half + 1 + extra;
+        value     = 32'd700 + 32'(core_width * 100 + delay * 10 + extra);
+        fork
+          begin
+            apb_reset(apb_width);
+            apb_end = $time;
+          end
+          begin
+            wait (!presetn);
+            repeat (delay) @(posedge clk);
+            core_reset(core_width);
+          end
+        join
+        `CHECK(core_reset_end < apb_end, "core reset did not end inside the APB reset")
+
+        writes = writes_performed;
+        apb_xfer(1'b1, A_PROBE, value, 4'hF, rdata, result, 1'b0);
+        `CHECK(result == APB_OKAY, $sformatf(
+               "first access after a core reset inside an APB reset: %s (widths %0d/%0d, delay %0d)",
+               result.name(), core_width, apb_width, delay))
+        `CHECK(writes_performed == writes + 1,
+               "first access after a core reset inside an APB reset not performed once")
+        apb_check(A_PROBE, value);
+        apb_write(A_PROBE, value + 32'd1);
+        apb_check(A_PROBE, value + 32'd1);
+      end
+    end
+  end
+  apb_write(A_PROBE, PROBE_RESET);
+endtask
