@@ -427,7 +427,8 @@ def main():
         f"--random-source=build/mutants/random_source_{args.seed}.bin "
         f"(SHA-256 counter stream of the seed, written by draw_mutants.py)\n")
 
-    ident = len(rows)
+    # Rows that left the table keep their ids retired
+    ident = max((int(row["id"][1:]) for row in rows), default=0)
     for entry, number, unit, kind, text in sorted(picked, key=lambda item: (item[3], item[0], item[1])):
         ident += 1
         new = mutate(text, ident)
