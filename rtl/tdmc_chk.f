@@ -1,0 +1,24 @@
+rtl/chk/tdmc_admit_chk.sv
+rtl/chk/tdmc_csr_chk.sv
+rtl/chk/tdmc_datapath_chk.sv
+rtl/chk/tdmc_dfi_chk.sv
+rtl/chk/tdmc_hazard_chk.sv
+rtl/chk/tdmc_init_chk.sv
+rtl/chk/tdmc_maint_chk.sv
+rtl/chk/tdmc_port_chk.sv
+rtl/chk/tdmc_profiler_chk.sv
+rtl/chk/tdmc_sched_chk.sv
+rtl/chk/tdmc_scrub_chk.sv
+rtl/chk/tdmc_timing_chk.sv
+rtl/chk/tdmc_wpath_chk.sv
+rtl/chk/tdmc_admit_bind.sv
+rtl/chk/tdmc_csr_bind.sv
+rtl/chk/tdmc_datapath_bind.sv
+rtl/chk/tdmc_dfi_bind.sv
+rtl/chk/tdmc_hazard_bind.sv
+rtl/chk/tdmc_maint_bind.sv
+rtl/chk/tdmc_port_bind.sv
+rtl/chk/tdmc_profiler_bind.sv
+rtl/chk/tdmc_sched_bind.sv
+rtl/chk/tdmc_scrub_bind.sv
+rtl/chk/tdmc_timing_bind.sv
