@@ -38,6 +38,7 @@ module tdmc_sched_maint
   logic                              ref_granted;
   logic                              init_go;
   logic                              ref_go;
+  logic                              ref_held;
   logic [MAX_RANKS-1:0]              close_rank;
   logic [MAX_RANKS-1:0]              rank_open;
   logic [MAX_RANKS-1:0]              pending;
@@ -83,12 +84,17 @@ module tdmc_sched_maint
   // ==========================================================================
   // Maintenance command, initialization first
   // ==========================================================================
-  // A source sees its grant in the cycle the command is on the interface and
-  // still holds req in that cycle, so it is not considered again until then.
+  // Grant is high in the cycle the command is on the interface, and both
+  // sources drop req in that cycle. A refresh request withdrawn in its pick
+  // cycle still receives the grant one cycle later. A refresh command waits
+  // while initialization holds one of its ranks closed, because the PHY or
+  // an MR write owns that rank until close drops.
+  assign ref_held = |(maint_init.close & maint_ref.cmd.rank_mask & RANK_MASK);
+
   assign init_go = maint_init.req && !init_granted && cmd_ok(
       maint_init.cmd.rank_mask, maint_init.cmd.op, mnt_ok
   );
-  assign ref_go = maint_ref.req && !ref_granted && !init_go && cmd_ok(
+  assign ref_go = maint_ref.req && !ref_granted && !ref_held && !init_go && cmd_ok(
       maint_ref.cmd.rank_mask, maint_ref.cmd.op, mnt_ok
   );
 

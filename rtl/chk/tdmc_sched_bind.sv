@@ -37,5 +37,7 @@ bind tdmc_sched tdmc_sched_chk #(
     .init_gnt         (maint_init.gnt),
     .ref_req          (maint_ref.req),
     .ref_cmd          (maint_ref.cmd),
-    .ref_gnt          (maint_ref.gnt)
+    .ref_gnt          (maint_ref.gnt),
+    .init_close       (maint_init.close),
+    .bus_idle         (bus_idle)
 );

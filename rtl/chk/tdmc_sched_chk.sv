@@ -42,13 +42,17 @@ module tdmc_sched_chk
     input logic     [MAX_RANKS-1:0]       rank_block,
 
     // Maintenance sources
-    input logic     init_req,
-    input mnt_cmd_t init_cmd,
-    input logic     init_gnt,
-    input logic     ref_req,
-    input mnt_cmd_t ref_cmd,
-    input logic     ref_gnt
+    input logic                     init_req,
+    input mnt_cmd_t                 init_cmd,
+    input logic                     init_gnt,
+    input logic                     ref_req,
+    input mnt_cmd_t                 ref_cmd,
+    input logic                     ref_gnt,
+    input logic     [MAX_RANKS-1:0] init_close,
+    input logic                     bus_idle
 );
+
+  localparam logic [MAX_RANKS-1:0] RANK_MASK = MAX_RANKS'((1 << RANKS) - 1);
 
   function automatic logic bit_at(logic [ENTRIES-1:0] vector, logic [ENTRY_W-1:0] idx);
     for (int j = 0; j < ENTRIES; j++) begin
@@ -62,16 +66,21 @@ module tdmc_sched_chk
   // ==========================================================================
   // History registers
   // ==========================================================================
-  logic [NUM_BANKS-1:0]       act_ok_q;
-  logic [NUM_BANKS-1:0]       pre_ok_q;
-  logic [NUM_BANKS-1:0]       rd_ok_q;
-  logic [NUM_BANKS-1:0]       wr_ok_q;
-  logic [MAX_RANKS-1:0]       prea_ok_q;
-  logic [MAX_RANKS-1:0][15:0] mnt_ok_q;
-  logic [MAX_RANKS-1:0]       block_q;
-  logic [  ENTRIES-1:0]       valid_q;
-  logic [  ENTRIES-1:0][19:0] wait_cycles;
-  logic [         19:0]       age_cap;
+  logic     [NUM_BANKS-1:0]       act_ok_q;
+  logic     [NUM_BANKS-1:0]       pre_ok_q;
+  logic     [NUM_BANKS-1:0]       rd_ok_q;
+  logic     [NUM_BANKS-1:0]       wr_ok_q;
+  logic     [MAX_RANKS-1:0]       prea_ok_q;
+  logic     [MAX_RANKS-1:0][15:0] mnt_ok_q;
+  logic     [MAX_RANKS-1:0]       block_q;
+  logic     [  ENTRIES-1:0]       valid_q;
+  logic     [  ENTRIES-1:0][19:0] wait_cycles;
+  logic     [         19:0]       age_cap;
+  logic                           init_req_q;
+  logic                           ref_req_q;
+  mnt_cmd_t                       init_cmd_q;
+  mnt_cmd_t                       ref_cmd_q;
+  logic     [MAX_RANKS-1:0]       init_close_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -83,6 +92,11 @@ module tdmc_sched_chk
       mnt_ok_q  <= '0;
       block_q   <= '0;
       valid_q   <= '0;
+      init_req_q   <= 1'b0;
+      ref_req_q    <= 1'b0;
+      init_cmd_q   <= '0;
+      ref_cmd_q    <= '0;
+      init_close_q <= '0;
     end else begin
       act_ok_q  <= act_ok;
       pre_ok_q  <= pre_ok;
@@ -92,6 +106,11 @@ module tdmc_sched_chk
       mnt_ok_q  <= mnt_ok;
       block_q   <= rank_block;
       valid_q   <= valid;
+      init_req_q   <= init_req;
+      ref_req_q    <= ref_req;
+      init_cmd_q   <= init_cmd;
+      ref_cmd_q    <= ref_cmd;
+      init_close_q <= init_close;
     end
   end
 
@@ -273,27 +292,57 @@ module tdmc_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(init_gnt && ref_gnt))
   else $error("two maintenance grants in one cycle");
 
+  // A source drops req in its grant cycle, so a grant answers the request
+  // of the cycle before. A withdrawn refresh request may still be granted.
   a_init_gnt_req :
-  assert property (@(posedge clk) disable iff (!rst_n) init_gnt |-> init_req)
+  assert property (@(posedge clk) disable iff (!rst_n) init_gnt |-> init_req_q)
   else $error("init grant without a request");
 
   a_ref_gnt_req :
-  assert property (@(posedge clk) disable iff (!rst_n) ref_gnt |-> ref_req)
+  assert property (@(posedge clk) disable iff (!rst_n) ref_gnt |-> ref_req_q)
   else $error("refresh grant without a request");
+
+  a_init_gnt_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) init_gnt |-> !init_req)
+  else $error("init request held through its grant");
+
+  a_ref_gnt_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_gnt |-> !ref_req)
+  else $error("refresh request held through its grant");
+
+  a_gnt_payload :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (init_gnt || ref_gnt) |->
+      ((mnt.op == (init_gnt ? init_cmd_q.op : ref_cmd_q.op)) &&
+       (mnt.rank_mask == ((init_gnt ? init_cmd_q.rank_mask : ref_cmd_q.rank_mask) & RANK_MASK))))
+  else $error("maintenance command differs from the granted request");
 
   a_init_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (init_req && !init_gnt) |=> (init_req && $stable(
+      init_req |=> (init_gnt || (init_req && $stable(
       init_cmd
-  )))
+  ))))
   else $error("init request changed before its grant");
 
   a_ref_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (ref_req && !ref_gnt) |=> (ref_req && $stable(
-      ref_cmd
-  )))
+  assert property (@(posedge clk) disable iff (!rst_n) ref_req |=> (!ref_req || $stable(ref_cmd)))
   else $error("refresh request changed before its grant");
+
+  a_ref_closed_rank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_gnt |-> ((ref_cmd_q.rank_mask & init_close_q & RANK_MASK) == '0))
+  else $error("refresh command to a rank closed by initialization");
+
+  // ==========================================================================
+  // Bus idle
+  // ==========================================================================
+  a_idle_cas :
+  assert property (@(posedge clk) disable iff (!rst_n) bus_idle |-> !cas.valid)
+  else $error("bus idle with a CAS on the interface");
+
+  a_idle_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) bus_idle |-> (waiting == '0))
+  else $error("bus idle with a read result outstanding");
 
   // verilator lint_on UNUSEDSIGNAL
 

@@ -480,8 +480,11 @@ module tdmc_sched_tb
   longint      blocked_cycles;
 
   // A job blocks and closes its ranks when needed, waits for closed, holds
-  // req until gnt and then releases the block.
-  task automatic run_job(ref mnt_job_t job, virtual tdmc_maint_if port, ref int unsigned count);
+  // req until gnt and then releases the block. Like the RTL sources it drops
+  // req in the grant cycle, and a refresh job sometimes withdraws its request
+  // for a cycle before asking again.
+  task automatic run_job(ref mnt_job_t job, virtual tdmc_maint_if port, ref int unsigned count,
+                         input bit may_withdraw);
     if (!job.active) begin
       port.block = '0;
       port.close = '0;
@@ -509,7 +512,17 @@ module tdmc_sched_tb
                 "gnt without the command on the interface");
           count++;
           job.step = 2;
+          port.req = 1'b0;
+          port.cmd = '0;
+        end else if (may_withdraw && (($urandom % 8) == 0)) begin
+          job.step = 3;
+          port.req = 1'b0;
+          port.cmd = '0;
         end
+      end
+      3: begin
+        check(!port.gnt, "gnt for a withdrawn request");
+        job.step = 1;
       end
       default: begin
         port.req = 1'b0;
@@ -537,7 +550,7 @@ module tdmc_sched_tb
       init_job.active = 1'b1;
       init_job.step   = 0;
     end
-    run_job(init_job, init_port, init_count);
+    run_job(init_job, init_port, init_count, 1'b0);
 
     if (!ref_job.active && (ref_period != 0) && (cycle >= ref_next)) begin
       ref_job.active      = 1'b1;
@@ -549,7 +562,7 @@ module tdmc_sched_tb
       ref_next            = cycle + ref_period;
       ref_rank            = (ref_rank + 1) % RANKS;
     end
-    run_job(ref_job, ref_port, ref_count);
+    run_job(ref_job, ref_port, ref_count, 1'b1);
   endtask
 
   // ==========================================================================
