@@ -185,6 +185,7 @@ module tdmc_refresh_rank
   logic sr_want;
   logic pd_want;
   logic ref_wake;
+  logic pullin_drop;
 
   assign force_start = window_open && !hold && (!top_pending || last_moment);
   assign due_start = ref_en && !hold && owed && !pending;
@@ -196,6 +197,10 @@ module tdmc_refresh_rank
                         (idle_q[IDLE_W-1:8] >= sr_idle);
   assign pd_want = pd_en && !pending && (idle_q >= IDLE_W'(pd_idle));
   assign ref_wake = ref_en && !hold && (owed || window_open);
+
+  // A pulled-in REF still waiting for its grant is given up when traffic
+  // arrives, because it would otherwise hold the rank for up to two tRFC.
+  assign pullin_drop = (op_q == MNT_REF) && pending && !owed && !window_open;
 
   // ==========================================================================
   // Rank state
@@ -226,7 +231,7 @@ module tdmc_refresh_rank
         end
       end
       ST_CLOSE: begin
-        if (hold && (op_q == MNT_REF)) begin
+        if ((hold && (op_q == MNT_REF)) || pullin_drop) begin
           state_d = ST_IDLE;
         end else if (closed) begin
           state_d = ST_ISSUE;
@@ -234,7 +239,8 @@ module tdmc_refresh_rank
       end
       ST_ISSUE: begin
         // A REF not yet granted is given up when the profiler hold starts
-        if (hold && (op_q == MNT_REF) && !gnt) begin
+        // or when a pulled-in REF meets traffic
+        if (((hold && (op_q == MNT_REF)) || pullin_drop) && !gnt) begin
           state_d = ST_IDLE;
         end else if (gnt) begin
           unique case (op_q)

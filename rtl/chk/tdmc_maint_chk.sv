@@ -65,9 +65,14 @@ module tdmc_maint_chk
   // ==========================================================================
   // Requests
   // ==========================================================================
+  // Only a pulled-in REF that meets traffic may be given up besides the hold
+  logic pullin_drop;
+
+  assign pullin_drop = (issue_op == MNT_REF) && pending && (debt <= 0) && !window_open;
+
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-    issue_req && !gnt && !hold |=> issue_req && $stable(
+    issue_req && !gnt && !hold && !pullin_drop |=> issue_req && $stable(
       issue_op
   ))
   else $error("maintenance request dropped before its grant");
