@@ -13,7 +13,7 @@ VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
 
-.PHONY: all lint elab test mutants mutants-ci model regs-check clean
+.PHONY: all lint elab test mutants mutants-ci formal formal-prove model regs-check clean
 
 all: lint elab test
 
@@ -64,6 +64,18 @@ mutants:
 # Units whose share runs in CI are named in the table header
 mutants-ci:
 	python3 dv/mutants/run_mutants.py --ci --jobs $(JOBS)
+
+# ----------------------------------------------------------------------------
+# Formal: coding proof, scheduler timing (bounded) and the same rules in SVA
+# ----------------------------------------------------------------------------
+formal:
+	$(MAKE) -f dv/unit/datapath/unit.mk formal
+	$(MAKE) -f formal/sched/formal.mk formal
+	$(MAKE) -f formal/sched/formal.mk formal-sim
+
+# Unbounded timing and age-cap proofs; both are undecided at their time limits
+formal-prove:
+	$(MAKE) -f formal/sched/formal.mk formal-prove
 
 # ----------------------------------------------------------------------------
 # Ordering models (outside CI)

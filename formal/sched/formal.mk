@@ -1,0 +1,43 @@
+# ============================================================================
+# formal.mk : scheduler and timing engine proofs
+# ============================================================================
+ROOT      ?= .
+BUILD_DIR ?= $(ROOT)/build/formal
+SEEDS     ?= 1 2 4
+SCHED_DIR := $(ROOT)/formal/sched
+
+SCHED_RTL := $(addprefix $(ROOT)/rtl/,tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv \
+               tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv \
+               tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv \
+               tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv \
+               tdmc_timing_rank.sv tdmc_timing.sv)
+
+SIM_FILES := $(SCHED_DIR)/tdmc_sched_formal.sv $(SCHED_DIR)/tdmc_sched_formal_sva.sv \
+             $(SCHED_DIR)/tdmc_sched_sim.sv
+
+.PHONY: formal formal-prove formal-sim clean
+
+# Bounded timing proof from reset
+formal:
+	mkdir -p $(BUILD_DIR)
+	cd $(SCHED_DIR) && sby -f --prefix $(abspath $(BUILD_DIR))/sched tdmc_sched.sby timing_bmc
+
+# Unbounded timing and age cap proofs. An assertion still undecided at the
+# sby timeout fails its task.
+formal-prove:
+	mkdir -p $(BUILD_DIR)
+	cd $(SCHED_DIR) && sby -f -j 2 --prefix $(abspath $(BUILD_DIR))/sched tdmc_sched.sby \
+	  timing_pdr age_pdr
+
+# The same properties as concurrent assertions in Verilator
+formal-sim: $(BUILD_DIR)/sim/Vtdmc_sched_sim
+	for seed in $(SEEDS); do $(BUILD_DIR)/sim/Vtdmc_sched_sim +seed=$$seed || exit 1; done
+
+$(BUILD_DIR)/sim/Vtdmc_sched_sim: $(SCHED_RTL) $(SIM_FILES)
+	mkdir -p $(BUILD_DIR)/sim
+	verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	  --timescale 1ns/1ps --top-module tdmc_sched_sim -MAKEFLAGS "OPT_FAST=-O1" \
+	  -Mdir $(abspath $(BUILD_DIR))/sim $(SCHED_RTL) $(SIM_FILES)
+
+clean:
+	rm -rf $(BUILD_DIR)/sched_* $(BUILD_DIR)/sim

@@ -1,0 +1,43 @@
+# ============================================================================
+# tdmc_sched.sby : scheduler and timing engine proofs
+# ============================================================================
+[tasks]
+timing_pdr  timing pdr
+timing_bmc  timing bmc
+age_pdr     age pdr
+
+[options]
+pdr:  mode prove
+bmc:  mode bmc
+bmc:  depth 32
+timing_pdr: timeout 1500
+age_pdr: timeout 900
+
+[engines]
+pdr:  abc pdr
+bmc:  smtbmc yices
+
+[script]
+timing:    read_slang -D FORMAL -D PROVE_TIMING tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal
+age:       read_slang -D FORMAL -D PROVE_AGE tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G RESULT_LAT=6 -G MNT_GAP=278
+prep -top tdmc_sched_formal
+
+[files]
+../../rtl/tdmc_pkg.sv
+../../rtl/tdmc_cfg_if.sv
+../../rtl/tdmc_queue_if.sv
+../../rtl/tdmc_bank_if.sv
+../../rtl/tdmc_cmd_if.sv
+../../rtl/tdmc_maint_if.sv
+../../rtl/tdmc_rd_result_if.sv
+../../rtl/tdmc_age_matrix.sv
+../../rtl/tdmc_sched_entry.sv
+../../rtl/tdmc_sched_maint.sv
+../../rtl/tdmc_sched_mode.sv
+../../rtl/tdmc_sched_pick.sv
+../../rtl/tdmc_sched.sv
+../../rtl/tdmc_timing_conv.sv
+../../rtl/tdmc_timing_bank.sv
+../../rtl/tdmc_timing_rank.sv
+../../rtl/tdmc_timing.sv
+tdmc_sched_formal.sv

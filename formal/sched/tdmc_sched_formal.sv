@@ -1,0 +1,697 @@
+// ============================================================================
+// tdmc_sched_formal.sv : scheduler and timing engine proof harness
+// ============================================================================
+module tdmc_sched_formal
+  import tdmc_pkg::*;
+#(
+    parameter int unsigned ENTRIES    = 8,
+    parameter int unsigned RANKS      = 1,
+    parameter int unsigned BANKS      = 2,
+    parameter int unsigned AGE_THRESH = 4,
+    parameter int unsigned MIN_BATCH  = 1,
+    // Age proof only: read results within RESULT_LAT cycles of the CAS, and
+    // maintenance grants at least MNT_GAP cycles apart (0 leaves both free)
+    parameter int unsigned RESULT_LAT = 0,
+    parameter int unsigned MNT_GAP    = 0,
+    parameter int unsigned RESULT_W   = 4,
+    parameter int unsigned PROFILE    = 1
+) (
+    input logic clk,
+
+    // Queue insert
+    input logic                  insert_valid,
+    input logic    [ENTRY_W-1:0] insert_idx,
+    input req_op_e               insert_op,
+    input logic    [   BA_W-1:0] insert_ba,
+    input logic                  insert_row,
+    input logic    [CLASS_W-1:0] insert_cls,
+    input logic    [  SRC_W-1:0] insert_src,
+    input logic                  insert_pred_valid,
+    input logic    [ENTRY_W-1:0] insert_pred,
+
+    // Read results of merge and scrub reads
+    input logic                     result_valid,
+    input logic       [ENTRY_W-1:0] result_entry,
+    input rd_status_e               result_status,
+
+    // Maintenance sources
+    input logic    init_req,
+    input mnt_op_e init_op,
+    input logic    ref_req,
+    input mnt_op_e ref_op,
+    input logic    ref_block,
+    input logic    ref_close,
+
+    input page_policy_e page_policy,
+
+    // Shadow state for a simulation driver
+    output logic                             rst_n,
+    output logic [ENTRIES-1:0]               queued,
+    output logic [ENTRIES-1:0]               read_out,
+    output logic [ENTRIES-1:0][RESULT_W-1:0] read_since,
+    output logic [ENTRIES-1:0]               retiring,
+    output logic                             init_gnt,
+    output logic                             ref_gnt,
+    output logic                             rank_up,
+    output logic [       11:0]               since_grant
+);
+
+  localparam int unsigned IDX_W = $clog2(ENTRIES);
+  localparam int unsigned ACT_B = (BANKS > 1) ? $clog2(BANKS) : 1;
+
+  req_op_e [ENTRIES-1:0] shadow_op;
+
+  // ==========================================================================
+  // Programmed timings in nCK
+  // ==========================================================================
+  // Profile 0 is the shortest set. Profile 1 sets each bank, column and
+  // activate rule above the spacing that the two-stage pick pipeline gives
+  // by itself (ACT to CAS 14 nCK, PRE to ACT 11, ACT to PRE 13, CAS to PRE 7),
+  // so that the proof depends on the timing engine. With two banks in one
+  // bank group, tFAW binds only above two tRC, hence its large value.
+  localparam int T_CL = (PROFILE == 0) ? 6 : 10;
+  localparam int T_CWL = (PROFILE == 0) ? 5 : 9;
+  localparam int T_AL = 0;
+  localparam int T_RCD = (PROFILE == 0) ? 6 : 18;
+  localparam int T_RP = (PROFILE == 0) ? 6 : 16;
+  localparam int T_RAS = (PROFILE == 0) ? 12 : 20;
+  localparam int T_RC = (PROFILE == 0) ? 18 : 44;
+  localparam int T_RTP = (PROFILE == 0) ? 4 : 10;
+  localparam int T_WR = (PROFILE == 0) ? 6 : 10;
+  localparam int T_CCD_S = 4;
+  localparam int T_CCD_L = (PROFILE == 0) ? 5 : 6;
+  localparam int T_RRD_S = 4;
+  localparam int T_RRD_L = (PROFILE == 0) ? 5 : 6;
+  localparam int T_FAW = (PROFILE == 0) ? 20 : 96;
+  localparam int T_WTR_S = (PROFILE == 0) ? 2 : 3;
+  localparam int T_WTR_L = (PROFILE == 0) ? 4 : 8;
+  localparam int T_RTW = (PROFILE == 0) ? 8 : 14;
+  localparam int T_RTRS = 2;
+  localparam int T_RFC = (PROFILE == 0) ? 24 : 40;
+  localparam int T_XS = (PROFILE == 0) ? 28 : 48;
+  localparam int T_XSDLL = (PROFILE == 0) ? 28 : 48;
+  localparam int T_XP = 6;
+  localparam int T_CKE = 4;
+  localparam int T_CKESR = 5;
+  localparam int T_MOD = 8;
+  localparam int T_MRD = 8;
+  localparam int T_ZQCS = 16;
+  localparam int T_ZQOPER = 32;
+  localparam int T_ZQINIT = 32;
+  localparam int T_XPR = (PROFILE == 0) ? 28 : 48;
+
+  localparam int WL_BURST = T_CWL + T_AL + 4;
+
+  // ==========================================================================
+  // Age cap at this size
+  // ==========================================================================
+  localparam int ROW_CYCLE = ((T_RAS > WL_BURST + T_WR) ? T_RAS : WL_BURST + T_WR) + T_RP + T_RCD +
+      T_FAW + T_RTW + WL_BURST + T_WTR_L;
+  localparam int SLOT = (ROW_CYCLE + 3) / 4 + 4;
+  localparam int XS_MAX = (T_XS > T_XSDLL) ? T_XS : T_XSDLL;
+  localparam int AGE_CAP = AGE_THRESH + (ENTRIES + 2 * MIN_BATCH) * SLOT + 2 * ((T_RFC + 3) / 4) +
+      (XS_MAX + 3) / 4 + 8;
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  assign rst_n = started;
+
+  // ==========================================================================
+  // Design under proof
+  // ==========================================================================
+  tdmc_cfg_if csr ();
+  tdmc_queue_if queue ();
+  tdmc_bank_if bank ();
+  tdmc_cmd_if cmd ();
+  tdmc_maint_if maint_ref ();
+  tdmc_maint_if maint_init ();
+  tdmc_rd_result_if rd_result ();
+
+  logic         [MAX_RANKS-1:0] rank_pending;
+  logic                         bus_idle;
+  cfg_t                         cfg;
+  page_policy_e                 policy_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      policy_q <= page_policy;
+    end
+  end
+
+  always_comb begin
+    cfg                    = '0;
+    cfg.timing.cl          = 6'(T_CL);
+    cfg.timing.cwl         = 6'(T_CWL);
+    cfg.timing.al          = 6'(T_AL);
+    cfg.timing.t_rcd       = 8'(T_RCD);
+    cfg.timing.t_rp        = 8'(T_RP);
+    cfg.timing.t_ras       = 8'(T_RAS);
+    cfg.timing.t_rc        = 8'(T_RC);
+    cfg.timing.t_rtp       = 8'(T_RTP);
+    cfg.timing.t_wr        = 8'(T_WR);
+    cfg.timing.t_ccd_s     = 8'(T_CCD_S);
+    cfg.timing.t_ccd_l     = 8'(T_CCD_L);
+    cfg.timing.t_rrd_s     = 8'(T_RRD_S);
+    cfg.timing.t_rrd_l     = 8'(T_RRD_L);
+    cfg.timing.t_faw       = 8'(T_FAW);
+    cfg.timing.t_wtr_s     = 8'(T_WTR_S);
+    cfg.timing.t_wtr_l     = 8'(T_WTR_L);
+    cfg.timing.t_rtw       = 8'(T_RTW);
+    cfg.timing.t_rtrs      = 8'(T_RTRS);
+    cfg.timing.t_cke       = 8'(T_CKE);
+    cfg.timing.t_ckesr     = 8'(T_CKESR);
+    cfg.timing.t_xp        = 8'(T_XP);
+    cfg.timing.t_mod       = 8'(T_MOD);
+    cfg.timing.t_mrd       = 8'(T_MRD);
+    cfg.timing.t_rfc       = 11'(T_RFC);
+    cfg.timing.t_xs        = 11'(T_XS);
+    cfg.timing.t_xsdll     = 11'(T_XSDLL);
+    cfg.timing.t_xpr       = 11'(T_XPR);
+    cfg.timing.t_zqcs      = 10'(T_ZQCS);
+    cfg.timing.t_zqoper    = 10'(T_ZQOPER);
+    cfg.timing.t_zqinit    = 11'(T_ZQINIT);
+    cfg.timing.t_refi      = 16'd1560;
+    cfg.sched.wm_high      = 6'd6;
+    cfg.sched.wm_low       = 6'd2;
+    cfg.sched.min_batch    = 8'(MIN_BATCH);
+    cfg.sched.wr_idle_exit = 8'd4;
+    cfg.sched.age_thresh   = 12'(AGE_THRESH);
+    cfg.sched.escal_time   = 12'd0;
+    cfg.sched.page_policy  = policy_q;
+    cfg.misc.prof_quota    = 6'(ENTRIES);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg.port_qos[p].quota_max = 6'(ENTRIES);
+    end
+  end
+
+  assign csr.cfg = cfg;
+  assign csr.cmd = '0;
+
+  tdmc_sched #(
+      .ENTRIES(ENTRIES),
+      .RANKS  (RANKS),
+      .BANKS  (BANKS)
+  ) u_sched (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .csr         (csr),
+      .queue       (queue),
+      .bank        (bank),
+      .cmd         (cmd),
+      .maint_ref   (maint_ref),
+      .maint_init  (maint_init),
+      .rd_result   (rd_result),
+      .rank_pending(rank_pending),
+      .bus_idle    (bus_idle)
+  );
+
+  tdmc_timing #(
+      .RANKS(RANKS),
+      .BANKS(BANKS)
+  ) u_timing (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .csr  (csr),
+      .cmd  (cmd),
+      .bank (bank)
+  );
+
+  // ==========================================================================
+  // Stimulus into the interfaces
+  // ==========================================================================
+  always_comb begin
+    entry_t ins;
+    ins                      = '0;
+    ins.op                   = insert_op;
+    ins.src                  = insert_src;
+    ins.addr.ba              = insert_ba;
+    ins.addr.row             = ROW_W'(insert_row);
+    ins.cls                  = insert_cls;
+    ins.pred_valid           = insert_pred_valid;
+    ins.pred                 = insert_pred;
+    queue.insert_valid       = insert_valid;
+    queue.insert_idx         = insert_idx;
+    queue.insert_entry       = ins;
+
+    rd_result.valid          = result_valid;
+    rd_result.info           = '0;
+    rd_result.info.tag.op    = shadow_op[result_entry[IDX_W-1:0]];
+    rd_result.info.tag.entry = result_entry;
+    rd_result.info.status    = result_status;
+    rd_result.data           = '0;
+    rd_result.ecc            = '0;
+
+    maint_init.req           = init_req;
+    maint_init.cmd           = '0;
+    maint_init.cmd.op        = init_op;
+    maint_init.cmd.rank_mask = 2'b01;
+    maint_init.block         = '0;
+    maint_init.close         = '0;
+    maint_ref.req            = ref_req;
+    maint_ref.cmd            = '0;
+    maint_ref.cmd.op         = ref_op;
+    maint_ref.cmd.rank_mask  = 2'b01;
+    maint_ref.block          = {1'b0, ref_block};
+    maint_ref.close          = {1'b0, ref_close};
+  end
+
+  // ==========================================================================
+  // Shadow queue state seen at the interfaces
+  // ==========================================================================
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      retiring[e] = (queue.retire_valid[0] && (queue.retire_idx[0] == ENTRY_W'(e))) ||
+          (queue.retire_valid[1] && (queue.retire_idx[1] == ENTRY_W'(e)));
+    end
+  end
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_shadow
+    logic read_cas;
+    logic result_here;
+
+    assign read_cas = cmd.cas.valid && !cmd.cas.write && (cmd.cas.tag.entry == ENTRY_W'(e)) &&
+        ((cmd.cas.tag.op == OP_PWRITE) || (cmd.cas.tag.op == OP_SCRUB));
+    assign result_here = result_valid && (result_entry == ENTRY_W'(e));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        queued[e]     <= 1'b0;
+        read_out[e]   <= 1'b0;
+        read_since[e] <= '0;
+        shadow_op[e]  <= OP_READ;
+      end else begin
+        if (insert_valid && (insert_idx == ENTRY_W'(e))) begin
+          queued[e]    <= 1'b1;
+          shadow_op[e] <= insert_op;
+        end else if (retiring[e]) begin
+          queued[e] <= 1'b0;
+        end
+
+        if (read_cas) begin
+          read_out[e]   <= 1'b1;
+          read_since[e] <= '0;
+        end else if (result_here) begin
+          read_out[e] <= 1'b0;
+        end else if (read_out[e] && (read_since[e] != '1)) begin
+          read_since[e] <= read_since[e] + RESULT_W'(1);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Maintenance source state
+  // ==========================================================================
+  logic init_pend;
+  logic ref_pend;
+
+  assign init_gnt = maint_init.gnt;
+  assign ref_gnt  = maint_ref.gnt;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rank_up     <= 1'b0;
+      init_pend   <= 1'b0;
+      ref_pend    <= 1'b0;
+      since_grant <= '1;
+    end else begin
+      if (cmd.mnt.valid && (cmd.mnt.op == MNT_CKE)) begin
+        rank_up <= 1'b1;
+      end
+      init_pend <= init_req && !maint_init.gnt;
+      ref_pend  <= ref_req && !maint_ref.gnt;
+      if (cmd.mnt.valid) begin
+        since_grant <= '0;
+      end else if (since_grant != '1) begin
+        since_grant <= since_grant + 12'd1;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  // ==========================================================================
+  // Interface rules
+  // ==========================================================================
+  mnt_op_e init_op_q;
+  mnt_op_e ref_op_q;
+
+  always_ff @(posedge clk) begin
+    init_op_q <= init_op;
+    ref_op_q  <= ref_op;
+  end
+
+  always_comb begin
+    if (!rst_n) begin
+      assume (!insert_valid && !result_valid && !init_req && !ref_req);
+    end
+    assume (page_policy inside {PAGE_OPEN, PAGE_CLOSED, PAGE_ADAPTIVE});
+
+    // Inserts into a free entry, one that is not freed in this cycle
+    if (insert_valid) begin
+      assume (insert_idx < ENTRY_W'(ENTRIES));
+      assume (!queued[insert_idx[IDX_W-1:0]] && !retiring[insert_idx[IDX_W-1:0]]);
+      assume (insert_ba < BA_W'(BANKS));
+      assume (insert_op inside {OP_READ, OP_WRITE, OP_PWRITE, OP_SCRUB, OP_FILL, OP_COMPARE});
+      assume ((insert_op == OP_SCRUB) == (insert_src == SRC_W'(SRC_SCRUB)));
+      assume (((insert_op == OP_FILL) || (insert_op == OP_COMPARE)) ==
+              (insert_src == SRC_W'(SRC_PROF)));
+      assume (insert_src < SRC_W'(NUM_SRC));
+    end
+    if (insert_valid && insert_pred_valid) begin
+      assume (insert_pred < ENTRY_W'(ENTRIES));
+      assume (insert_pred != insert_idx);
+      assume (queued[insert_pred[IDX_W-1:0]]);
+    end
+
+    // Read results only for merge and scrub reads on the bus
+    if (result_valid) begin
+      assume (result_entry < ENTRY_W'(ENTRIES));
+      assume (read_out[result_entry[IDX_W-1:0]]);
+    end
+
+    // Maintenance requests hold until granted
+    if (init_pend) begin
+      assume (init_req && (init_op == init_op_q));
+    end
+    if (ref_pend) begin
+      assume (ref_req && (ref_op == ref_op_q));
+    end
+    if (init_req) begin
+      assume (rank_up ? (init_op inside {MNT_MRS, MNT_ZQCL}) : (init_op == MNT_CKE));
+    end
+    if (ref_req) begin
+      assume (rank_up && (ref_op inside {MNT_REF, MNT_ZQCS, MNT_ZQCL, MNT_MRS, MNT_PDE,
+                                         MNT_PDX, MNT_SRE, MNT_SRX}));
+    end
+  end
+
+  // Age proof only: a read path of bounded latency and sparse maintenance
+  // that the refresh unit covers with block until its grant.
+  if (RESULT_LAT != 0) begin : g_result_lat
+    always_comb begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        assume (!read_out[e] || (read_since[e] < RESULT_W'(RESULT_LAT)));
+      end
+    end
+  end
+
+  if (MNT_GAP != 0) begin : g_mnt_gap
+    always_comb begin
+      if (rank_up && (ref_req || init_req)) begin
+        assume (ref_block && (since_grant >= 12'(MNT_GAP)));
+      end
+    end
+  end
+`endif
+
+  // ==========================================================================
+  // Command history in nCK
+  // ==========================================================================
+  // Each record holds the nCK from its command to phase 0 of this cycle,
+  // saturating at AGE_SAT, which lies above every rule. An implied
+  // precharge still ahead is negative.
+  localparam int unsigned HW = 8;
+  localparam int unsigned BGS = 1 << BG_W;
+  localparam logic signed [HW-1:0] AGE_SAT = 8'sd120;
+
+  typedef logic signed [HW-1:0] hist_t;
+
+  function automatic hist_t advance(hist_t value);
+    return (value >= AGE_SAT) ? AGE_SAT : value + hist_t'(4);
+  endfunction
+
+  function automatic hist_t at_phase(int unsigned phase);
+    return hist_t'(4 - int'(phase));
+  endfunction
+
+  hist_t [BANKS-1:0] act_age;
+  hist_t [BANKS-1:0] pre_age;
+  hist_t [BANKS-1:0] rd_age;
+  hist_t [BANKS-1:0] wr_age;
+  logic  [BANKS-1:0] open;
+  hist_t [  BGS-1:0] bg_act_age;
+  hist_t [  BGS-1:0] bg_rd_age;
+  hist_t [  BGS-1:0] bg_wr_age;
+  hist_t             rank_act_age;
+  hist_t             rank_rd_age;
+  hist_t             rank_wr_age;
+  hist_t [      3:0] faw_age;
+  hist_t             ref_age;
+
+  logic  [BANKS-1:0] act_here;
+  logic  [BANKS-1:0] pre_here;
+  logic  [BANKS-1:0] cas_here;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      act_here[b] = cmd.act.valid && (cmd.act.rank == '0) &&
+          ({cmd.act.bg, cmd.act.ba} == BANK_W'(b));
+      pre_here[b] = cmd.pre.valid && (cmd.pre.rank == '0) &&
+          (cmd.pre.all || ({cmd.pre.bg, cmd.pre.ba} == BANK_W'(b)));
+      cas_here[b] = cmd.cas.valid && (cmd.cas.rank == '0) &&
+          ({cmd.cas.bg, cmd.cas.ba} == BANK_W'(b));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      act_age      <= {BANKS{AGE_SAT}};
+      pre_age      <= {BANKS{AGE_SAT}};
+      rd_age       <= {BANKS{AGE_SAT}};
+      wr_age       <= {BANKS{AGE_SAT}};
+      open         <= '0;
+      bg_act_age   <= {BGS{AGE_SAT}};
+      bg_rd_age    <= {BGS{AGE_SAT}};
+      bg_wr_age    <= {BGS{AGE_SAT}};
+      rank_act_age <= AGE_SAT;
+      rank_rd_age  <= AGE_SAT;
+      rank_wr_age  <= AGE_SAT;
+      faw_age      <= {4{AGE_SAT}};
+      ref_age      <= AGE_SAT;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        act_age[b] <= act_here[b] ? at_phase(PHASE_ACT) : advance(act_age[b]);
+        rd_age[b]  <= (cas_here[b] && !cmd.cas.write) ? at_phase(PHASE_CAS) : advance(rd_age[b]);
+        wr_age[b]  <= (cas_here[b] && cmd.cas.write) ? at_phase(PHASE_CAS) : advance(wr_age[b]);
+
+        // The device starts an auto-precharge once the CAS recovery and tRAS
+        // have both passed.
+        if (cas_here[b] && cmd.cas.ap) begin
+          hist_t recovery;
+          hist_t ras_done;
+          recovery = hist_t'(PHASE_CAS) + (cmd.cas.write ? hist_t'(WL_BURST + T_WR) :
+                                                          hist_t'(T_AL + T_RTP));
+          ras_done = hist_t'(T_RAS) - act_age[b];
+          pre_age[b] <= hist_t'(4) - ((recovery > ras_done) ? recovery : ras_done);
+          open[b]    <= 1'b0;
+        end else if (pre_here[b] && open[b]) begin
+          pre_age[b] <= at_phase(PHASE_PRE);
+          open[b]    <= 1'b0;
+        end else begin
+          pre_age[b] <= advance(pre_age[b]);
+          if (act_here[b]) begin
+            open[b] <= 1'b1;
+          end else if (cmd.mnt.valid && cmd.mnt.rank_mask[0] && (cmd.mnt.op == MNT_CKE)) begin
+            open[b] <= 1'b0;
+          end
+        end
+      end
+
+      for (int g = 0; g < BGS; g++) begin
+        bg_act_age[g] <= (cmd.act.valid && (cmd.act.bg == BG_W'(g))) ? at_phase(
+            PHASE_ACT
+        ) : advance(
+            bg_act_age[g]
+        );
+        bg_rd_age[g] <= (cmd.cas.valid && !cmd.cas.write && (cmd.cas.bg == BG_W'(g))) ? at_phase(
+            PHASE_CAS
+        ) : advance(
+            bg_rd_age[g]
+        );
+        bg_wr_age[g] <= (cmd.cas.valid && cmd.cas.write && (cmd.cas.bg == BG_W'(g))) ? at_phase(
+            PHASE_CAS
+        ) : advance(
+            bg_wr_age[g]
+        );
+      end
+
+      rank_act_age <= cmd.act.valid ? at_phase(PHASE_ACT) : advance(rank_act_age);
+      rank_rd_age <= (cmd.cas.valid && !cmd.cas.write) ? at_phase(PHASE_CAS) : advance(rank_rd_age);
+      rank_wr_age <= (cmd.cas.valid && cmd.cas.write) ? at_phase(PHASE_CAS) : advance(rank_wr_age);
+
+      if (cmd.act.valid) begin
+        faw_age <= {
+          advance(faw_age[2]), advance(faw_age[1]), advance(faw_age[0]), at_phase(PHASE_ACT)
+        };
+      end else begin
+        for (int k = 0; k < 4; k++) begin
+          faw_age[k] <= advance(faw_age[k]);
+        end
+      end
+
+      ref_age <= (cmd.mnt.valid && cmd.mnt.rank_mask[0] && (cmd.mnt.op == MNT_REF)) ? at_phase(
+          PHASE_MNT
+      ) : advance(
+          ref_age
+      );
+    end
+  end
+
+  // ==========================================================================
+  // Timing rules on the commands of this cycle
+  // ==========================================================================
+  // Every rule reads as a gap in nCK from the recorded command to the phase
+  // of the command now.
+  logic [ACT_B-1:0] act_bank;
+  logic [ACT_B-1:0] pre_bank;
+  logic [ACT_B-1:0] cas_bank;
+
+  assign act_bank = ACT_B'({cmd.act.bg, cmd.act.ba});
+  assign pre_bank = ACT_B'({cmd.pre.bg, cmd.pre.ba});
+  assign cas_bank = ACT_B'({cmd.cas.bg, cmd.cas.ba});
+
+  logic ok_act_closed;
+  logic ok_trc;
+  logic ok_trp;
+  logic ok_trrd_s;
+  logic ok_trrd_l;
+  logic ok_tfaw;
+  logic ok_act_trfc;
+  logic ok_tras;
+  logic ok_trtp;
+  logic ok_twr;
+  logic ok_cas_open;
+  logic ok_trcd;
+  logic ok_tccd_s;
+  logic ok_tccd_l;
+  logic ok_twtr_s;
+  logic ok_twtr_l;
+  logic ok_trtw;
+  logic ok_ref_closed;
+  logic ok_ref_trp;
+  logic ok_ref_trfc;
+
+  function automatic logic gap(hist_t age, int unsigned phase, int nck);
+    return (age + hist_t'(phase)) >= hist_t'(nck);
+  endfunction
+
+  always_comb begin
+    logic act_now;
+    logic cas_rd;
+    logic cas_wr;
+    logic ref_now;
+    act_now       = cmd.act.valid && (cmd.act.rank == '0);
+    cas_rd        = cmd.cas.valid && (cmd.cas.rank == '0) && !cmd.cas.write;
+    cas_wr        = cmd.cas.valid && (cmd.cas.rank == '0) && cmd.cas.write;
+    ref_now       = cmd.mnt.valid && cmd.mnt.rank_mask[0] && (cmd.mnt.op == MNT_REF);
+
+    // Activate
+    ok_act_closed = !act_now || !open[act_bank];
+    ok_trc        = !act_now || gap(act_age[act_bank], PHASE_ACT, T_RC);
+    ok_trp        = !act_now || gap(pre_age[act_bank], PHASE_ACT, T_RP);
+    ok_trrd_s     = !act_now || gap(rank_act_age, PHASE_ACT, T_RRD_S);
+    ok_trrd_l     = !act_now || gap(bg_act_age[cmd.act.bg], PHASE_ACT, T_RRD_L);
+    ok_tfaw       = !act_now || gap(faw_age[3], PHASE_ACT, T_FAW);
+    ok_act_trfc   = !act_now || gap(ref_age, PHASE_ACT, T_RFC);
+
+    // Precharge of an open bank, one or all
+    ok_tras       = 1'b1;
+    ok_trtp       = 1'b1;
+    ok_twr        = 1'b1;
+    for (int b = 0; b < BANKS; b++) begin
+      if (pre_here[b] && open[b]) begin
+        ok_tras = ok_tras && gap(act_age[b], PHASE_PRE, T_RAS);
+        ok_trtp = ok_trtp && gap(rd_age[b], PHASE_PRE, T_AL + T_RTP);
+        ok_twr  = ok_twr && gap(wr_age[b], PHASE_PRE, WL_BURST + T_WR);
+      end
+    end
+
+    // Column
+    ok_cas_open = !cmd.cas.valid || open[cas_bank];
+    ok_trcd = !cmd.cas.valid || gap(act_age[cas_bank], PHASE_CAS, T_RCD);
+    ok_tccd_s = !(cas_rd && !gap(rank_rd_age, PHASE_CAS, T_CCD_S)) &&
+        !(cas_wr && !gap(rank_wr_age, PHASE_CAS, T_CCD_S));
+    ok_tccd_l = !(cas_rd && !gap(bg_rd_age[cmd.cas.bg], PHASE_CAS, T_CCD_L)) &&
+        !(cas_wr && !gap(bg_wr_age[cmd.cas.bg], PHASE_CAS, T_CCD_L));
+    ok_twtr_s = !cas_rd || gap(rank_wr_age, PHASE_CAS, WL_BURST + T_WTR_S);
+    ok_twtr_l = !cas_rd || gap(bg_wr_age[cmd.cas.bg], PHASE_CAS, WL_BURST + T_WTR_L);
+    ok_trtw = !cas_wr || gap(rank_rd_age, PHASE_CAS, T_RTW);
+
+    // Refresh
+    ok_ref_closed = !ref_now || (open == '0);
+    ok_ref_trp = 1'b1;
+    for (int b = 0; b < BANKS; b++) begin
+      ok_ref_trp = ok_ref_trp &&
+          (!ref_now || (gap(pre_age[b], PHASE_MNT, T_RP) && gap(act_age[b], PHASE_MNT, T_RC)));
+    end
+    ok_ref_trfc = !ref_now || gap(ref_age, PHASE_MNT, T_RFC);
+  end
+
+  // ==========================================================================
+  // Waiting time of every entry
+  // ==========================================================================
+  logic [ENTRIES-1:0][11:0] wait_cycles;
+  logic                     blocked;
+
+  assign blocked = ref_block || ref_close;
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_wait
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        wait_cycles[e] <= '0;
+      end else if (insert_valid && (insert_idx == ENTRY_W'(e))) begin
+        wait_cycles[e] <= '0;
+      end else if (queued[e] && !blocked && (wait_cycles[e] != '1)) begin
+        wait_cycles[e] <= wait_cycles[e] + 12'd1;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  // ==========================================================================
+  // Proof obligations
+  // ==========================================================================
+  always_comb begin
+    if (rst_n) begin
+`ifdef PROVE_TIMING
+      a_act_closed : assert (ok_act_closed);
+      a_trc : assert (ok_trc);
+      a_trp : assert (ok_trp);
+      a_trrd_s : assert (ok_trrd_s);
+      a_trrd_l : assert (ok_trrd_l);
+      a_tfaw : assert (ok_tfaw);
+      a_act_trfc : assert (ok_act_trfc);
+      a_tras : assert (ok_tras);
+      a_trtp : assert (ok_trtp);
+      a_twr : assert (ok_twr);
+      a_cas_open : assert (ok_cas_open);
+      a_trcd : assert (ok_trcd);
+      a_tccd_s : assert (ok_tccd_s);
+      a_tccd_l : assert (ok_tccd_l);
+      a_twtr_s : assert (ok_twtr_s);
+      a_twtr_l : assert (ok_twtr_l);
+      a_trtw : assert (ok_trtw);
+      a_ref_closed : assert (ok_ref_closed);
+      a_ref_trp : assert (ok_ref_trp);
+      a_ref_trfc : assert (ok_ref_trfc);
+`endif
+    end
+  end
+
+`ifdef PROVE_AGE
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_age_cap
+    always_comb begin
+      if (rst_n) begin
+        a_age_cap : assert (!queued[e] || (wait_cycles[e] <= 12'(AGE_CAP)));
+      end
+    end
+  end
+`endif
+`endif
+
+endmodule

@@ -1,0 +1,346 @@
+// ============================================================================
+// tdmc_sched_formal_sva.sv : command timing and age cap as concurrent SVA
+// ============================================================================
+module tdmc_sched_formal_sva
+  import tdmc_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 8,
+    parameter int unsigned BANKS   = 2
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input timing_cfg_t               timing,
+    input sched_cfg_t                sched,
+    input act_cmd_t                  act,
+    input pre_cmd_t                  pre,
+    input cas_cmd_t                  cas,
+    input mnt_cmd_t                  mnt,
+    input logic                      insert_valid,
+    input logic        [ENTRY_W-1:0] insert_idx,
+    input logic        [ENTRIES-1:0] queued,
+    input logic                      blocked
+);
+
+  // Counts are controller cycles since the command, saturating at CYC_SAT.
+  // A gap of n nCK from phase pa to phase pb holds when 4 x cycles + pb - pa
+  // reaches n.
+  localparam int unsigned CW = 10;
+  localparam int unsigned BGS = 1 << BG_W;
+  localparam logic [CW-1:0] CYC_SAT = '1;
+
+  typedef logic [CW-1:0] count_t;
+
+  function automatic count_t tick(count_t value);
+    return (value == CYC_SAT) ? CYC_SAT : value + count_t'(1);
+  endfunction
+
+  function automatic logic spaced(count_t cycles, int unsigned phase_from, int unsigned phase_to,
+                                  int unsigned nck);
+    return (4 * int'(cycles) + int'(phase_to) - int'(phase_from)) >= int'(nck);
+  endfunction
+
+  int unsigned wl_burst;
+  assign wl_burst = int'(timing.cwl) + int'(timing.al) + 4;
+
+  // ==========================================================================
+  // Bank and rank history
+  // ==========================================================================
+  count_t [BANKS-1:0] act_cycles;
+  count_t [BANKS-1:0] pre_cycles;
+  count_t [BANKS-1:0] rd_cycles;
+  count_t [BANKS-1:0] wr_cycles;
+  count_t [BANKS-1:0] ap_cycles;
+  logic   [BANKS-1:0] ap_write;
+  logic   [BANKS-1:0] closed_by_ap;
+  logic   [BANKS-1:0] bank_open;
+  count_t [  BGS-1:0] bg_act_cycles;
+  count_t [  BGS-1:0] bg_rd_cycles;
+  count_t [  BGS-1:0] bg_wr_cycles;
+  count_t             any_act_cycles;
+  count_t             any_rd_cycles;
+  count_t             any_wr_cycles;
+  count_t [      3:0] act_window;
+  count_t             ref_cycles;
+
+  logic   [BANKS-1:0] act_to;
+  logic   [BANKS-1:0] pre_to;
+  logic   [BANKS-1:0] cas_to;
+  logic               ref_issued;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      act_to[b] = act.valid && (act.rank == '0) && ({act.bg, act.ba} == BANK_W'(b));
+      pre_to[b] = pre.valid && (pre.rank == '0) && (pre.all || ({pre.bg, pre.ba} == BANK_W'(b)));
+      cas_to[b] = cas.valid && (cas.rank == '0) && ({cas.bg, cas.ba} == BANK_W'(b));
+    end
+    ref_issued = mnt.valid && mnt.rank_mask[0] && (mnt.op == MNT_REF);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      act_cycles     <= {BANKS{CYC_SAT}};
+      pre_cycles     <= {BANKS{CYC_SAT}};
+      rd_cycles      <= {BANKS{CYC_SAT}};
+      wr_cycles      <= {BANKS{CYC_SAT}};
+      ap_cycles      <= {BANKS{CYC_SAT}};
+      ap_write       <= '0;
+      closed_by_ap   <= '0;
+      bank_open      <= '0;
+      bg_act_cycles  <= {BGS{CYC_SAT}};
+      bg_rd_cycles   <= {BGS{CYC_SAT}};
+      bg_wr_cycles   <= {BGS{CYC_SAT}};
+      any_act_cycles <= CYC_SAT;
+      any_rd_cycles  <= CYC_SAT;
+      any_wr_cycles  <= CYC_SAT;
+      act_window     <= {4{CYC_SAT}};
+      ref_cycles     <= CYC_SAT;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        act_cycles[b] <= act_to[b] ? count_t'(1) : tick(act_cycles[b]);
+        rd_cycles[b]  <= (cas_to[b] && !cas.write) ? count_t'(1) : tick(rd_cycles[b]);
+        wr_cycles[b]  <= (cas_to[b] && cas.write) ? count_t'(1) : tick(wr_cycles[b]);
+        if (cas_to[b] && cas.ap) begin
+          ap_cycles[b]    <= count_t'(1);
+          ap_write[b]     <= cas.write;
+          closed_by_ap[b] <= 1'b1;
+          bank_open[b]    <= 1'b0;
+        end else begin
+          ap_cycles[b] <= tick(ap_cycles[b]);
+          if (pre_to[b] && bank_open[b]) begin
+            closed_by_ap[b] <= 1'b0;
+            bank_open[b]    <= 1'b0;
+          end else if (act_to[b]) begin
+            bank_open[b] <= 1'b1;
+          end else if (mnt.valid && mnt.rank_mask[0] && (mnt.op == MNT_CKE)) begin
+            bank_open[b] <= 1'b0;
+          end
+        end
+        pre_cycles[b] <= (pre_to[b] && bank_open[b]) ? count_t'(1) : tick(pre_cycles[b]);
+      end
+
+      for (int g = 0; g < BGS; g++) begin
+        bg_act_cycles[g] <= (act.valid && (act.bg == BG_W'(g))) ? count_t'(1) : tick(
+            bg_act_cycles[g]
+        );
+        bg_rd_cycles[g] <= (cas.valid && !cas.write && (cas.bg == BG_W'(g))) ? count_t'(1) : tick(
+            bg_rd_cycles[g]
+        );
+        bg_wr_cycles[g] <= (cas.valid && cas.write && (cas.bg == BG_W'(g))) ? count_t'(1) : tick(
+            bg_wr_cycles[g]
+        );
+      end
+
+      any_act_cycles <= act.valid ? count_t'(1) : tick(any_act_cycles);
+      any_rd_cycles  <= (cas.valid && !cas.write) ? count_t'(1) : tick(any_rd_cycles);
+      any_wr_cycles  <= (cas.valid && cas.write) ? count_t'(1) : tick(any_wr_cycles);
+
+      if (act.valid) begin
+        act_window <= {tick(act_window[2]), tick(act_window[1]), tick(act_window[0]), count_t'(1)};
+      end else begin
+        for (int k = 0; k < 4; k++) begin
+          act_window[k] <= tick(act_window[k]);
+        end
+      end
+
+      ref_cycles <= ref_issued ? count_t'(1) : tick(ref_cycles);
+    end
+  end
+
+  // ==========================================================================
+  // Activate
+  // ==========================================================================
+  logic [BANK_W-1:0] ab;
+  logic [BANK_W-1:0] pb;
+  logic [BANK_W-1:0] cb;
+
+  assign ab = {act.bg, act.ba};
+  assign pb = {pre.bg, pre.ba};
+  assign cb = {cas.bg, cas.ba};
+
+  a_act_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) act.valid |-> !bank_open[ab])
+  else $error("ACT to an open bank");
+
+  a_trc :
+  assert property (@(posedge clk) disable iff (!rst_n) act.valid |-> spaced(
+      act_cycles[ab], PHASE_ACT, PHASE_ACT, timing.t_rc
+  ))
+  else $error("tRC");
+
+  a_trp :
+  assert property (@(posedge clk) disable iff (!rst_n) act.valid && !closed_by_ap[ab] |-> spaced(
+      pre_cycles[ab], PHASE_PRE, PHASE_ACT, timing.t_rp
+  ))
+  else $error("tRP");
+
+  // After an auto-precharge the ACT follows both the CAS recovery and tRAS
+  // by tRP.
+  a_trp_ap :
+  assert property (@(posedge clk) disable iff (!rst_n) act.valid && closed_by_ap[ab] |-> spaced(
+      ap_cycles[ab],
+      PHASE_CAS,
+      PHASE_ACT,
+      (ap_write[ab] ? wl_burst + timing.t_wr : timing.al + timing.t_rtp) + timing.t_rp
+  ) && spaced(
+      act_cycles[ab], PHASE_ACT, PHASE_ACT, timing.t_ras + timing.t_rp
+  ))
+  else $error("tRP after auto-precharge");
+
+  a_trrd_s :
+  assert property (@(posedge clk) disable iff (!rst_n) act.valid |-> spaced(
+      any_act_cycles, PHASE_ACT, PHASE_ACT, timing.t_rrd_s
+  ))
+  else $error("tRRD_S");
+
+  a_trrd_l :
+  assert property (@(posedge clk) disable iff (!rst_n) act.valid |-> spaced(
+      bg_act_cycles[act.bg], PHASE_ACT, PHASE_ACT, timing.t_rrd_l
+  ))
+  else $error("tRRD_L");
+
+  a_tfaw :
+  assert property (@(posedge clk) disable iff (!rst_n) act.valid |-> spaced(
+      act_window[3], PHASE_ACT, PHASE_ACT, timing.t_faw
+  ))
+  else $error("tFAW");
+
+  a_act_trfc :
+  assert property (@(posedge clk) disable iff (!rst_n) act.valid |-> spaced(
+      ref_cycles, PHASE_MNT, PHASE_ACT, timing.t_rfc
+  ))
+  else $error("tRFC before ACT");
+
+  // ==========================================================================
+  // Precharge
+  // ==========================================================================
+  for (genvar b = 0; b < BANKS; b++) begin : g_pre
+    a_tras :
+    assert property (@(posedge clk) disable iff (!rst_n) pre_to[b] && bank_open[b] |-> spaced(
+        act_cycles[b], PHASE_ACT, PHASE_PRE, timing.t_ras
+    ))
+    else $error("tRAS");
+
+    a_trtp :
+    assert property (@(posedge clk) disable iff (!rst_n) pre_to[b] && bank_open[b] |-> spaced(
+        rd_cycles[b], PHASE_CAS, PHASE_PRE, timing.al + timing.t_rtp
+    ))
+    else $error("tRTP");
+
+    a_twr :
+    assert property (@(posedge clk) disable iff (!rst_n) pre_to[b] && bank_open[b] |-> spaced(
+        wr_cycles[b], PHASE_CAS, PHASE_PRE, wl_burst + timing.t_wr
+    ))
+    else $error("tWR");
+  end
+
+  // ==========================================================================
+  // Column
+  // ==========================================================================
+  a_cas_open :
+  assert property (@(posedge clk) disable iff (!rst_n) cas.valid |-> bank_open[cb])
+  else $error("CAS to a closed bank");
+
+  a_trcd :
+  assert property (@(posedge clk) disable iff (!rst_n) cas.valid |-> spaced(
+      act_cycles[cb], PHASE_ACT, PHASE_CAS, timing.t_rcd
+  ))
+  else $error("tRCD");
+
+  a_tccd_s :
+  assert property (@(posedge clk) disable iff (!rst_n) cas.valid |-> spaced(
+      cas.write ? any_wr_cycles : any_rd_cycles, PHASE_CAS, PHASE_CAS, timing.t_ccd_s
+  ))
+  else $error("tCCD_S");
+
+  a_tccd_l :
+  assert property (@(posedge clk) disable iff (!rst_n) cas.valid |-> spaced(
+      cas.write ? bg_wr_cycles[cas.bg] : bg_rd_cycles[cas.bg], PHASE_CAS, PHASE_CAS, timing.t_ccd_l
+  ))
+  else $error("tCCD_L");
+
+  a_twtr_s :
+  assert property (@(posedge clk) disable iff (!rst_n) cas.valid && !cas.write |-> spaced(
+      any_wr_cycles, PHASE_CAS, PHASE_CAS, wl_burst + timing.t_wtr_s
+  ))
+  else $error("tWTR_S");
+
+  a_twtr_l :
+  assert property (@(posedge clk) disable iff (!rst_n) cas.valid && !cas.write |-> spaced(
+      bg_wr_cycles[cas.bg], PHASE_CAS, PHASE_CAS, wl_burst + timing.t_wtr_l
+  ))
+  else $error("tWTR_L");
+
+  a_trtw :
+  assert property (@(posedge clk) disable iff (!rst_n) cas.valid && cas.write |-> spaced(
+      any_rd_cycles, PHASE_CAS, PHASE_CAS, timing.t_rtw
+  ))
+  else $error("read to write");
+
+  // ==========================================================================
+  // Refresh
+  // ==========================================================================
+  a_ref_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_issued |-> (bank_open == '0))
+  else $error("REF with a bank open");
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_ref
+    a_ref_trp :
+    assert property (@(posedge clk) disable iff (!rst_n) ref_issued |-> spaced(
+        act_cycles[b], PHASE_ACT, PHASE_MNT, timing.t_rc
+    ) && (closed_by_ap[b] ? spaced(
+        ap_cycles[b],
+        PHASE_CAS,
+        PHASE_MNT,
+        (ap_write[b] ? wl_burst + timing.t_wr : timing.al + timing.t_rtp) + timing.t_rp
+    ) && spaced(
+        act_cycles[b], PHASE_ACT, PHASE_MNT, timing.t_ras + timing.t_rp
+    ) : spaced(
+        pre_cycles[b], PHASE_PRE, PHASE_MNT, timing.t_rp
+    )))
+    else $error("REF before tRP or tRC");
+  end
+
+  a_ref_trfc :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_issued |-> spaced(
+      ref_cycles, PHASE_MNT, PHASE_MNT, timing.t_rfc
+  ))
+  else $error("REF within tRFC of the previous one");
+
+  // ==========================================================================
+  // Age cap
+  // ==========================================================================
+  logic [ENTRIES-1:0][15:0] wait_cycles;
+  logic [       15:0]       age_cap;
+
+  always_comb begin
+    int unsigned wl_wr;
+    int unsigned row_cycle;
+    int unsigned slot;
+    int unsigned xs_max;
+    wl_wr = wl_burst + int'(timing.t_wr);
+    row_cycle = ((int'(timing.t_ras) > wl_wr) ? int'(timing.t_ras) : wl_wr) + int'(timing.t_rp) +
+        int'(timing.t_rcd) + int'(timing.t_faw) + int'(timing.t_rtw) + wl_burst +
+        int'(timing.t_wtr_l);
+    slot = (row_cycle + 3) / 4 + 4;
+    xs_max = (timing.t_xs > timing.t_xsdll) ? int'(timing.t_xs) : int'(timing.t_xsdll);
+    age_cap = 16'(int'(sched.age_thresh) + (ENTRIES + 2 * int'(sched.min_batch)) * slot +
+                  2 * ((int'(timing.t_rfc) + 3) / 4) + (xs_max + 3) / 4 + 8);
+  end
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_age
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        wait_cycles[e] <= '0;
+      end else if (insert_valid && (insert_idx == ENTRY_W'(e))) begin
+        wait_cycles[e] <= '0;
+      end else if (queued[e] && !blocked && (wait_cycles[e] != '1)) begin
+        wait_cycles[e] <= wait_cycles[e] + 16'd1;
+      end
+    end
+
+    a_age_cap :
+    assert property (@(posedge clk) disable iff (!rst_n) queued[e] |-> wait_cycles[e] <= age_cap)
+    else $error("entry %0d waited past the age cap", e);
+  end
+
+endmodule

@@ -1,0 +1,220 @@
+// ============================================================================
+// tdmc_sched_sim.sv : random legal drive of the scheduler proof harness
+// ============================================================================
+module tdmc_sched_sim;
+  import tdmc_pkg::*;
+
+  localparam int unsigned ENTRIES = 8;
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned CYCLES = 200000;
+  localparam int unsigned RESULT_LAT = 6;
+  localparam int unsigned MNT_GAP = 278;
+
+  logic                            clk = 1'b0;
+  logic                            insert_valid;
+  logic         [ENTRY_W-1:0]      insert_idx;
+  req_op_e                         insert_op;
+  logic         [   BA_W-1:0]      insert_ba;
+  logic                            insert_row;
+  logic         [CLASS_W-1:0]      insert_cls;
+  logic         [  SRC_W-1:0]      insert_src;
+  logic                            insert_pred_valid;
+  logic         [ENTRY_W-1:0]      insert_pred;
+  logic                            result_valid;
+  logic         [ENTRY_W-1:0]      result_entry;
+  rd_status_e                      result_status;
+  logic                            init_req;
+  mnt_op_e                         init_op;
+  logic                            ref_req;
+  mnt_op_e                         ref_op;
+  logic                            ref_block;
+  logic                            ref_close;
+  page_policy_e                    page_policy;
+
+  logic                            rst_n;
+  logic         [ENTRIES-1:0]      queued;
+  logic         [ENTRIES-1:0]      read_out;
+  logic         [ENTRIES-1:0][3:0] read_since;
+  logic         [ENTRIES-1:0]      retiring;
+  logic                            init_gnt;
+  logic                            ref_gnt;
+  logic                            rank_up;
+  logic         [       11:0]      since_grant;
+
+  tdmc_sched_formal #(
+      .ENTRIES   (ENTRIES),
+      .BANKS     (BANKS),
+      .RESULT_LAT(RESULT_LAT),
+      .MNT_GAP   (MNT_GAP)
+  ) u_harness (
+      .clk              (clk),
+      .insert_valid     (insert_valid),
+      .insert_idx       (insert_idx),
+      .insert_op        (insert_op),
+      .insert_ba        (insert_ba),
+      .insert_row       (insert_row),
+      .insert_cls       (insert_cls),
+      .insert_src       (insert_src),
+      .insert_pred_valid(insert_pred_valid),
+      .insert_pred      (insert_pred),
+      .result_valid     (result_valid),
+      .result_entry     (result_entry),
+      .result_status    (result_status),
+      .init_req         (init_req),
+      .init_op          (init_op),
+      .ref_req          (ref_req),
+      .ref_op           (ref_op),
+      .ref_block        (ref_block),
+      .ref_close        (ref_close),
+      .page_policy      (page_policy),
+      .rst_n            (rst_n),
+      .queued           (queued),
+      .read_out         (read_out),
+      .read_since       (read_since),
+      .retiring         (retiring),
+      .init_gnt         (init_gnt),
+      .ref_gnt          (ref_gnt),
+      .rank_up          (rank_up),
+      .since_grant      (since_grant)
+  );
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+  function automatic req_op_e pick_op();
+    int unsigned draw = $urandom_range(99, 0);
+    if (draw < 40) return OP_READ;
+    if (draw < 70) return OP_WRITE;
+    if (draw < 85) return OP_PWRITE;
+    if (draw < 90) return OP_SCRUB;
+    if (draw < 95) return OP_FILL;
+    return OP_COMPARE;
+  endfunction
+
+  task automatic drive_insert(int unsigned load);
+    int unsigned free_count = 0;
+    int unsigned pick;
+    insert_valid      = 1'b0;
+    insert_pred_valid = 1'b0;
+    if (!rank_up || ($urandom_range(99, 0) >= load)) return;
+    for (int e = 0; e < ENTRIES; e++) free_count += int'(!queued[e] && !retiring[e]);
+    if (free_count == 0) return;
+    pick = $urandom_range(free_count - 1, 0);
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (!queued[e] && !retiring[e]) begin
+        if (pick == 0) insert_idx = ENTRY_W'(e);
+        pick--;
+      end
+    end
+    insert_valid = 1'b1;
+    insert_op    = pick_op();
+    insert_ba    = BA_W'($urandom_range(BANKS - 1, 0));
+    insert_row   = 1'($urandom);
+    insert_cls   = CLASS_W'($urandom);
+    case (insert_op)
+      OP_SCRUB:            insert_src = SRC_W'(SRC_SCRUB);
+      OP_FILL, OP_COMPARE: insert_src = SRC_W'(SRC_PROF);
+      default:             insert_src = SRC_W'($urandom_range(NUM_PORTS - 1, 0));
+    endcase
+    if ((queued != '0) && ($urandom_range(99, 0) < 30)) begin
+      int unsigned pred;
+      do pred = $urandom_range(ENTRIES - 1, 0); while (!queued[pred]);
+      insert_pred_valid = 1'b1;
+      insert_pred       = ENTRY_W'(pred);
+    end
+  endtask
+
+  // The oldest outstanding read is answered when it reaches the latency
+  // limit, otherwise any outstanding read may be answered early.
+  task automatic drive_result();
+    result_valid = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (read_out[e] && (read_since[e] == 4'(RESULT_LAT - 1))) begin
+        result_valid = 1'b1;
+        result_entry = ENTRY_W'(e);
+      end
+    end
+    if (!result_valid && (read_out != '0) && ($urandom_range(99, 0) < 30)) begin
+      int unsigned e;
+      do e = $urandom_range(ENTRIES - 1, 0); while (!read_out[e]);
+      result_valid = 1'b1;
+      result_entry = ENTRY_W'(e);
+    end
+    result_status = rd_status_e'($urandom_range(3, 0));
+  endtask
+
+  // Initialization raises CKE once. Afterwards refresh, ZQCS and MRS come
+  // from the refresh source, each covered by block until its grant.
+  task automatic drive_maint();
+    if (init_req && init_gnt) init_req = 1'b0;
+    if (ref_req && ref_gnt) begin
+      ref_req   = 1'b0;
+      ref_block = 1'b0;
+      ref_close = 1'b0;
+    end
+    if (!rank_up && !init_req && !init_gnt && (since_grant == '1)) begin
+      init_req = 1'b1;
+      init_op  = MNT_CKE;
+    end
+    if (rank_up && !ref_req && (since_grant >= 12'(MNT_GAP)) && ($urandom_range(99, 0) < 5)) begin
+      int unsigned draw = $urandom_range(9, 0);
+      ref_req   = 1'b1;
+      ref_op    = (draw < 7) ? MNT_REF : ((draw < 9) ? MNT_ZQCS : MNT_MRS);
+      ref_block = 1'b1;
+      ref_close = 1'b1;
+    end
+  endtask
+
+  initial begin
+    int unsigned seed = 1;
+    int unsigned load;
+    int unsigned cas_count = 0;
+    void'($value$plusargs("seed=%d", seed));
+    process::self().srandom(seed);
+    page_policy  = page_policy_e'($urandom_range(2, 0));
+    insert_valid = 1'b0;
+    result_valid = 1'b0;
+    init_req     = 1'b0;
+    ref_req      = 1'b0;
+    ref_block    = 1'b0;
+    ref_close    = 1'b0;
+    insert_idx   = '0;
+    insert_pred  = '0;
+    insert_op    = OP_READ;
+    init_op      = MNT_NOP;
+    ref_op       = MNT_NOP;
+    for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
+      #1 clk = 1'b1;
+      #1 clk = 1'b0;
+      if (u_harness.cmd.cas.valid) cas_count++;
+      load = ((cycle / 5000) % 2 == 0) ? 20 : 80;
+      if (rst_n) begin
+        drive_insert(load);
+        drive_result();
+        drive_maint();
+      end
+    end
+    if (cas_count == 0) $fatal(1, "no CAS issued");
+    $display("PASS %0d cycles, %0d CAS, page policy %0d", CYCLES, cas_count, page_policy);
+    $finish;
+  end
+
+endmodule
+
+bind tdmc_sched_formal tdmc_sched_formal_sva #(
+    .ENTRIES(ENTRIES),
+    .BANKS  (BANKS)
+) u_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .timing      (cfg.timing),
+    .sched       (cfg.sched),
+    .act         (cmd.act),
+    .pre         (cmd.pre),
+    .cas         (cmd.cas),
+    .mnt         (cmd.mnt),
+    .insert_valid(insert_valid),
+    .insert_idx  (insert_idx),
+    .queued      (queued),
+    .blocked     (blocked)
+);
