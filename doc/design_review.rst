@@ -40,7 +40,8 @@ reading.
      - Every admission stage applies the final-event broadcasts, a freed
        index is not handed out in the cycle it is freed, and an assertion
        checks that no entry waits on an invalid or younger entry.
-     - ``make model``, ``test_dr01_chain_reuse``
+     - ``make model``, ``test_dr01_chain_reuse``,
+       ``make -f dv/unit/admit/unit.mk run`` (chain timing phase)
    * - R2
      - Port 0 writes a line and port 1 then reads it, with nothing else
        queued. The read waits behind the write, and write mode needs about
@@ -51,9 +52,9 @@ reading.
      - Mode decisions count only entries that can issue, each port capped at
        its quota. Write mode is also entered for an urgent write or a write
        that blocks a waiting read, and is left when no write can issue.
-     - ``test_dr02_lone_write_chained_read``,
-       ``test_dr02_rmw_under_read_streams``, ``test_dr02_port_flood``,
-       formal age-cap proof
+     - ``test_dr02_lone_write``, ``make -f dv/unit/sched/unit.mk run``
+       (lone write and partial writes against three read streams phases),
+       formal age-cap run in ``formal/sched`` (age_pdr), not yet proved
    * - R3
      - Two CAS to one bank group, picked in consecutive cycles from
        eligibility computed before the first, are 4 nCK apart where tCCD_L
@@ -63,8 +64,9 @@ reading.
      - The legality masks include every command of the previous cycle, the
        picks of one cycle are checked against each other, and a pick that
        fails is dropped and retried.
-     - rank model timing checker in every test, ``test_dr03_timing_stress``,
-       formal timing proof
+     - rank model timing checker in every top-level test,
+       ``test_dr03_timing_stress``, formal timing run in ``formal/sched``
+       (timing_pdr)
    * - R4
      - A copy master issues AW, then AR, and sends W only once the read data
        has arrived. With one in-order request stream a port, the AW blocks
@@ -81,7 +83,8 @@ reading.
      - A merge read that is uncorrectable or contradicted cancels the write
        phase. The line keeps its old, still detectable content and B is
        SLVERR.
-     - ``test_dr05_rmw_on_bad_line`` in every mode
+     - ``test_dr05_rmw_after_error`` in SEC/DED mode, the other modes not
+       yet written
    * - R6
      - During the profiler's hold the scrubber opens rows of the offline
        rank, which refreshes them, and writes raw data back as corrected.
@@ -91,7 +94,7 @@ reading.
      - Only the profiler's requests are admitted to an offline rank, the
        scrubber skips it without logging, and an offline rank never enters
        self-refresh.
-     - ``test_dr06_profiler_with_scrub``
+     - not yet written
    * - R7
      - A read to a rank leaving self-refresh waits only tXS, about 144
        cycles, and not tXSDLL of 1024 nCK. Entering self-refresh also
@@ -100,7 +103,8 @@ reading.
      - tXSDLL is enforced before the first read, postponed refreshes are
        issued before self-refresh entry, and only the pulled-in credit is
        cleared on exit.
-     - ``test_dr07_self_refresh_exit``
+     - ``make -f dv/unit/sched/unit.mk run`` (power states and maintenance
+       phase), top-level test not yet written
    * - R8
      - With a toggle handshake across the APB bridge, an APB reset alone
        after an odd number of accesses flips the request toggle and the core
@@ -109,8 +113,8 @@ reading.
      - medium
      - The bridge uses a four-phase level handshake, and after its own reset
        each side waits until the other side's level is low.
-     - ``test_dr08_reset_mid_apb_access``, each reset alone and an access in
-       the first cycle after it
+     - ``test_dr08_bridge_reset``, ``test_rc3_short_core_reset_apb``,
+       ``test_core_reset``, ``test_apb_reset``
    * - R9
      - Streaming with 16 Gb devices, two ranks refreshed separately and read
        DBI on reaches 81% of peak against the 85% target.
@@ -118,7 +122,7 @@ reading.
      - Both ranks are refreshed in one window, batches are near 80 CAS with
        watermarks near 44 and 4, and the targets are measured with 8 Gb and
        16 Gb devices.
-     - ``test_dr09_stream_bandwidth`` at 8 Gb and 16 Gb
+     - ``test_perf_stream`` at 8 Gb and 16 Gb
    * - R10
      - A top-class read arrives as its rank reaches eight postponed
        refreshes, with a precharge held by tWR and ZQCS due. It takes about
@@ -127,7 +131,7 @@ reading.
      - The rank is blocked ahead of the refresh deadline, ZQCS is deferred
        while a top-class request targets the rank, and top-class requests go
        first after REF.
-     - ``test_dr10_latency_forced_refresh`` at 8 Gb and 16 Gb
+     - ``test_rc5_refresh_latency_bound`` at 8 Gb, 16 Gb not yet written
    * - R11
      - Port 0's row-miss partial writes hold six of eight shared RMW slots
        through a whole write batch, and the other ports' partial writes
@@ -136,7 +140,8 @@ reading.
      - The shared RMW buffer is removed. The merge goes into the partial
        write's own write buffer line, and token buckets charge an RMW as two
        lines.
-     - ``test_dr11_partial_write_share``
+     - ``test_dr11_partial_share``, ``make -f dv/unit/admit/unit.mk run``
+       (partial-write flood share phases)
    * - R12
      - A top-class read chained behind a queued write waits until the write
        turns urgent, because write mode is never entered while a top-class
@@ -144,7 +149,7 @@ reading.
      - high
      - A write, RMW or scrub that blocks a waiting read inherits the read's
        class and urgency, which costs one turnaround.
-     - ``test_dr12_top_read_behind_write``
+     - ``test_dr12_class_behind_write``
    * - M1
      - A partial write's merge read is uncorrectable and its write phase is
        cancelled. Its entry never issues the write CAS that would release
@@ -152,7 +157,8 @@ reading.
      - high
      - The cancel is a final event on retire[1]. It frees the entry and the
        write buffer line and releases the successors.
-     - ``make model``, ``test_rmw_cancel_releases_chain``
+     - ``make model``, ``test_rc1_cancel_releases_chain``,
+       ``test_rmw_cancel_in_chain``
    * - M2
      - A scrub that released its successors at its read CAS lets a port
        write of the line go ahead. The scrub's result is correctable, and
@@ -160,14 +166,14 @@ reading.
      - high
      - A scrub releases at its write-back CAS, or at its read result when
        no write-back follows.
-     - ``make model``, ``test_scrub_writeback_vs_port_write``
+     - ``make model``, ``test_scrub_vs_port_write``
    * - M3
      - An exclusive read's reservation is set when its data returns. A write
        from another port admitted between the read's admission and its data
        clears nothing, and the exclusive write then succeeds over it.
      - high
      - The reservation is set at the exclusive read's admission handshake.
-     - ``make model``, ``test_excl_write_after_read_admit``
+     - ``make model``, top-level test not yet written
    * - M4
      - A partial write from another port does not clear reservations
        because it completes later, and an exclusive write after it
@@ -189,47 +195,52 @@ reading.
      - high
      - The insert writes the tail bit cleared by the A1 match of the same
        cycle.
-     - ``make model``, ``test_chain_compare_at_insert``
+     - ``make model``, top-level test not yet written
    * - P3
      - A request in A1 matches a tail entry in the cycle that entry issues
        its final CAS, and keeps a wait on the freed index.
      - high
      - A match on an entry with a final event in the same cycle gives no
        predecessor.
-     - ``make model``, ``test_chain_retire_at_compare``
+     - ``make model``, ``make -f dv/unit/admit/unit.mk run`` (chain timing
+       phase), top-level test not yet written
    * - P4
      - The predecessor of a request in A2 issues its final CAS, and the
        request reaches A3 waiting on the freed index.
      - high
      - A2 clears its wait on a final event naming its predecessor.
-     - ``make model``, ``test_chain_retire_in_pipeline``
+     - ``make model``, ``make -f dv/unit/admit/unit.mk run`` (chain timing
+       phase), top-level test not yet written
    * - P5
      - The predecessor of the request in A3 issues its final CAS in the
        insert cycle, and the entry is written waiting on the freed index.
      - high
      - The insert clears the wait on a final event of the same cycle.
-     - ``make model``, ``test_chain_retire_at_insert``
+     - ``make model``, ``make -f dv/unit/admit/unit.mk run`` (chain timing
+       phase), top-level test not yet written
    * - P6
      - The admission stages apply only the final-CAS broadcast. An RMW
        cancelled on retire[1] while a younger request matches it leaves
        that request waiting on the freed index.
      - high
      - Every admission stage applies retire[0] and retire[1].
-     - ``make model``, ``test_chain_cancel_in_pipeline``
+     - ``make model``, ``make -f dv/unit/admit/unit.mk run`` (chain timing
+       phase, retire[1]), top-level test not yet written
    * - P7
      - A request that is dropped in A1 clears the tail flag of the request
        it matched. The next request for the line finds no tail and issues
        before the older one.
      - high
      - A dropped request changes no tail bit and takes no predecessor.
-     - ``make model``, ``test_chain_dropped_request``
+     - ``make model``, top-level test not yet written
    * - L1
      - With the index chosen at the insert, the compare matches a tail
        entry in the cycle that entry issues its final CAS. The insert one
        cycle later no longer sees that event and waits on the freed index.
      - high
      - The compare leaves out an entry with a final event in its own cycle.
-     - ``make model``, ``test_chain_retire_at_compare``
+     - ``make model``, ``make -f dv/unit/admit/unit.mk run`` (chain timing
+       phase), top-level test not yet written
    * - L2
      - A request linked to the request inserted in the cycle before is
        inserted in the cycle that its predecessor issues its final CAS, and
@@ -237,13 +248,15 @@ reading.
      - high
      - The insert clears the wait on a final event naming the linked or
        matched predecessor in its cycle.
-     - ``make model``, ``test_chain_retire_at_insert``
+     - ``make model``, ``make -f dv/unit/admit/unit.mk run`` (chain timing
+       phase), top-level test not yet written
    * - L3
      - As L2 for an RMW cancelled on retire[1], when the insert applies only
        the final-CAS broadcast.
      - high
      - The compare and the insert apply retire[0] and retire[1].
-     - ``make model``, ``test_chain_cancel_in_pipeline``
+     - ``make model``, ``make -f dv/unit/admit/unit.mk run`` (chain timing
+       phase, retire[1]), top-level test not yet written
    * - L4
      - Two requests to one line granted back to back. The younger compares
        while the older is in the insert stage and not yet in the table, so
@@ -260,7 +273,8 @@ reading.
      - Fixed as M1. The cancel is a final event that frees the entry and
        write buffer line and releases the successors, also in a cycle with
        another entry's final CAS.
-     - ``make model``, ``test_rmw_cancel_releases_chain``
+     - ``make model``, ``test_rc1_cancel_releases_chain``,
+       ``test_rmw_cancel_in_chain``
    * - S2
      - Row hits to a bank's open row keep restarting tRTP, so the precharge
        that an urgent entry needs for another row never becomes legal. Its
@@ -269,7 +283,9 @@ reading.
      - While an urgent or top-class entry needs another row in a bank, CAS
        to the open row from lower-priority entries is withheld until the
        precharge has issued.
-     - ``test_urgent_row_miss_vs_row_hits``, formal age-cap proof
+     - ``test_rc2_row_hit_starvation``, ``make -f dv/unit/sched/unit.mk
+       run`` (row-hit flood phase), formal age-cap run in ``formal/sched``
+       (age_pdr), not yet proved
    * - S3
      - A core reset of two clk cycles falls between two pclk edges during an
        APB access. The APB side never sees it and holds its request, while
@@ -279,7 +295,7 @@ reading.
      - The core-reset status stays set after rst_n is released until the
        APB side has acknowledged it, ended the pending access with PSLVERR
        and dropped its request.
-     - ``test_core_reset_short_pulse_apb``
+     - ``test_rc3_short_core_reset_apb``
    * - S4
      - Write mode entered for one blocking or urgent write is left at once,
        because the write count is already below the low watermark. The next
@@ -289,7 +305,8 @@ reading.
      - The low-watermark exit is ignored while an issuable write is urgent
        or blocks a waiting read. The exit for no issuable write during the
        programmed time stays.
-     - ``test_blocking_write_under_read_stream``
+     - ``test_rc4_write_mode_exit``, ``make -f dv/unit/sched/unit.mk run``
+       (write blocking a read under read traffic phases)
    * - S5
      - A top-class read needs a row that a write has just used, and the
        forced-refresh block starts one cycle before its ACT. The tWR wait,
@@ -299,4 +316,4 @@ reading.
      - The forced-refresh window opens one tREFI before the limit, the block
        starts when no top-class read waits for the rank, and REF is issued
        as soon as the rank's banks are precharged.
-     - ``test_latency_forced_refresh_collision`` at 8 Gb and 16 Gb
+     - ``test_rc5_refresh_latency_bound`` at 8 Gb, 16 Gb not yet written

@@ -365,7 +365,7 @@ package tdmc_ref_pkg;
         else if (recs[i].partial() && seen == SLVERR && merge_bad[i]) performed = -1;
         recs[i].performed = performed;
       end
-      prune();
+      prune(recs);
     endfunction
 
     // ========================================================================
@@ -468,24 +468,33 @@ package tdmc_ref_pkg;
       return result;
     endfunction
 
-    // Drop writes that every present and future read sees overwritten
-    function void prune();
-      longint horizon = oldest_read();
-      foreach (lines[line]) begin
-        tdmc_ref_write keep[$];
-        foreach (lines[line].writes[i]) begin
-          tdmc_ref_write rec  = lines[line].writes[i];
-          bit            gone = 1'b0;
-          foreach (lines[line].writes[k]) begin
-            tdmc_ref_write other = lines[line].writes[k];
-            if (other == rec || other.performed != 1) continue;
-            if ((rec.mask & ~other.mask) == '0 && other.start > rec.finish && other.finish < horizon)
-              gone = 1'b1;
-          end
-          if (!gone) keep.push_back(rec);
+    // Drop writes that every present and future read sees overwritten. A
+    // response visits only the lines of its own write, because walking every
+    // line each time grows with the square of the lines touched.
+    function void prune_line(longint line, longint horizon);
+      tdmc_ref_write keep[$];
+      foreach (lines[line].writes[i]) begin
+        tdmc_ref_write rec  = lines[line].writes[i];
+        bit            gone = 1'b0;
+        foreach (lines[line].writes[k]) begin
+          tdmc_ref_write other = lines[line].writes[k];
+          if (other == rec || other.performed != 1) continue;
+          if ((rec.mask & ~other.mask) == '0 && other.start > rec.finish && other.finish < horizon)
+            gone = 1'b1;
         end
-        lines[line].writes = keep;
+        if (!gone) keep.push_back(rec);
       end
+      lines[line].writes = keep;
+    endfunction
+
+    function void prune(tdmc_ref_write recs[$]);
+      longint horizon = oldest_read();
+      foreach (recs[r]) prune_line(recs[r].line, horizon);
+    endfunction
+
+    function void prune_all();
+      longint horizon = oldest_read();
+      foreach (lines[line]) prune_line(line, horizon);
     endfunction
 
     // A core reset empties the queue, so a write answered at admission may
@@ -551,6 +560,7 @@ package tdmc_ref_pkg;
     // Compares the rank model's cells with the encoding of every settled line
     function int check_stored_lines();
       int checked_lines = 0;
+      prune_all();
       foreach (lines[line]) begin
         bit [511:0] data;
         bit [575:0] stored;

@@ -8,6 +8,44 @@ package tdmc_scenario_pkg;
   import tdmc_ref_codec_pkg::*;
   import tdmc_ref_pkg::*;
 
+  // ==========================================================================
+  // Column commands to one line
+  // ==========================================================================
+  class tdmc_line_watch extends tdmc_dram_observer;
+
+    tdmc_tb_env env;
+    int         rank;
+    int         bg;
+    int         ba;
+    int         row;
+    int         col;
+    bit         armed;
+    longint     write_cas[$];
+    longint     read_cas[$];
+
+    function new(tdmc_tb_env env);
+      super.new();
+      this.env = env;
+      env.dram.observers.push_back(this);
+    endfunction
+
+    // Controller cycle of every RD and WR to the line from now on
+    function void watch(tdmc_fw_config cfg, longint line);
+      cfg.map_line(line, rank, bg, ba, row, col);
+      write_cas.delete();
+      read_cas.delete();
+      armed = 1'b1;
+    endfunction
+
+    virtual function void command(tdmc_dram_cmd cmd);
+      if (!armed || cmd.rank != rank || cmd.bg != bg || cmd.ba != ba || cmd.row != row || cmd.col != col)
+        return;
+      if (cmd.kind inside {DRAM_WR, DRAM_WRA}) write_cas.push_back(env.cycle());
+      else if (cmd.kind inside {DRAM_RD, DRAM_RDA}) read_cas.push_back(env.cycle());
+    endfunction
+
+  endclass
+
   virtual class tdmc_scenario extends tdmc_test_base;
 
     tdmc_fw        fw;
@@ -213,6 +251,40 @@ package tdmc_scenario_pkg;
         env.wait_cycles(50);
       end
     endtask
+
+    // ========================================================================
+    // Age cap
+    // ========================================================================
+    static function int ceil4(int nck);
+      return (nck + 3) / 4;
+    endfunction
+
+    // Longest of row cycle and write recovery, plus the precharge, in nCK
+    function int close_nck();
+      tdmc_ddr4_timing t = cfg.timing;
+      int write_end = t.al + t.cwl + 4 + t.t_wr;
+      return (t.t_ras > write_end ? t.t_ras : write_end) + t.t_rp;
+    endfunction
+
+    // AGE_THRESH plus the margin of the scheduling rules, from the programmed
+    // timing, MIN_BATCH and the product queue size
+    function longint age_cap();
+      tdmc_ddr4_timing t = cfg.timing;
+      int slot   = ceil4(close_nck() + t.t_rcd + t.t_faw + t.t_rtw + t.al + t.cwl + 4 + t.t_wtr_l) + 4;
+      int margin = (int'(tdmc_pkg::NUM_ENTRIES) + 2 * cfg.min_batch) * slot + 2 * ceil4(t.t_rfc) +
+                   ceil4(t.t_xs > t.t_xsdll ? t.t_xs : t.t_xsdll) + 8;
+      return longint'(cfg.age_thresh) + longint'(margin);
+    endfunction
+
+    // Cycles in which a rank is closed for REF and ZQCS do not count toward
+    // the age cap. Each command is charged its own time plus the precharge
+    // ahead of it, so the estimate is high rather than low.
+    function longint maintenance_cycles(longint refs, longint zqcs);
+      tdmc_ddr4_timing t = cfg.timing;
+      int per_ref = ceil4(t.t_rfc) + ceil4(close_nck());
+      int per_zq  = ceil4(t.t_zqcs) + ceil4(close_nck());
+      return refs * longint'(per_ref) + zqcs * longint'(per_zq);
+    endfunction
 
     // ========================================================================
     // Registers

@@ -20,6 +20,12 @@ class tdmc_test_dr05_rmw_after_error extends tdmc_scenario;
     void'(write(0, soft_line, 1));
     drain();
 
+    // A write's B leaves at admission, so read each line back before flipping
+    // bits behind the controller, to be sure its data is in the DRAM
+    void'(read(1, bad_line, 1));
+    void'(read(1, soft_line, 1));
+    drain();
+
     // Uncorrectable: B SLVERR, line unchanged and still uncorrectable
     inject(bad_line, 3, 10);
     inject(bad_line, 3, 20);

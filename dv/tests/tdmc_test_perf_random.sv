@@ -15,14 +15,18 @@ class tdmc_test_perf_random extends tdmc_scenario;
   real measured[2];
 
   task measure(bit gb16, output real result);
-    bit done;
-    longint window = 16000;
+    bit     done;
+    longint window;
     cfg.set_dbi(1'b1, 1'b1);
     cfg.set_ddr4_3200(gb16);
     fw.program_all();
     fw.run_init(400000, done);
     check(done, "initialization did not complete");
     if (!done) return;
+
+    // A window shorter than (POSTPONE_MAX + 1) x T_REFI could hold no
+    // refresh at all, so it is made at least twice that long
+    window = measure_window();
     stop_traffic = 1'b0;
     start_traffic();
     env.wait_cycles(3000);
@@ -57,6 +61,14 @@ class tdmc_test_perf_random extends tdmc_scenario;
 
   virtual task body();
   endtask
+
+  localparam longint MIN_WINDOW = 64000;
+
+  function longint measure_window();
+    int     refis   = cfg.postpone_max + 1;
+    longint horizon = 2 * longint'(refis * ceil4(cfg.timing.t_refi));
+    return horizon > MIN_WINDOW ? horizon : MIN_WINDOW;
+  endfunction
 
   string label  = "perf_random";
   int    target = 55;

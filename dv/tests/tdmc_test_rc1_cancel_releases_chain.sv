@@ -19,6 +19,11 @@ class tdmc_test_rc1_cancel_releases_chain extends tdmc_scenario;
 
     void'(write(0, addr, 1));
     drain();
+
+    // A write's B leaves at admission, so read each line back before flipping
+    // bits behind the controller, to be sure its data is in the DRAM
+    void'(read(1, addr, 1));
+    drain();
     inject(addr, 0, 1);
     inject(addr, 0, 2);
 

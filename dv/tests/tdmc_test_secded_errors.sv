@@ -48,6 +48,11 @@ class tdmc_test_secded_errors extends tdmc_scenario;
 
     foreach (lines[i]) void'(write(i % PORTS, lines[i], 1));
     drain();
+
+    // A write's B leaves at admission, so read each line back before flipping
+    // bits behind the controller, to be sure its data is in the DRAM
+    foreach (lines[i]) void'(read(i % PORTS, lines[i], 1));
+    drain();
     write_reg(REG_INT_STATUS, 32'h7f);
 
     // Single data-bit flip: OKAY, corrected data, logged as corrected
