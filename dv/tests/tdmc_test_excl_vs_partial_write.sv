@@ -52,8 +52,10 @@ class tdmc_test_excl_vs_partial_write extends tdmc_scenario;
     pair(1, 6, block + 384, 2, block + 512, OKAY, EXOKAY, "partial write outside the block");
 
     // A partial write whose merge is cancelled still clears the reservation
-    // at its admission
-    env.wait_cycles(200);
+    // at its admission. The line is read back before the flips, so its data
+    // is surely in the DRAM.
+    void'(read(2, block + 128 + 64, 1));
+    drain();
     inject(block + 128 + 64, 2, 9);
     inject(block + 128 + 64, 2, 17);
     pair(1, 7, block + 128, 2, block + 128 + 64, SLVERR, OKAY, "cancelled partial write");

@@ -28,10 +28,12 @@ class tdmc_test_rmw_cancel_in_chain extends tdmc_scenario;
       tdmc_axi_txn check_read;
       longint      merge_result;
 
-      // Line with a double error in one beat
+      // Line with a double error in one beat. B leaves at admission, so the
+      // line is read back first to be sure the write has reached the DRAM.
       void'(write(0, addr, 1));
       drain();
-      env.wait_cycles(200);
+      void'(read(3, addr, 1));
+      drain();
       inject(addr, round % 8, 3);
       inject(addr, round % 8, 40);
 

@@ -48,7 +48,8 @@ class tdmc_test_scrub_vs_port_write extends tdmc_scenario;
     first = position + LEAD;
     for (int n = 0; n < LINES; n++) void'(write(n % PORTS, line(n) * 64, 1));
     drain();
-    env.wait_cycles(400);
+    for (int n = 0; n < LINES; n++) void'(read((n + 1) % PORTS, line(n) * 64, 1));
+    drain();
     scrub_pos(position);
     check(position < first, $sformatf("scrubber at line 0x%0h already past the window at 0x%0h", position, first));
     for (int n = 0; n < LINES; n++) begin
