@@ -11,7 +11,7 @@ VFLAGS    := --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint
 
 # Product size, 48 entries
 run:
-	cd $(ROOT) && verilator $(VFLAGS) -f dv/unit/admit/admit.f --Mdir $(ADMIT_DIR)/sim -o tb
+	mkdir -p $(ADMIT_DIR) && cd $(ROOT) && verilator $(VFLAGS) -f dv/unit/admit/admit.f --Mdir $(ADMIT_DIR)/sim -o tb
 	cd $(ROOT) && for s in $(SEEDS); do \
 	    $(ADMIT_DIR)/sim/tb +seed=$$s | tee $(ADMIT_DIR)/seed$$s.log | grep -E "^(share|TEST|ERROR|%Error)"; \
 	    grep -q '^TEST PASSED' $(ADMIT_DIR)/seed$$s.log || exit 1; \
@@ -19,7 +19,7 @@ run:
 
 # Proof size, 8 entries
 run-small:
-	cd $(ROOT) && verilator $(VFLAGS) -GENTRIES=8 -f dv/unit/admit/admit.f --Mdir $(ADMIT_DIR)/sim8 -o tb
+	mkdir -p $(ADMIT_DIR) && cd $(ROOT) && verilator $(VFLAGS) -GENTRIES=8 -f dv/unit/admit/admit.f --Mdir $(ADMIT_DIR)/sim8 -o tb
 	cd $(ROOT) && for s in $(SEEDS); do \
 	    $(ADMIT_DIR)/sim8/tb +seed=$$s | tee $(ADMIT_DIR)/small$$s.log | grep -E "^(share|TEST|ERROR|%Error)"; \
 	    grep -q '^TEST PASSED' $(ADMIT_DIR)/small$$s.log || exit 1; \

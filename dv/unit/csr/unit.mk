@@ -18,7 +18,7 @@ CSR_PCLK_HALVES := 3 7 20
 build: $(CSR_SIM)
 
 $(CSR_SIM): $(CSR_SOURCES) $(CSR_UNIT_DIR)/csr.f $(CSR_UNIT_DIR)/unit.mk doc/registers.csv
-	verilator --binary --timing --assert -j 2 --build-jobs 2 \
+	mkdir -p $(CSR_BUILD_DIR) && verilator --binary --timing --assert -j 2 --build-jobs 2 \
 	  -I$(CSR_UNIT_DIR) -f $(CSR_UNIT_DIR)/csr.f \
 	  --timescale 1ns/1ps --no-sched-zero-delay \
 	  -MAKEFLAGS "OPT_FAST=-O1" --top-module tdmc_csr_tb -Mdir $(CSR_BUILD_DIR)/obj -o Vtdmc_csr_tb

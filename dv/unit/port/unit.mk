@@ -11,7 +11,7 @@ VFLAGS    := --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTH \
 
 # Behavioural RAM arrays
 run:
-	cd $(ROOT) && verilator $(VFLAGS) -f dv/unit/port/files.f rtl/chk/tdmc_port_chk.sv \
+	mkdir -p $(PORT_DIR) && cd $(ROOT) && verilator $(VFLAGS) -f dv/unit/port/files.f rtl/chk/tdmc_port_chk.sv \
 	    rtl/chk/tdmc_port_bind.sv --Mdir $(PORT_DIR)/sim -o tb
 	cd $(ROOT) && for s in $(SEEDS); do \
 	    $(PORT_DIR)/sim/tb +seed=$$s | tee $(PORT_DIR)/seed$$s.log | grep -E "checks|PASS|FAIL|ERROR|Error"; \
@@ -20,7 +20,7 @@ run:
 
 # RAM wrapper tiled from the fakeregfile models
 run-macros:
-	cd $(ROOT) && verilator $(VFLAGS) -DTDMC_ASAP7_MACROS -f dv/unit/port/files.f \
+	mkdir -p $(PORT_DIR) && cd $(ROOT) && verilator $(VFLAGS) -DTDMC_ASAP7_MACROS -f dv/unit/port/files.f \
 	    rtl/tdmc_fakeregfile_model.sv dv/macros/fakeregfile_32x46.sv \
 	    dv/macros/fakeregfile_64x64.sv dv/macros/fakeregfile_128x64.sv \
 	    rtl/chk/tdmc_port_chk.sv rtl/chk/tdmc_port_bind.sv --Mdir $(PORT_DIR)/sim_macros -o tb

@@ -18,10 +18,10 @@ SCHED_SRCS := $(shell grep -v '^//' $(SCHED_FILES))
 build: $(SCHED_BUILD)/full/sim $(SCHED_BUILD)/proof/sim
 
 $(SCHED_BUILD)/full/sim: $(SCHED_FILES) $(SCHED_SRCS)
-	verilator $(SCHED_VFLAGS) -f $(SCHED_FILES) -Mdir $(SCHED_BUILD)/full -o sim
+	mkdir -p $(SCHED_BUILD) && verilator $(SCHED_VFLAGS) -f $(SCHED_FILES) -Mdir $(SCHED_BUILD)/full -o sim
 
 $(SCHED_BUILD)/proof/sim: $(SCHED_FILES) $(SCHED_SRCS)
-	verilator $(SCHED_VFLAGS) -GENTRIES=8 -GRANKS=1 -GBANKS=2 -f $(SCHED_FILES) \
+	mkdir -p $(SCHED_BUILD) && verilator $(SCHED_VFLAGS) -GENTRIES=8 -GRANKS=1 -GBANKS=2 -f $(SCHED_FILES) \
 	    -Mdir $(SCHED_BUILD)/proof -o sim
 
 # Every run must print PASS. Random initial state comes from the seed.
