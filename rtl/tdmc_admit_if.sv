@@ -5,21 +5,21 @@ interface tdmc_admit_if;
   import tdmc_pkg::*;
 
   // Granted line requests, at most one a cycle, entry and quota already held
-  logic               valid;
-  line_req_t          req;
-  logic [SRC_W-1:0]   src;
-  logic [CLASS_W-1:0] cls;
+  logic                               valid;
+  line_req_t                          req;
+  logic      [  SRC_W-1:0]            src;
+  logic      [CLASS_W-1:0]            cls;
 
   // A granted line that leaves without a queue entry
-  logic               drop_valid;
-  logic [SRC_W-1:0]   drop_src;
-  logic               drop_write;
-  logic [BUF_W-1:0]   drop_buf_idx;
-  axi_resp_e          drop_code;
+  logic                               drop_valid;
+  logic      [  SRC_W-1:0]            drop_src;
+  logic                               drop_write;
+  logic      [  BUF_W-1:0]            drop_buf_idx;
+  axi_resp_e                          drop_code;
 
   // Queue entries freed this cycle, for the quota counts
-  logic [1:0]              free_valid;
-  logic [1:0][SRC_W-1:0]   free_src;
+  logic      [        1:0]            free_valid;
+  logic      [        1:0][SRC_W-1:0] free_src;
 
   modport admit(
       output valid,

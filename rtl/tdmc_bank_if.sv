@@ -15,7 +15,7 @@ interface tdmc_bank_if;
   logic [NUM_BANKS-1:0]            rd_ok;
   logic [NUM_BANKS-1:0]            wr_ok;
   logic [MAX_RANKS-1:0]            prea_ok;
-  logic [MAX_RANKS-1:0][15:0]      mnt_ok;
+  logic [MAX_RANKS-1:0][     15:0] mnt_ok;
 
   modport timing(
       output open,

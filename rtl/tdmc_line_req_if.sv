@@ -5,22 +5,22 @@ interface tdmc_line_req_if;
   import tdmc_pkg::*;
 
   // Request
-  logic                   valid;
-  logic                   ready;
-  line_req_t              req;
+  logic                        valid;
+  logic                        ready;
+  line_req_t                   req;
 
   // Exclusive write check, sampled with the handshake of an excl write line
-  logic                   excl_ok;
+  logic                        excl_ok;
 
   // Lines completed by admission without a DRAM access
-  logic                   resp_valid;
-  logic                   resp_write;
-  logic [BUF_W-1:0]       resp_buf_idx;
-  axi_resp_e              resp_code;
+  logic                        resp_valid;
+  logic                        resp_write;
+  logic      [      BUF_W-1:0] resp_buf_idx;
+  axi_resp_e                   resp_code;
 
   // Every admitted write line, broadcast to the exclusive monitors
-  logic                   snoop_valid;
-  logic [LINE_ADDR_W-1:0] snoop_line_addr;
+  logic                        snoop_valid;
+  logic      [LINE_ADDR_W-1:0] snoop_line_addr;
 
   modport requester(
       output valid,

@@ -5,16 +5,16 @@ interface tdmc_maint_if;
   import tdmc_pkg::*;
 
   // Source to scheduler
-  logic [MAX_RANKS-1:0] block;
-  logic [MAX_RANKS-1:0] close;
-  logic                 req;
-  mnt_cmd_t             cmd;
+  logic     [MAX_RANKS-1:0] block;
+  logic     [MAX_RANKS-1:0] close;
+  logic                     req;
+  mnt_cmd_t                 cmd;
 
   // Scheduler to source
-  logic                 gnt;
-  logic [MAX_RANKS-1:0] pending;
-  logic [MAX_RANKS-1:0] top_pending;
-  logic [MAX_RANKS-1:0] closed;
+  logic                     gnt;
+  logic     [MAX_RANKS-1:0] pending;
+  logic     [MAX_RANKS-1:0] top_pending;
+  logic     [MAX_RANKS-1:0] closed;
 
   modport source(
       output block,

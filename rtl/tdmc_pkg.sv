@@ -6,75 +6,75 @@ package tdmc_pkg;
   // ==========================================================================
   // Sizes
   // ==========================================================================
-  localparam int unsigned NUM_PORTS        = 4;
-  localparam int unsigned NUM_SRC          = 6;
-  localparam int unsigned SRC_W            = 3;
-  localparam int unsigned SRC_SCRUB        = 4;
-  localparam int unsigned SRC_PROF         = 5;
+  localparam int unsigned NUM_PORTS = 4;
+  localparam int unsigned NUM_SRC = 6;
+  localparam int unsigned SRC_W = 3;
+  localparam int unsigned SRC_SCRUB = 4;
+  localparam int unsigned SRC_PROF = 5;
 
-  localparam int unsigned AXI_ADDR_W       = 36;
-  localparam int unsigned AXI_DATA_W       = 256;
-  localparam int unsigned AXI_STRB_W       = 32;
-  localparam int unsigned AXI_ID_W         = 6;
-  localparam int unsigned AXI_LEN_W        = 8;
+  localparam int unsigned AXI_ADDR_W = 36;
+  localparam int unsigned AXI_DATA_W = 256;
+  localparam int unsigned AXI_STRB_W = 32;
+  localparam int unsigned AXI_ID_W = 6;
+  localparam int unsigned AXI_LEN_W = 8;
 
-  localparam int unsigned LINE_BYTES       = 64;
-  localparam int unsigned LINE_W           = 512;
-  localparam int unsigned LINE_OFS_W       = 6;
-  localparam int unsigned LINE_ADDR_W      = AXI_ADDR_W - LINE_OFS_W;
-  localparam int unsigned PAGE_ADDR_W      = AXI_ADDR_W - 12;
-  localparam int unsigned MAP_SEL_W        = 5;
+  localparam int unsigned LINE_BYTES = 64;
+  localparam int unsigned LINE_W = 512;
+  localparam int unsigned LINE_OFS_W = 6;
+  localparam int unsigned LINE_ADDR_W = AXI_ADDR_W - LINE_OFS_W;
+  localparam int unsigned PAGE_ADDR_W = AXI_ADDR_W - 12;
+  localparam int unsigned MAP_SEL_W = 5;
 
-  localparam int unsigned NUM_ENTRIES      = 48;
-  localparam int unsigned ENTRY_W          = 6;
-  localparam int unsigned MAX_RANKS        = 2;
-  localparam int unsigned RANK_W           = 1;
-  localparam int unsigned BG_W             = 2;
-  localparam int unsigned BA_W             = 2;
-  localparam int unsigned BANK_W           = BG_W + BA_W;
-  localparam int unsigned BANKS_PER_RANK   = 16;
-  localparam int unsigned NUM_BANKS        = MAX_RANKS * BANKS_PER_RANK;
-  localparam int unsigned FLAT_BANK_W      = RANK_W + BANK_W;
-  localparam int unsigned ROW_W            = 17;
-  localparam int unsigned COL_W            = 10;
-  localparam int unsigned LCOL_W           = COL_W - 3;
+  localparam int unsigned NUM_ENTRIES = 48;
+  localparam int unsigned ENTRY_W = 6;
+  localparam int unsigned MAX_RANKS = 2;
+  localparam int unsigned RANK_W = 1;
+  localparam int unsigned BG_W = 2;
+  localparam int unsigned BA_W = 2;
+  localparam int unsigned BANK_W = BG_W + BA_W;
+  localparam int unsigned BANKS_PER_RANK = 16;
+  localparam int unsigned NUM_BANKS = MAX_RANKS * BANKS_PER_RANK;
+  localparam int unsigned FLAT_BANK_W = RANK_W + BANK_W;
+  localparam int unsigned ROW_W = 17;
+  localparam int unsigned COL_W = 10;
+  localparam int unsigned LCOL_W = COL_W - 3;
 
-  localparam int unsigned NUM_REGIONS      = 16;
-  localparam int unsigned REGION_W         = 5;
-  localparam int unsigned REGION_DEFAULT   = 16;
-  localparam int unsigned NUM_REGION_CNT   = NUM_REGIONS + 1;
+  localparam int unsigned NUM_REGIONS = 16;
+  localparam int unsigned REGION_W = 5;
+  localparam int unsigned REGION_DEFAULT = 16;
+  localparam int unsigned NUM_REGION_CNT = NUM_REGIONS + 1;
 
-  localparam int unsigned PORT_LINES       = 32;
-  localparam int unsigned BUF_W            = 5;
+  localparam int unsigned PORT_LINES = 32;
+  localparam int unsigned BUF_W = 5;
   localparam int unsigned PORT_OUTSTANDING = 16;
-  localparam int unsigned SCRUB_LINES      = 2;
+  localparam int unsigned SCRUB_LINES = 2;
 
-  localparam int unsigned CLASS_W          = 2;
-  localparam int unsigned CLASS_TOP        = 3;
+  localparam int unsigned CLASS_W = 2;
+  localparam int unsigned CLASS_TOP = 3;
 
-  localparam int unsigned BEATS            = 8;
-  localparam int unsigned BEAT_W           = 72;
-  localparam int unsigned BEAT_DATA_W      = 64;
-  localparam int unsigned LANES            = 9;
-  localparam int unsigned ECC_LINE_W       = BEATS * 8;
-  localparam int unsigned RAW_LINE_W       = BEATS * BEAT_W;
+  localparam int unsigned BEATS = 8;
+  localparam int unsigned BEAT_W = 72;
+  localparam int unsigned BEAT_DATA_W = 64;
+  localparam int unsigned LANES = 9;
+  localparam int unsigned ECC_LINE_W = BEATS * 8;
+  localparam int unsigned RAW_LINE_W = BEATS * BEAT_W;
 
-  localparam int unsigned DFI_PHASES       = 4;
-  localparam int unsigned DFI_ADDR_W       = 18;
-  localparam int unsigned DFI_DATA_W       = 2 * BEAT_W;
-  localparam int unsigned DFI_MASK_W       = 2 * LANES;
+  localparam int unsigned DFI_PHASES = 4;
+  localparam int unsigned DFI_ADDR_W = 18;
+  localparam int unsigned DFI_DATA_W = 2 * BEAT_W;
+  localparam int unsigned DFI_MASK_W = 2 * LANES;
 
-  localparam int unsigned MR_TABLE_DEPTH   = 16;
-  localparam int unsigned MR_VALUE_W       = 14;
+  localparam int unsigned MR_TABLE_DEPTH = 16;
+  localparam int unsigned MR_VALUE_W = 14;
 
-  localparam int unsigned APB_ADDR_W       = 12;
-  localparam int unsigned APB_DATA_W       = 32;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
 
   // DFI phase of each command slot
-  localparam int unsigned PHASE_ACT        = 0;
-  localparam int unsigned PHASE_PRE        = 1;
-  localparam int unsigned PHASE_CAS        = 2;
-  localparam int unsigned PHASE_MNT        = 3;
+  localparam int unsigned PHASE_ACT = 0;
+  localparam int unsigned PHASE_PRE = 1;
+  localparam int unsigned PHASE_CAS = 2;
+  localparam int unsigned PHASE_MNT = 3;
 
   // ==========================================================================
   // Enumerations
@@ -218,10 +218,10 @@ package tdmc_pkg;
   } mnt_cmd_t;
 
   typedef struct packed {
-    cas_tag_t               tag;
-    rd_status_e             status;
-    logic [2:0]             err_beat;
-    logic [7:0]             syndrome;
+    cas_tag_t   tag;
+    rd_status_e status;
+    logic [2:0] err_beat;
+    logic [7:0] syndrome;
   } rd_info_t;
 
   // ==========================================================================
@@ -263,15 +263,15 @@ package tdmc_pkg;
   } timing_cfg_t;
 
   typedef struct packed {
-    logic                                two_ranks;
-    logic [4:0]                          row_w;
-    logic [3:0]                          col_w;
-    logic                                bank_hash;
-    logic [MAP_SEL_W-1:0]                map_rank;
-    logic [BG_W-1:0][MAP_SEL_W-1:0]      map_bg;
-    logic [BA_W-1:0][MAP_SEL_W-1:0]      map_ba;
-    logic [ROW_W-1:0][MAP_SEL_W-1:0]     map_row;
-    logic [LCOL_W-1:0][MAP_SEL_W-1:0]    map_col;
+    logic                             two_ranks;
+    logic [4:0]                       row_w;
+    logic [3:0]                       col_w;
+    logic                             bank_hash;
+    logic [MAP_SEL_W-1:0]             map_rank;
+    logic [BG_W-1:0][MAP_SEL_W-1:0]   map_bg;
+    logic [BA_W-1:0][MAP_SEL_W-1:0]   map_ba;
+    logic [ROW_W-1:0][MAP_SEL_W-1:0]  map_row;
+    logic [LCOL_W-1:0][MAP_SEL_W-1:0] map_col;
   } geom_cfg_t;
 
   typedef struct packed {
@@ -322,28 +322,28 @@ package tdmc_pkg;
   } mr_entry_t;
 
   typedef struct packed {
-    logic [19:0]                         reset_cycles;
-    logic [19:0]                         cke_cycles;
-    mr_entry_t [MR_TABLE_DEPTH-1:0]    mr_table;
+    logic [19:0]                    reset_cycles;
+    logic [19:0]                    cke_cycles;
+    mr_entry_t [MR_TABLE_DEPTH-1:0] mr_table;
   } init_cfg_t;
 
   typedef struct packed {
-    logic [5:0]                    tphy_wrlat;
-    logic [3:0]                    tphy_wrdata;
-    logic [5:0]                    trddata_en;
+    logic [5:0]                          tphy_wrlat;
+    logic [3:0]                          tphy_wrdata;
+    logic [5:0]                          trddata_en;
     logic [MAX_RANKS-1:0][MAX_RANKS-1:0] odt_wr_map;
     logic [MAX_RANKS-1:0][MAX_RANKS-1:0] odt_rd_map;
-    logic [11:0]                   phyupd_resp;
-    logic                          ctrlupd_en;
-    logic                          phymstr_en;
+    logic [11:0]                         phyupd_resp;
+    logic                                ctrlupd_en;
+    logic                                phymstr_en;
   } dfi_cfg_t;
 
   typedef struct packed {
-    logic        scrub_en;
-    logic [19:0] scrub_interval;
-    logic        wr_dbi_en;
-    logic        rd_dbi_en;
-    logic [7:0]  int_en;
+    logic                 scrub_en;
+    logic [19:0]          scrub_interval;
+    logic                 wr_dbi_en;
+    logic                 rd_dbi_en;
+    logic [7:0]           int_en;
     logic [MAX_RANKS-1:0] rank_offline;
     logic [RANK_W-1:0]    prof_rank;
     logic [ROW_W-1:0]     prof_row_start;
@@ -355,18 +355,18 @@ package tdmc_pkg;
   } misc_cfg_t;
 
   typedef struct packed {
-    timing_cfg_t                                  timing;
-    geom_cfg_t                                    geom;
-    region_cfg_t [NUM_REGIONS-1:0]            region;
-    cell_pol_e                                    def_pol;
-    code_mode_e                                   def_mode;
-    port_qos_cfg_t [NUM_PORTS-1:0]            port_qos;
-    logic [15:0][CLASS_W-1:0]                     qos_map;
-    sched_cfg_t                                   sched;
-    refresh_cfg_t                                 refresh;
-    init_cfg_t                                    init;
-    dfi_cfg_t                                     dfi;
-    misc_cfg_t                                    misc;
+    timing_cfg_t                   timing;
+    geom_cfg_t                     geom;
+    region_cfg_t [NUM_REGIONS-1:0] region;
+    cell_pol_e                     def_pol;
+    code_mode_e                    def_mode;
+    port_qos_cfg_t [NUM_PORTS-1:0] port_qos;
+    logic [15:0][CLASS_W-1:0]      qos_map;
+    sched_cfg_t                    sched;
+    refresh_cfg_t                  refresh;
+    init_cfg_t                     init;
+    dfi_cfg_t                      dfi;
+    misc_cfg_t                     misc;
   } cfg_t;
 
   // One-cycle commands from the register file
@@ -408,29 +408,29 @@ package tdmc_pkg;
   } err_log_t;
 
   typedef struct packed {
-    err_log_t                                   log;
-    logic [NUM_REGION_CNT-1:0][15:0]            cnt_corr;
-    logic [NUM_REGION_CNT-1:0][15:0]            cnt_uncorr;
-    logic [LINE_ADDR_W-1:0]                     scrub_pos;
-    logic [15:0]                                scrub_passes;
+    err_log_t                        log;
+    logic [NUM_REGION_CNT-1:0][15:0] cnt_corr;
+    logic [NUM_REGION_CNT-1:0][15:0] cnt_uncorr;
+    logic [LINE_ADDR_W-1:0]          scrub_pos;
+    logic [15:0]                     scrub_passes;
   } err_status_t;
 
   typedef struct packed {
-    logic                                       busy;
-    logic                                       done;
-    logic [2:0]                                 phase;
-    logic [NUM_REGION_CNT-1:0][31:0]            flips_1to0;
-    logic [NUM_REGION_CNT-1:0][31:0]            flips_0to1;
+    logic                            busy;
+    logic                            done;
+    logic [2:0]                      phase;
+    logic [NUM_REGION_CNT-1:0][31:0] flips_1to0;
+    logic [NUM_REGION_CNT-1:0][31:0] flips_0to1;
   } prof_status_t;
 
   // Interrupt sources, bit positions in INT_STATUS and INT_ENABLE
-  localparam int unsigned INT_CORR      = 0;
-  localparam int unsigned INT_UNCORR    = 1;
-  localparam int unsigned INT_CONTRA    = 2;
+  localparam int unsigned INT_CORR = 0;
+  localparam int unsigned INT_UNCORR = 1;
+  localparam int unsigned INT_CONTRA = 2;
   localparam int unsigned INT_PROF_DONE = 3;
   localparam int unsigned INT_INIT_DONE = 4;
-  localparam int unsigned INT_SCRUB     = 5;
-  localparam int unsigned INT_PHYMSTR   = 6;
+  localparam int unsigned INT_SCRUB = 5;
+  localparam int unsigned INT_PHYMSTR = 6;
 
   // ==========================================================================
   // Coding tables
@@ -439,6 +439,7 @@ package tdmc_pkg;
   // set, so syndrome value HSIAO_COL[j] names data bit j and 1 << r names
   // check bit r. Data columns are the 56 weight-3 columns in ascending order
   // followed by the eight rotations of 8'h1f, which balances every row at 26.
+  // verilog_format: off
   localparam logic [7:0] HSIAO_COL[BEAT_DATA_W] = '{
     8'h07, 8'h0b, 8'h13, 8'h23, 8'h43, 8'h83, 8'h0d, 8'h15,
     8'h25, 8'h45, 8'h85, 8'h19, 8'h29, 8'h49, 8'h89, 8'h31,
@@ -449,12 +450,14 @@ package tdmc_pkg;
     8'h98, 8'h68, 8'ha8, 8'hc8, 8'h70, 8'hb0, 8'hd0, 8'he0,
     8'h1f, 8'h3e, 8'h7c, 8'hf8, 8'hf1, 8'he3, 8'hc7, 8'h8f
   };
+  // verilog_format: on
 
   // SEC Hamming (72,65): information bit 0 is the beat flag F and bit 1 + j is
   // stored data bit j. Columns are the weight-2, weight-3 and first weight-4
   // 7-bit values in ascending order. The ECC lane carries F in bit 0 and check
   // bit r in bit 1 + r.
   localparam int unsigned SEC_INFO_W = BEAT_DATA_W + 1;
+  // verilog_format: off
   localparam logic [6:0] SEC_COL[SEC_INFO_W] = '{
     7'h03, 7'h05, 7'h09, 7'h11, 7'h21, 7'h41, 7'h06, 7'h0a,
     7'h12, 7'h22, 7'h42, 7'h0c, 7'h14, 7'h24, 7'h44, 7'h18,
@@ -466,13 +469,13 @@ package tdmc_pkg;
     7'h0f, 7'h17, 7'h27, 7'h47, 7'h1b, 7'h2b, 7'h4b, 7'h33,
     7'h53
   };
+  // verilog_format: on
 
   // ==========================================================================
   // Helpers
   // ==========================================================================
-  function automatic logic [FLAT_BANK_W-1:0] flat_bank(logic [RANK_W-1:0] rank,
-                                                        logic [BG_W-1:0] bg,
-                                                        logic [BA_W-1:0] ba);
+  function automatic logic [FLAT_BANK_W-1:0] flat_bank(logic [RANK_W-1:0] rank, logic [BG_W-1:0] bg,
+                                                       logic [BA_W-1:0] ba);
     return {rank, bg, ba};
   endfunction
 

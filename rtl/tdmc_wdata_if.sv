@@ -6,22 +6,22 @@ interface tdmc_wdata_if;
 
   // Buffer read, owned by the write path. Data follows rd_en by one cycle.
   logic                   rd_en;
-  logic [BUF_W-1:0]       rd_line;
+  logic [      BUF_W-1:0] rd_line;
   logic [LINE_ADDR_W-1:0] rd_line_addr;
-  logic [LINE_W-1:0]      rd_data;
-  logic [LINE_BYTES-1:0]  rd_strb;
-  logic [ECC_LINE_W-1:0]  rd_ecc;
+  logic [     LINE_W-1:0] rd_data;
+  logic [ LINE_BYTES-1:0] rd_strb;
+  logic [ ECC_LINE_W-1:0] rd_ecc;
 
   // RMW merge write of old bytes under the inverted strobe; wins over AXI W
   logic                   merge_en;
-  logic [BUF_W-1:0]       merge_line;
-  logic [LINE_W-1:0]      merge_data;
+  logic [      BUF_W-1:0] merge_line;
+  logic [     LINE_W-1:0] merge_data;
 
   // Line events back to the buffer owner
   logic                   release_en;
-  logic [BUF_W-1:0]       release_line;
+  logic [      BUF_W-1:0] release_line;
   logic                   cancel_en;
-  logic [BUF_W-1:0]       cancel_line;
+  logic [      BUF_W-1:0] cancel_line;
 
   modport wpath(
       output rd_en,
