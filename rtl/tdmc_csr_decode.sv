@@ -45,19 +45,24 @@ module tdmc_csr_decode
       A_TIM_ZQ:         sel = R_TIM_ZQ;
       A_TIM_ZQINIT:     sel = R_TIM_ZQINIT;
       A_TIM_REFI:       sel = R_TIM_REFI;
+      A_TIM_CKSR:       sel = R_TIM_CKSR;
       A_GEOM:           sel = R_GEOM;
       A_MAP_RANK_BG:    sel = R_MAP_RANK_BG;
       A_MAP_BA:         sel = R_MAP_BA;
       A_DFI_LAT:        sel = R_DFI_LAT;
       A_DFI_ODT:        sel = R_DFI_ODT;
       A_DFI_UPD:        sel = R_DFI_UPD;
+      A_DFI_CTRLUPD:    sel = R_DFI_CTRLUPD;
+      A_PHYMSTR_MAX:    sel = R_PHYMSTR_MAX;
       A_SCHED_WM:       sel = R_SCHED_WM;
       A_SCHED_AGE:      sel = R_SCHED_AGE;
       A_QOS_MAP:        sel = R_QOS_MAP;
+      A_SCHED_BATCH:    sel = R_SCHED_BATCH;
       A_REF_CTRL:       sel = R_REF_CTRL;
       A_ZQ_INTERVAL:    sel = R_ZQ_INTERVAL;
       A_PD_IDLE:        sel = R_PD_IDLE;
       A_SR_IDLE:        sel = R_SR_IDLE;
+      A_ZQ_LIMIT:       sel = R_ZQ_LIMIT;
       A_INIT_RESET:     sel = R_INIT_RESET;
       A_INIT_CKE:       sel = R_INIT_CKE;
       A_REGION_DEFAULT: sel = R_REGION_DEFAULT;
@@ -138,7 +143,7 @@ module tdmc_csr_decode
   always_comb begin
     unique case (sel)
       R_TIM_LAT, R_TIM_ACT, R_TIM_CAS, R_TIM_RRD, R_TIM_TURN, R_TIM_PWR, R_TIM_RFC, R_TIM_XS,
-          R_TIM_ZQ, R_TIM_ZQINIT, R_TIM_REFI, R_GEOM, R_MAP_RANK_BG, R_MAP_BA, R_MAP_ROW,
+          R_TIM_ZQ, R_TIM_ZQINIT, R_TIM_REFI, R_TIM_CKSR, R_GEOM, R_MAP_RANK_BG, R_MAP_BA, R_MAP_ROW,
           R_MAP_COL, R_DFI_LAT, R_DFI_ODT:
       sel_rwt = 1'b1;
       default: sel_rwt = 1'b0;

@@ -28,6 +28,7 @@ package tdmc_csr_pkg;
   localparam logic [APB_ADDR_W-1:0] A_TIM_ZQ = 12'h060;
   localparam logic [APB_ADDR_W-1:0] A_TIM_ZQINIT = 12'h064;
   localparam logic [APB_ADDR_W-1:0] A_TIM_REFI = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] A_TIM_CKSR = 12'h06C;
   localparam logic [APB_ADDR_W-1:0] A_GEOM = 12'h080;
   localparam logic [APB_ADDR_W-1:0] A_MAP_RANK_BG = 12'h084;
   localparam logic [APB_ADDR_W-1:0] A_MAP_BA = 12'h088;
@@ -36,15 +37,19 @@ package tdmc_csr_pkg;
   localparam logic [APB_ADDR_W-1:0] A_DFI_LAT = 12'h0C0;
   localparam logic [APB_ADDR_W-1:0] A_DFI_ODT = 12'h0C4;
   localparam logic [APB_ADDR_W-1:0] A_DFI_UPD = 12'h0C8;
+  localparam logic [APB_ADDR_W-1:0] A_DFI_CTRLUPD = 12'h0CC;
+  localparam logic [APB_ADDR_W-1:0] A_PHYMSTR_MAX = 12'h0D0;
   localparam logic [APB_ADDR_W-1:0] A_SCHED_WM = 12'h100;
   localparam logic [APB_ADDR_W-1:0] A_SCHED_AGE = 12'h104;
   localparam logic [APB_ADDR_W-1:0] A_QOS_MAP = 12'h108;
+  localparam logic [APB_ADDR_W-1:0] A_SCHED_BATCH = 12'h10C;
   localparam logic [APB_ADDR_W-1:0] A_PORT_RATE = 12'h110;
   localparam logic [APB_ADDR_W-1:0] A_PORT_QUOTA = 12'h114;
   localparam logic [APB_ADDR_W-1:0] A_REF_CTRL = 12'h140;
   localparam logic [APB_ADDR_W-1:0] A_ZQ_INTERVAL = 12'h144;
   localparam logic [APB_ADDR_W-1:0] A_PD_IDLE = 12'h148;
   localparam logic [APB_ADDR_W-1:0] A_SR_IDLE = 12'h14C;
+  localparam logic [APB_ADDR_W-1:0] A_ZQ_LIMIT = 12'h150;
   localparam logic [APB_ADDR_W-1:0] A_INIT_RESET = 12'h180;
   localparam logic [APB_ADDR_W-1:0] A_INIT_CKE = 12'h184;
   localparam logic [APB_ADDR_W-1:0] A_MRT_VALUE = 12'h1C0;
@@ -72,7 +77,7 @@ package tdmc_csr_pkg;
   localparam int unsigned MAP_ROW_REGS = 5;
   localparam int unsigned MAP_COL_REGS = 2;
 
-  typedef enum logic [5:0] {
+  typedef enum logic [6:0] {
     R_NONE,
     R_ID,
     R_CTRL,
@@ -93,6 +98,7 @@ package tdmc_csr_pkg;
     R_TIM_ZQ,
     R_TIM_ZQINIT,
     R_TIM_REFI,
+    R_TIM_CKSR,
     R_GEOM,
     R_MAP_RANK_BG,
     R_MAP_BA,
@@ -101,15 +107,19 @@ package tdmc_csr_pkg;
     R_DFI_LAT,
     R_DFI_ODT,
     R_DFI_UPD,
+    R_DFI_CTRLUPD,
+    R_PHYMSTR_MAX,
     R_SCHED_WM,
     R_SCHED_AGE,
     R_QOS_MAP,
+    R_SCHED_BATCH,
     R_PORT_RATE,
     R_PORT_QUOTA,
     R_REF_CTRL,
     R_ZQ_INTERVAL,
     R_PD_IDLE,
     R_SR_IDLE,
+    R_ZQ_LIMIT,
     R_INIT_RESET,
     R_INIT_CKE,
     R_MRT_VALUE,
@@ -147,6 +157,7 @@ package tdmc_csr_pkg;
     value.timing.cl       = 6'd22;
     value.timing.cwl      = 6'd16;
     value.timing.al       = 6'd0;
+    value.timing.rd_dbi_add = 4'd4;
     value.timing.t_rcd    = 8'd22;
     value.timing.t_rp     = 8'd22;
     value.timing.t_ras    = 8'd52;
@@ -175,6 +186,8 @@ package tdmc_csr_pkg;
     value.timing.t_zqoper = 10'd512;
     value.timing.t_zqinit = 11'd1024;
     value.timing.t_refi   = 16'd12480;
+    value.timing.t_cksre  = 8'd16;
+    value.timing.t_cksrx  = 8'd16;
 
     value.geom.two_ranks  = 1'b1;
     value.geom.row_w      = 5'd17;
@@ -209,6 +222,8 @@ package tdmc_csr_pkg;
     value.sched.age_thresh     = 12'd1024;
     value.sched.escal_time     = 12'd256;
     value.sched.page_policy    = PAGE_ADAPTIVE;
+    value.sched.rank_batch     = 8'd32;
+    value.sched.guar_floor     = 8'd25;
 
     value.refresh.ref_en       = 1'b1;
     value.refresh.postpone_max = 4'd8;
@@ -219,6 +234,9 @@ package tdmc_csr_pkg;
     value.refresh.pd_idle      = 12'd64;
     value.refresh.sr_en        = 1'b0;
     value.refresh.sr_idle      = 16'hFFFF;
+    value.refresh.pd_clk_stop  = 1'b0;
+    value.refresh.zq_limit     = 16'd4096;
+    value.refresh.zq_guard     = 12'd512;
 
     value.init.reset_cycles    = 20'd80000;
     value.init.cke_cycles      = 20'd200000;
@@ -230,6 +248,12 @@ package tdmc_csr_pkg;
     value.dfi.odt_rd_map       = 4'h0;
     value.dfi.phyupd_resp      = 12'd64;
     value.dfi.phymstr_en       = 1'b1;
+    value.dfi.ctrlupd_min      = 8'd16;
+    value.dfi.ctrlupd_max      = 12'd1023;
+    value.dfi.phymstr_max[0]   = 4'd1;
+    value.dfi.phymstr_max[1]   = 4'd2;
+    value.dfi.phymstr_max[2]   = 4'd4;
+    value.dfi.phymstr_max[3]   = 4'd8;
 
     value.misc.scrub_interval  = 20'd4096;
     value.misc.prof_seed       = 32'h1;

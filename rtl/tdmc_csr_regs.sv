@@ -67,6 +67,7 @@ module tdmc_csr_regs
         rd_word[7]     = cfg_q.dfi.ctrlupd_en;
         rd_word[8]     = cfg_q.dfi.phymstr_en;
         rd_word[11:10] = cfg_q.sched.page_policy;
+        rd_word[12]    = cfg_q.refresh.pd_clk_stop;
       end
       R_STATUS: begin
         rd_word[0]     = ctrl_status.init_busy;
@@ -74,6 +75,7 @@ module tdmc_csr_regs
         rd_word[2]     = ctrl_status.init_error;
         rd_word[3]     = ctrl_status.mr_busy;
         rd_word[4]     = ctrl_status.phymstr_active;
+        rd_word[5]     = ctrl_status.dbi_busy;
         rd_word[9:8]   = ctrl_status.rank_sref;
         rd_word[11:10] = ctrl_status.rank_pdown;
         rd_word[12]    = prof_status.busy;
@@ -86,12 +88,13 @@ module tdmc_csr_regs
         rd_word[31]    = ctrl_status.mr_busy;
       end
       R_RANK_OFFLINE: rd_word[1:0] = cfg_q.misc.rank_offline;
-      R_INT_STATUS: rd_word[6:0] = int_status[6:0];
-      R_INT_ENABLE: rd_word[6:0] = cfg_q.misc.int_en[6:0];
+      R_INT_STATUS: rd_word[7:0] = int_status;
+      R_INT_ENABLE: rd_word[7:0] = cfg_q.misc.int_en;
       R_TIM_LAT: begin
         rd_word[5:0]   = cfg_q.timing.cl;
         rd_word[13:8]  = cfg_q.timing.cwl;
         rd_word[21:16] = cfg_q.timing.al;
+        rd_word[27:24] = cfg_q.timing.rd_dbi_add;
       end
       R_TIM_ACT:
       rd_word = {cfg_q.timing.t_rc, cfg_q.timing.t_ras, cfg_q.timing.t_rp, cfg_q.timing.t_rcd};
@@ -119,6 +122,10 @@ module tdmc_csr_regs
       end
       R_TIM_ZQINIT: rd_word[10:0] = cfg_q.timing.t_zqinit;
       R_TIM_REFI: rd_word[15:0] = cfg_q.timing.t_refi;
+      R_TIM_CKSR: begin
+        rd_word[7:0]  = cfg_q.timing.t_cksre;
+        rd_word[15:8] = cfg_q.timing.t_cksrx;
+      end
       R_GEOM: begin
         rd_word[0]     = cfg_q.geom.two_ranks;
         rd_word[12:8]  = cfg_q.geom.row_w;
@@ -158,6 +165,11 @@ module tdmc_csr_regs
         rd_word[11:8] = cfg_q.dfi.odt_rd_map;
       end
       R_DFI_UPD: rd_word[11:0] = cfg_q.dfi.phyupd_resp;
+      R_DFI_CTRLUPD: begin
+        rd_word[7:0]  = cfg_q.dfi.ctrlupd_min;
+        rd_word[19:8] = cfg_q.dfi.ctrlupd_max;
+      end
+      R_PHYMSTR_MAX: rd_word[15:0] = cfg_q.dfi.phymstr_max;
       R_SCHED_WM: begin
         rd_word[5:0]   = cfg_q.sched.wm_high;
         rd_word[13:8]  = cfg_q.sched.wm_low;
@@ -169,6 +181,10 @@ module tdmc_csr_regs
         rd_word[27:16] = cfg_q.sched.escal_time;
       end
       R_QOS_MAP: rd_word = cfg_q.qos_map;
+      R_SCHED_BATCH: begin
+        rd_word[7:0]  = cfg_q.sched.rank_batch;
+        rd_word[15:8] = cfg_q.sched.guar_floor;
+      end
       R_PORT_RATE: begin
         rd_word[8:0]   = cfg_q.port_qos[idx[1:0]].rate_guar;
         rd_word[24:16] = cfg_q.port_qos[idx[1:0]].rate_max;
@@ -186,6 +202,10 @@ module tdmc_csr_regs
       R_ZQ_INTERVAL: rd_word[15:0] = cfg_q.refresh.zq_interval;
       R_PD_IDLE: rd_word[11:0] = cfg_q.refresh.pd_idle;
       R_SR_IDLE: rd_word[15:0] = cfg_q.refresh.sr_idle;
+      R_ZQ_LIMIT: begin
+        rd_word[15:0]  = cfg_q.refresh.zq_limit;
+        rd_word[27:16] = cfg_q.refresh.zq_guard;
+      end
       R_INIT_RESET: rd_word[19:0] = cfg_q.init.reset_cycles;
       R_INIT_CKE: rd_word[19:0] = cfg_q.init.cke_cycles;
       R_MRT_VALUE: begin
@@ -221,6 +241,7 @@ module tdmc_csr_regs
       R_PROF_STATUS: begin
         rd_word[0]   = prof_status.busy;
         rd_word[1]   = prof_status.done;
+        rd_word[2]   = prof_status.invalid;
         rd_word[6:4] = prof_status.phase;
       end
       R_ERR_LOG: begin
@@ -291,13 +312,15 @@ module tdmc_csr_regs
           cfg_d.dfi.ctrlupd_en    = wr_word[7];
           cfg_d.dfi.phymstr_en    = wr_word[8];
           cfg_d.sched.page_policy = page_policy_e'(wr_word[11:10]);
+          cfg_d.refresh.pd_clk_stop = wr_word[12];
         end
         R_RANK_OFFLINE:   cfg_d.misc.rank_offline = wr_word[1:0];
-        R_INT_ENABLE:     cfg_d.misc.int_en = {1'b0, wr_word[6:0]};
+        R_INT_ENABLE:     cfg_d.misc.int_en = wr_word[7:0];
         R_TIM_LAT: begin
           cfg_d.timing.cl  = wr_word[5:0];
           cfg_d.timing.cwl = wr_word[13:8];
           cfg_d.timing.al  = wr_word[21:16];
+          cfg_d.timing.rd_dbi_add = wr_word[27:24];
         end
         R_TIM_ACT: begin
           cfg_d.timing.t_rcd = wr_word[7:0];
@@ -343,6 +366,10 @@ module tdmc_csr_regs
         end
         R_TIM_ZQINIT:     cfg_d.timing.t_zqinit = wr_word[10:0];
         R_TIM_REFI:       cfg_d.timing.t_refi = wr_word[15:0];
+        R_TIM_CKSR: begin
+          cfg_d.timing.t_cksre = wr_word[7:0];
+          cfg_d.timing.t_cksrx = wr_word[15:8];
+        end
         R_GEOM: begin
           cfg_d.geom.two_ranks = wr_word[0];
           cfg_d.geom.row_w     = wr_word[12:8];
@@ -382,6 +409,11 @@ module tdmc_csr_regs
           cfg_d.dfi.odt_rd_map = wr_word[11:8];
         end
         R_DFI_UPD:        cfg_d.dfi.phyupd_resp = wr_word[11:0];
+        R_DFI_CTRLUPD: begin
+          cfg_d.dfi.ctrlupd_min = wr_word[7:0];
+          cfg_d.dfi.ctrlupd_max = wr_word[19:8];
+        end
+        R_PHYMSTR_MAX:    cfg_d.dfi.phymstr_max = wr_word[15:0];
         R_SCHED_WM: begin
           cfg_d.sched.wm_high      = wr_word[5:0];
           cfg_d.sched.wm_low       = wr_word[13:8];
@@ -393,6 +425,10 @@ module tdmc_csr_regs
           cfg_d.sched.escal_time = wr_word[27:16];
         end
         R_QOS_MAP:        cfg_d.qos_map = wr_word;
+        R_SCHED_BATCH: begin
+          cfg_d.sched.rank_batch = wr_word[7:0];
+          cfg_d.sched.guar_floor = wr_word[15:8];
+        end
         R_PORT_RATE: begin
           cfg_d.port_qos[idx[1:0]].rate_guar = wr_word[8:0];
           cfg_d.port_qos[idx[1:0]].rate_max  = wr_word[24:16];
@@ -410,6 +446,10 @@ module tdmc_csr_regs
         R_ZQ_INTERVAL:    cfg_d.refresh.zq_interval = wr_word[15:0];
         R_PD_IDLE:        cfg_d.refresh.pd_idle = wr_word[11:0];
         R_SR_IDLE:        cfg_d.refresh.sr_idle = wr_word[15:0];
+        R_ZQ_LIMIT: begin
+          cfg_d.refresh.zq_limit = wr_word[15:0];
+          cfg_d.refresh.zq_guard = wr_word[27:16];
+        end
         R_INIT_RESET:     cfg_d.init.reset_cycles = wr_word[19:0];
         R_INIT_CKE:       cfg_d.init.cke_cycles = wr_word[19:0];
         R_MRT_VALUE: begin
@@ -453,7 +493,17 @@ module tdmc_csr_regs
     end
   end
 
-  assign cfg = cfg_q;
+  // CL, T_RTW and TRDDATA_EN are programmed for read DBI off. Units see them
+  // with the read DBI adder while read DBI is on, so every read-latency
+  // constraint switches in the cycle the enable does.
+  always_comb begin
+    cfg = cfg_q;
+    if (cfg_q.misc.rd_dbi_en) begin
+      cfg.timing.cl     = cfg_q.timing.cl + 6'(cfg_q.timing.rd_dbi_add);
+      cfg.timing.t_rtw  = cfg_q.timing.t_rtw + 8'(cfg_q.timing.rd_dbi_add);
+      cfg.dfi.trddata_en = cfg_q.dfi.trddata_en + 6'(cfg_q.timing.rd_dbi_add);
+    end
+  end
 
   // ==========================================================================
   // Commands
@@ -474,7 +524,7 @@ module tdmc_csr_regs
           cmd_d.mr_num       = wr_word[18:16];
           cmd_d.mr_value     = wr_word[13:0];
         end
-        R_INT_STATUS: cmd_d.int_clear = {1'b0, wr_set[6:0]};
+        R_INT_STATUS: cmd_d.int_clear = wr_set[7:0];
         R_PROF_CTRL:  cmd_d.prof_start = wr_set[0];
         R_ERR_LOG:    cmd_d.err_clear = wr_set[0];
         R_CNT_CLEAR:  cmd_d.cnt_clear = wr_set[0];

@@ -11,6 +11,7 @@ module tdmc_errmgr
     input  logic                                    init_done_pulse,
     input  logic                                    scrub_pass_done,
     input  logic                                    prof_done,
+    input  logic                                    prof_invalid,
     input  logic                                    phymstr_active,
     input  logic                  [LINE_ADDR_W-1:0] scrub_pos,
     input  logic                  [           15:0] scrub_passes,
@@ -133,6 +134,7 @@ module tdmc_errmgr
     int_set[INT_INIT_DONE] = init_done_pulse;
     int_set[INT_SCRUB]     = scrub_pass_done;
     int_set[INT_PHYMSTR]   = phymstr_active && !phymstr_active_q;
+    int_set[INT_PROF_INVALID] = prof_invalid;
   end
 
   always_ff @(posedge clk) begin

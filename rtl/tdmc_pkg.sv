@@ -232,6 +232,7 @@ package tdmc_pkg;
     logic [5:0]  cl;
     logic [5:0]  cwl;
     logic [5:0]  al;
+    logic [3:0]  rd_dbi_add;
     logic [7:0]  t_rcd;
     logic [7:0]  t_rp;
     logic [7:0]  t_ras;
@@ -260,6 +261,8 @@ package tdmc_pkg;
     logic [9:0]  t_zqoper;
     logic [10:0] t_zqinit;
     logic [15:0] t_refi;
+    logic [7:0]  t_cksre;
+    logic [7:0]  t_cksrx;
   } timing_cfg_t;
 
   typedef struct packed {
@@ -299,6 +302,8 @@ package tdmc_pkg;
     logic [11:0]  age_thresh;
     logic [11:0]  escal_time;
     page_policy_e page_policy;
+    logic [7:0]   rank_batch;
+    logic [7:0]   guar_floor;
   } sched_cfg_t;
 
   typedef struct packed {
@@ -311,6 +316,9 @@ package tdmc_pkg;
     logic [11:0] pd_idle;
     logic        sr_en;
     logic [15:0] sr_idle;
+    logic        pd_clk_stop;
+    logic [15:0] zq_limit;
+    logic [11:0] zq_guard;
   } refresh_cfg_t;
 
   typedef struct packed {
@@ -336,6 +344,9 @@ package tdmc_pkg;
     logic [11:0]                         phyupd_resp;
     logic                                ctrlupd_en;
     logic                                phymstr_en;
+    logic [7:0]                          ctrlupd_min;
+    logic [11:0]                         ctrlupd_max;
+    logic [3:0][3:0]                     phymstr_max;
   } dfi_cfg_t;
 
   typedef struct packed {
@@ -393,6 +404,7 @@ package tdmc_pkg;
     logic [MAX_RANKS-1:0] rank_sref;
     logic [MAX_RANKS-1:0] rank_pdown;
     logic                 phymstr_active;
+    logic                 dbi_busy;
   } ctrl_status_t;
 
   typedef struct packed {
@@ -418,6 +430,7 @@ package tdmc_pkg;
   typedef struct packed {
     logic                            busy;
     logic                            done;
+    logic                            invalid;
     logic [2:0]                      phase;
     logic [NUM_REGION_CNT-1:0][31:0] flips_1to0;
     logic [NUM_REGION_CNT-1:0][31:0] flips_0to1;
@@ -431,6 +444,7 @@ package tdmc_pkg;
   localparam int unsigned INT_INIT_DONE = 4;
   localparam int unsigned INT_SCRUB = 5;
   localparam int unsigned INT_PHYMSTR = 6;
+  localparam int unsigned INT_PROF_INVALID = 7;
 
   // ==========================================================================
   // Coding tables

@@ -13,7 +13,8 @@ module tdmc_profiler
     input  logic                      [MAX_RANKS-1:0] rank_pending,
     output logic                      [MAX_RANKS-1:0] hold,
     output prof_status_t                              status,
-    output logic                                      done
+    output logic                                      done,
+    output logic                                      invalid
 );
 
   // ==========================================================================
@@ -505,6 +506,8 @@ module tdmc_profiler
   // ==========================================================================
   assign status.busy  = phase_q != PH_IDLE && phase_q != PH_DONE;
   assign status.done  = phase_q == PH_DONE;
+  assign status.invalid = 1'b0;
+  assign invalid = 1'b0;
   assign status.phase = phase_q;
 
   // ==========================================================================

@@ -163,6 +163,7 @@ module tdmc_top
   logic         [            MAX_RANKS-1:0] rank_pdown;
   logic                                     scrub_pass_done;
   logic                                     prof_done;
+  logic                                     prof_invalid;
 
   logic         [           DFI_PHASES-1:0] wr_phase_en;
   logic         [DFI_PHASES*DFI_DATA_W-1:0] wr_phase_data;
@@ -452,6 +453,7 @@ module tdmc_top
       .init_done_pulse(init_done_pulse),
       .scrub_pass_done(scrub_pass_done),
       .prof_done      (prof_done),
+      .prof_invalid   (prof_invalid),
       .phymstr_active (phymstr_active),
       .scrub_pos      (scrub_pos),
       .scrub_passes   (scrub_passes),
@@ -483,7 +485,8 @@ module tdmc_top
       .rank_pending(rank_pending),
       .hold        (prof_hold),
       .status      (prof_status),
-      .done        (prof_done)
+      .done        (prof_done),
+      .invalid     (prof_invalid)
   );
 
 endmodule

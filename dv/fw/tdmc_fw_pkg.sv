@@ -318,13 +318,20 @@ package tdmc_fw_pkg;
       return {8'(b3), 8'(b2), 8'(b1), 8'(b0)};
     endfunction
 
+    // CL, T_RTW and TRDDATA_EN are programmed without the read DBI adder,
+    // which the controller adds while read DBI is on
+    function int dbi_adder();
+      return cfg.rd_dbi ? 4 : 0;
+    endfunction
+
     task program_timing();
       tdmc_ddr4_timing t = cfg.timing;
-      write(REG_TIM_LAT, {10'd0, 6'(t.al), 2'd0, 6'(t.cwl), 2'd0, 6'(t.cl)});
+      write(REG_TIM_LAT, {4'd0, 4'd4, 2'd0, 6'(t.al), 2'd0, 6'(t.cwl), 2'd0,
+                          6'(t.cl - dbi_adder())});
       write(REG_TIM_ACT, bytes4(t.t_rc, t.t_ras, t.t_rp, t.t_rcd));
       write(REG_TIM_CAS, bytes4(t.t_ccd_l, t.t_ccd_s, t.t_wr, t.t_rtp));
       write(REG_TIM_RRD, bytes4(t.t_wtr_s, t.t_faw, t.t_rrd_l, t.t_rrd_s));
-      write(REG_TIM_TURN, bytes4(t.t_cke, t.t_rtrs, t.t_rtw, t.t_wtr_l));
+      write(REG_TIM_TURN, bytes4(t.t_cke, t.t_rtrs, t.t_rtw - dbi_adder(), t.t_wtr_l));
       write(REG_TIM_PWR, bytes4(t.t_mrd, t.t_mod, t.t_xp, t.t_ckesr));
       write(REG_TIM_RFC, {5'd0, 11'(t.t_xs), 5'd0, 11'(t.t_rfc)});
       write(REG_TIM_XS, {5'd0, 11'(t.t_xpr), 5'd0, 11'(t.t_xsdll)});
@@ -352,7 +359,7 @@ package tdmc_fw_pkg;
     endtask
 
     task program_dfi();
-      write(REG_DFI_LAT, {10'd0, 6'(cfg.trddata_en), 4'd0, 4'(cfg.tphy_wrdata), 2'd0,
+      write(REG_DFI_LAT, {10'd0, 6'(cfg.trddata_en - dbi_adder()), 4'd0, 4'(cfg.tphy_wrdata), 2'd0,
                           6'(cfg.tphy_wrlat)});
       write(REG_DFI_ODT, {20'd0, cfg.odt_rd_map, 4'd0, cfg.odt_wr_map});
       write(REG_DFI_UPD, 32'(cfg.phyupd_resp));

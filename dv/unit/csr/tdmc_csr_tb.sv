@@ -51,6 +51,7 @@ module tdmc_csr_tb;
   logic                           init_done;
   logic                           init_done_pulse;
   logic                           prof_done;
+  logic                           prof_invalid;
   logic                           phymstr_active;
   logic                           scrub_pass_done;
   logic         [LINE_ADDR_W-1:0] scrub_pos;
@@ -92,6 +93,7 @@ module tdmc_csr_tb;
       .init_done_pulse(init_done_pulse),
       .scrub_pass_done(scrub_pass_done),
       .prof_done      (prof_done),
+      .prof_invalid   (prof_invalid),
       .phymstr_active (phymstr_active),
       .scrub_pos      (scrub_pos),
       .scrub_passes   (scrub_passes),
@@ -123,7 +125,8 @@ module tdmc_csr_tb;
       .rank_pending(prof_rank_pending),
       .hold        (prof_hold),
       .status      (prof_engine_status),
-      .done        (prof_engine_done)
+      .done        (prof_engine_done),
+      .invalid     (prof_invalid)
   );
 
   // Fixed profiler inputs
