@@ -670,12 +670,14 @@ Every DFI output has one register stage after the command is picked. For a
 write CAS in DRAM clock ``c``, ``dfi_wrdata_en`` is high on the four
 phases from ``c + TPHY_WRLAT`` and the data is on the four phases from
 ``c + TPHY_WRLAT + TPHY_WRDATA``. For a read CAS in clock ``c``,
-``dfi_rddata_en`` is high on the four phases from ``c + TRDDATA_EN``. The PHY
+``dfi_rddata_en`` is high on the four phases from ``c + TRDDATA_EN``, plus
+RD_DBI_ADD while read DBI is active (section 10.7). The PHY
 returns read data with ``dfi_rddata_valid`` on four consecutive phases, in
 command order, starting on any phase. The write path needs TPHY_WRLAT +
 TPHY_WRDATA of at least 10 clocks. Read data that arrives with no read
 outstanding is dropped. ODT is driven on the ranks selected by DFI_ODT for 6
-clocks from a write CAS, and for a read from the CAS plus CL - CWL.
+clocks from a write CAS, and for a read from the CAS plus CL - CWL, with CL the
+effective value of section 10.2.
 ``dfi_wrdata_cs_n`` and ``dfi_rddata_cs_n`` mark the rank on the data
 phases.
 
@@ -693,8 +695,10 @@ other takes T_RTW + T_RTRS clocks, and a write followed by a read of the other
 rank takes max(0, CWL + 4 + T_RTRS - CL) clocks beyond the write burst. Power-down
 entry waits CL + AL + 5 clocks after a read and CWL + AL + 4 + tWR after a write.
 An auto-precharge takes effect at the first cycle in which an explicit PRE to
-the bank would be legal. CL is programmed with the read DBI adder included when
-read DBI is on. The controller meets every constraint of DDR4 named in the
+the bank would be legal. CL and T_RTW in this section are effective values:
+TIM_LAT.CL and TIM_TURN.T_RTW plus TIM_LAT.RD_DBI_ADD while read DBI is active,
+and the programmed values otherwise. TIM_LAT.CL holds the base CL, which is also
+the CL written to MR0. The controller meets every constraint of DDR4 named in the
 timing registers, the four-activate window over the last four ACTs of a rank,
 and tXSDLL before the first read after self-refresh exit.
 
@@ -773,7 +777,120 @@ is set when ``dfi_init_complete`` does not arrive within 2^20 cycles. Writing
 INIT_CMD.START again reruns the sequence with the ports closed.
 
 A run-time MR write is issued through MR_CMD once the target ranks are
-precharged. STATUS.MR_BUSY is set until it has been issued.
+precharged. STATUS.MR_BUSY is set until it has been issued. A GO written while
+STATUS.MR_BUSY is 1, which includes the MR writes of a DBI switch, is ignored.
+
+DBI switching
+-------------
+
+The write and read DBI enables are held twice. CTRL.WR_DBI_EN and
+CTRL.RD_DBI_EN are the programmed values and read back as written. The active
+values drive the write encoder, the read decoder and the read latency. While
+STATUS.INIT_DONE is 0 and no initialization runs, the active values follow the
+programmed ones at once. They are frozen while initialization runs, so the MR
+table replay must match them. Once STATUS.INIT_DONE is 1, the active values
+change only through the switch sequence, which starts in the cycle after the
+programmed and active values differ. The target is the programmed pair at that
+cycle. The sequence has five steps.
+
+1. Admission is held. Requests from the ports, the scrubber and the profiler
+   wait and none is refused. The lines of an exclusive write already started
+   are still admitted back to back. Power-down and self-refresh entry are
+   suspended, and a rank in either state is brought out of it (PDX, or SRX
+   and tXS).
+2. The queue and both data paths drain: no queue entry is left, the data bus
+   is idle and every read CAS has returned its data.
+3. Every configured rank is precharged, by PREA where a bank is open. Refresh,
+   ZQ and power commands to the rank wait until step 4 ends.
+4. MR0 and then MR5 are written to rank 0, then to rank 1 when GEOM.TWO_RANKS
+   is set, through the run-time MR path. An MRS follows the previous one by
+   tMRD, and the first other command to the rank waits tMOD.
+5. The active enables take the target values in one cycle. The effective CL,
+   T_RTW and TRDDATA_EN switch in that cycle, and with them the read-to-write
+   and rank-switch gaps, the ``dfi_rddata_en`` delay and the read ODT window.
+   Admission is released four cycles later.
+
+STATUS.DBI_BUSY reads 1 from the CTRL write until admission is released. The
+values written are given below. For rank ``r`` the source entry of MR ``n`` is
+the highest-numbered valid MR table entry with MR number ``n`` whose RANK_MASK
+includes ``r``. Bits not listed come from the source entry, and are 0 when
+there is none, so firmware keeps MR0 and MR5 entries in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - MR
+     - Bits
+     - Value
+   * - MR0
+     - A12, A6:A4, A2
+     - CL code of TIM_LAT.CL, code bit 4 on A12, bits 3 to 1 on A6:A4 and bit
+       0 on A2. A CL without a code leaves the source entry's bits.
+   * - MR0
+     - A8
+     - 0, so the DLL is not reset and keeps its lock
+   * - MR5
+     - A11
+     - Target write DBI enable
+   * - MR5
+     - A12
+     - Target read DBI enable
+
+The CL codes are those of DDR4 MR0, listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - CL
+     - Code
+   * - 9 to 16
+     - 0 to 7
+   * - 18, 20, 22, 24
+     - 8, 9, 10, 11
+   * - 23, 17, 19, 21
+     - 12, 13, 14, 15
+   * - 25 to 32
+     - 16 to 23
+
+MR0 carries the base CL in every case. The device adds its read DBI latency
+while MR5 A12 is set, so the read latency of a rank is AL + CL(MR0), plus
+TIM_LAT.RD_DBI_ADD while MR5 A12 is set. TIM_LAT.RD_DBI_ADD must equal the
+device's adder for that CL.
+
+The special cases are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Behaviour
+   * - CTRL written again during a switch
+     - The running switch completes with its own target. If the programmed
+       values then differ from the active ones, a second switch follows at
+       once with admission still held. A write that restores the old values
+       therefore causes a switch and a switch back.
+   * - Rank in self-refresh or power-down
+     - Brought out in step 1 and kept out until admission is released. The
+       idle counts for power-down and self-refresh start again afterwards.
+   * - CTRL written before or during initialization
+     - No switch. The active values follow before initialization and are
+       applied by a switch after it when they still differ.
+   * - INIT_CMD.START during a switch
+     - The switch is abandoned and admission released. An MR write of the
+       switch already in the MR path is issued after initialization. Firmware
+       must wait for STATUS.DBI_BUSY to clear first.
+   * - PHY master or update request during a switch
+     - Served as usual. Admission stays held, and an MR write of the switch
+       waits for the mastership to end.
+   * - Core reset during a switch
+     - Every enable returns to its reset value (off) and the sequence ends.
+       The DRAM must then be initialized again.
+
+Steps 3 and 4 hold the rank's refresh commands, so a forced refresh that falls
+due in them is late by up to their length.
 
 PHY handshakes
 --------------
