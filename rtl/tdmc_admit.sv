@@ -8,6 +8,7 @@ module tdmc_admit
 ) (
     input logic                  clk,
     input logic                  rst_n,
+    input logic                  hold,
           tdmc_cfg_if.unit       csr,
           tdmc_line_req_if.admit port_rd[NUM_PORTS],
           tdmc_line_req_if.admit port_wr[NUM_PORTS],
@@ -164,8 +165,9 @@ module tdmc_admit
   logic [   REQ_W-1:0] lock_id_q;
   logic [ NUM_REQ-1:0] win;
 
-  // Requests are never accepted while the unit is held in reset
-  assign accept = rst_n & ~lock_q;
+  // Requests are never accepted while the unit is held in reset or held for
+  // a DBI switch. A hold never splits the lines of an exclusive write.
+  assign accept = rst_n & ~lock_q & ~hold;
 
   tdmc_admit_arb #(
       .WIDTH(NUM_CAND),
@@ -187,6 +189,8 @@ module tdmc_admit
       win = '0;
     end else if (lock_q) begin
       win[lock_id_q] = req_valid[lock_id_q] & quota_ok[source_of(32'(lock_id_q))];
+    end else if (hold) begin
+      win = '0;
     end else if (|cand_grant) begin
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         win[p]        = cand_grant[p] & ~pick_wr[p];

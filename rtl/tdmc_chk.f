@@ -1,6 +1,7 @@
 rtl/chk/tdmc_admit_chk.sv
 rtl/chk/tdmc_csr_chk.sv
 rtl/chk/tdmc_datapath_chk.sv
+rtl/chk/tdmc_dbi_switch_chk.sv
 rtl/chk/tdmc_dfi_chk.sv
 rtl/chk/tdmc_hazard_chk.sv
 rtl/chk/tdmc_init_chk.sv
@@ -14,6 +15,7 @@ rtl/chk/tdmc_wpath_chk.sv
 rtl/chk/tdmc_admit_bind.sv
 rtl/chk/tdmc_csr_bind.sv
 rtl/chk/tdmc_datapath_bind.sv
+rtl/chk/tdmc_dbi_switch_bind.sv
 rtl/chk/tdmc_dfi_bind.sv
 rtl/chk/tdmc_hazard_bind.sv
 rtl/chk/tdmc_maint_bind.sv

@@ -19,13 +19,19 @@ module tdmc_csr
     output logic                    pslverr,
 
     // Core domain
-    input logic                 clk,
-    input logic                 rst_n,
-          tdmc_cfg_if.csr       csr,
-    input ctrl_status_t         ctrl_status,
-    input err_status_t          err_status,
-    input prof_status_t         prof_status,
-    input logic           [7:0] int_status
+    input  logic                 clk,
+    input  logic                 rst_n,
+           tdmc_cfg_if.csr       csr,
+    output logic                 wr_dbi_prog,
+    output logic                 rd_dbi_prog,
+    output logic           [5:0] cl_base,
+    input  logic                 wr_dbi_active,
+    input  logic                 rd_dbi_active,
+    input  logic                 lp_suspend,
+    input  ctrl_status_t         ctrl_status,
+    input  err_status_t          err_status,
+    input  prof_status_t         prof_status,
+    input  logic           [7:0] int_status
 );
 
   // ==========================================================================
@@ -118,22 +124,28 @@ module tdmc_csr
   );
 
   tdmc_csr_regs u_regs (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .acc_valid  (acc_valid),
-      .acc_write  (acc_write),
-      .acc_addr   (acc_addr),
-      .acc_wdata  (acc_wdata),
-      .acc_strb   (acc_strb),
-      .rsp_valid  (rsp_valid),
-      .rsp_rdata  (rsp_rdata),
-      .rsp_err    (rsp_err),
-      .cfg        (csr.cfg),
-      .cmd        (csr.cmd),
-      .ctrl_status(ctrl_status),
-      .err_status (err_status),
-      .prof_status(prof_status),
-      .int_status (int_status)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .acc_valid    (acc_valid),
+      .acc_write    (acc_write),
+      .acc_addr     (acc_addr),
+      .acc_wdata    (acc_wdata),
+      .acc_strb     (acc_strb),
+      .rsp_valid    (rsp_valid),
+      .rsp_rdata    (rsp_rdata),
+      .rsp_err      (rsp_err),
+      .cfg          (csr.cfg),
+      .cmd          (csr.cmd),
+      .wr_dbi_prog  (wr_dbi_prog),
+      .rd_dbi_prog  (rd_dbi_prog),
+      .cl_base      (cl_base),
+      .wr_dbi_active(wr_dbi_active),
+      .rd_dbi_active(rd_dbi_active),
+      .lp_suspend   (lp_suspend),
+      .ctrl_status  (ctrl_status),
+      .err_status   (err_status),
+      .prof_status  (prof_status),
+      .int_status   (int_status)
   );
 
 endmodule

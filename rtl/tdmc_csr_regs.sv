@@ -22,6 +22,14 @@ module tdmc_csr_regs
     output cfg_t     cfg,
     output csr_cmd_t cmd,
 
+    // DBI switch
+    output logic       wr_dbi_prog,
+    output logic       rd_dbi_prog,
+    output logic [5:0] cl_base,
+    input  logic       wr_dbi_active,
+    input  logic       rd_dbi_active,
+    input  logic       lp_suspend,
+
     // Status
     input ctrl_status_t       ctrl_status,
     input err_status_t        err_status,
@@ -302,24 +310,24 @@ module tdmc_csr_regs
     if (do_write) begin
       unique case (sel)
         R_CTRL: begin
-          cfg_d.misc.wr_dbi_en    = wr_word[0];
-          cfg_d.misc.rd_dbi_en    = wr_word[1];
-          cfg_d.refresh.ref_en    = wr_word[2];
-          cfg_d.refresh.zq_en     = wr_word[3];
-          cfg_d.refresh.pd_en     = wr_word[4];
-          cfg_d.refresh.sr_en     = wr_word[5];
-          cfg_d.misc.scrub_en     = wr_word[6];
-          cfg_d.dfi.ctrlupd_en    = wr_word[7];
-          cfg_d.dfi.phymstr_en    = wr_word[8];
-          cfg_d.sched.page_policy = page_policy_e'(wr_word[11:10]);
+          cfg_d.misc.wr_dbi_en      = wr_word[0];
+          cfg_d.misc.rd_dbi_en      = wr_word[1];
+          cfg_d.refresh.ref_en      = wr_word[2];
+          cfg_d.refresh.zq_en       = wr_word[3];
+          cfg_d.refresh.pd_en       = wr_word[4];
+          cfg_d.refresh.sr_en       = wr_word[5];
+          cfg_d.misc.scrub_en       = wr_word[6];
+          cfg_d.dfi.ctrlupd_en      = wr_word[7];
+          cfg_d.dfi.phymstr_en      = wr_word[8];
+          cfg_d.sched.page_policy   = page_policy_e'(wr_word[11:10]);
           cfg_d.refresh.pd_clk_stop = wr_word[12];
         end
         R_RANK_OFFLINE:   cfg_d.misc.rank_offline = wr_word[1:0];
         R_INT_ENABLE:     cfg_d.misc.int_en = wr_word[7:0];
         R_TIM_LAT: begin
-          cfg_d.timing.cl  = wr_word[5:0];
+          cfg_d.timing.cl = wr_word[5:0];
           cfg_d.timing.cwl = wr_word[13:8];
-          cfg_d.timing.al  = wr_word[21:16];
+          cfg_d.timing.al = wr_word[21:16];
           cfg_d.timing.rd_dbi_add = wr_word[27:24];
         end
         R_TIM_ACT: begin
@@ -493,15 +501,30 @@ module tdmc_csr_regs
     end
   end
 
-  // CL, T_RTW and TRDDATA_EN are programmed for read DBI off. Units see them
-  // with the read DBI adder while read DBI is on, so every read-latency
-  // constraint switches in the cycle the enable does.
+  // ==========================================================================
+  // Configuration seen by the units
+  // ==========================================================================
+  // CTRL holds the programmed DBI enables and the units see the active ones.
+  // CL, T_RTW and TRDDATA_EN are programmed for read DBI off and carry the
+  // adder while read DBI is active, so every read-latency constraint moves in
+  // the cycle the active enable does. Power-down and self-refresh are
+  // suspended while a switch runs, which wakes a sleeping rank for its MRS.
+  assign wr_dbi_prog = cfg_q.misc.wr_dbi_en;
+  assign rd_dbi_prog = cfg_q.misc.rd_dbi_en;
+  assign cl_base     = cfg_q.timing.cl;
+
   always_comb begin
-    cfg = cfg_q;
-    if (cfg_q.misc.rd_dbi_en) begin
-      cfg.timing.cl     = cfg_q.timing.cl + 6'(cfg_q.timing.rd_dbi_add);
-      cfg.timing.t_rtw  = cfg_q.timing.t_rtw + 8'(cfg_q.timing.rd_dbi_add);
+    cfg                = cfg_q;
+    cfg.misc.wr_dbi_en = wr_dbi_active;
+    cfg.misc.rd_dbi_en = rd_dbi_active;
+    if (rd_dbi_active) begin
+      cfg.timing.cl      = cfg_q.timing.cl + 6'(cfg_q.timing.rd_dbi_add);
+      cfg.timing.t_rtw   = cfg_q.timing.t_rtw + 8'(cfg_q.timing.rd_dbi_add);
       cfg.dfi.trddata_en = cfg_q.dfi.trddata_en + 6'(cfg_q.timing.rd_dbi_add);
+    end
+    if (lp_suspend) begin
+      cfg.refresh.pd_en = 1'b0;
+      cfg.refresh.sr_en = 1'b0;
     end
   end
 

@@ -20,6 +20,20 @@ module tdmc_init
     output logic                mr_busy,
     output logic                phymstr_active,
 
+    // DBI switch
+    input  logic                 wr_dbi_prog,
+    input  logic                 rd_dbi_prog,
+    input  logic [          5:0] cl_base,
+    input  logic [MAX_RANKS-1:0] rank_pending,
+    input  logic                 rd_idle,
+    input  logic [MAX_RANKS-1:0] rank_sref,
+    input  logic [MAX_RANKS-1:0] rank_pdown,
+    output logic                 wr_dbi_active,
+    output logic                 rd_dbi_active,
+    output logic                 admit_hold,
+    output logic                 lp_suspend,
+    output logic                 dbi_busy,
+
     output logic dfi_init_start,
     input  logic dfi_init_complete,
 
@@ -88,6 +102,58 @@ module tdmc_init
   );
 
   // ==========================================================================
+  // DBI switch
+  // ==========================================================================
+  logic                  switch_mr_go;
+  logic [ MAX_RANKS-1:0] switch_mr_rank_mask;
+  logic [           2:0] switch_mr_num;
+  logic [MR_VALUE_W-1:0] switch_mr_value;
+  logic [ MAX_RANKS-1:0] switch_close;
+  logic                  mr_go;
+  logic [ MAX_RANKS-1:0] mr_rank_mask;
+  logic [           2:0] mr_num;
+  logic [MR_VALUE_W-1:0] mr_value;
+
+  tdmc_dbi_switch u_dbi_switch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_dbi_prog  (wr_dbi_prog),
+      .rd_dbi_prog  (rd_dbi_prog),
+      .mr_table     (csr.cfg.init.mr_table),
+      .base_cl      (cl_base),
+      .rank_cfg     (rank_cfg),
+      .init_done    (init_done),
+      .init_busy    (init_busy),
+      .rank_pending (rank_pending),
+      .bus_idle     (bus_idle),
+      .rd_idle      (rd_idle),
+      .rank_sref    (rank_sref),
+      .rank_pdown   (rank_pdown),
+      .closed       (maint.closed),
+      .mr_busy      (mr_busy),
+      .mr_fw_go     (csr.cmd.mr_go),
+      .mr_go        (switch_mr_go),
+      .mr_rank_mask (switch_mr_rank_mask),
+      .mr_num       (switch_mr_num),
+      .mr_value     (switch_mr_value),
+      .close        (switch_close),
+      .admit_hold   (admit_hold),
+      .lp_suspend   (lp_suspend),
+      .wr_dbi_active(wr_dbi_active),
+      .rd_dbi_active(rd_dbi_active),
+      .busy         (dbi_busy)
+  );
+
+  // The switch hands a write to the MR path only in a cycle without a GO
+  // from MR_CMD, so neither is lost to the other
+  always_comb begin
+    mr_go        = csr.cmd.mr_go || switch_mr_go;
+    mr_rank_mask = switch_mr_go ? switch_mr_rank_mask : csr.cmd.mr_rank_mask;
+    mr_num       = switch_mr_go ? switch_mr_num : csr.cmd.mr_num;
+    mr_value     = switch_mr_go ? switch_mr_value : csr.cmd.mr_value;
+  end
+
+  // ==========================================================================
   // PHY and controller handshakes
   // ==========================================================================
   logic                     hs_req;
@@ -102,10 +168,10 @@ module tdmc_init
       .rank_cfg       (rank_cfg),
       .phymstr_en     (csr.cfg.dfi.phymstr_en),
       .ctrlupd_en     (csr.cfg.dfi.ctrlupd_en),
-      .mr_go          (csr.cmd.mr_go),
-      .mr_rank_mask   (csr.cmd.mr_rank_mask),
-      .mr_num         (csr.cmd.mr_num),
-      .mr_value       (csr.cmd.mr_value),
+      .mr_go          (mr_go),
+      .mr_rank_mask   (mr_rank_mask),
+      .mr_num         (mr_num),
+      .mr_value       (mr_value),
       .mr_busy        (mr_busy),
       .zq_done        (zq_done),
       .closed         (maint.closed),
@@ -129,7 +195,7 @@ module tdmc_init
   // ==========================================================================
   always_comb begin
     maint.block = seq_block | hs_block;
-    maint.close = seq_close | hs_close;
+    maint.close = seq_close | hs_close | switch_close;
     maint.req   = seq_req | hs_req;
     maint.cmd   = seq_req ? seq_cmd : hs_cmd;
   end

@@ -16,7 +16,8 @@ module tdmc_rpath
     input  logic                    [DFI_PHASES*DFI_DATA_W-1:0] dfi_rddata,
     input  logic                    [           DFI_PHASES-1:0] dfi_rddata_valid,
     input  logic                    [DFI_PHASES*DFI_MASK_W-1:0] dfi_rddata_dbi,
-           tdmc_rd_result_if.source                             rd_result
+           tdmc_rd_result_if.source                             rd_result,
+    output logic                                                idle
 );
 
   localparam int unsigned DELAY_W = $clog2(DELAY_DEPTH);
@@ -128,6 +129,10 @@ module tdmc_rpath
   assign tag_empty = (tag_count == '0);
   assign tag_full  = (tag_count == (TAG_W + 1)'(TAG_DEPTH));
   assign tag_head  = tag_mem[tag_rd_ptr];
+
+  // Read DBI is undone in the cycle a tag leaves, so no tag means no read
+  // still depends on the DBI enable
+  assign idle      = tag_empty;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

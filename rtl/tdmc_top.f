@@ -21,6 +21,7 @@ rtl/tdmc_csr_bridge.sv
 rtl/tdmc_csr_decode.sv
 rtl/tdmc_csr_regs.sv
 rtl/tdmc_dbi_rd.sv
+rtl/tdmc_dbi_switch.sv
 rtl/tdmc_dbi_wr.sv
 rtl/tdmc_dec_byteinv.sv
 rtl/tdmc_dec_correct.sv

@@ -164,6 +164,15 @@ module tdmc_top
   logic                                     scrub_pass_done;
   logic                                     prof_done;
   logic                                     prof_invalid;
+  logic                                     wr_dbi_prog;
+  logic                                     rd_dbi_prog;
+  logic         [                      5:0] cl_base;
+  logic                                     wr_dbi_active;
+  logic                                     rd_dbi_active;
+  logic                                     lp_suspend;
+  logic                                     admit_hold;
+  logic                                     dbi_busy;
+  logic                                     rd_idle;
 
   logic         [           DFI_PHASES-1:0] wr_phase_en;
   logic         [DFI_PHASES*DFI_DATA_W-1:0] wr_phase_data;
@@ -176,25 +185,31 @@ module tdmc_top
   // Register file
   // ==========================================================================
   tdmc_csr u_csr (
-      .pclk       (pclk),
-      .presetn    (presetn),
-      .paddr      (paddr),
-      .psel       (psel),
-      .penable    (penable),
-      .pwrite     (pwrite),
-      .pwdata     (pwdata),
-      .pstrb      (pstrb),
-      .pprot      (pprot),
-      .prdata     (prdata),
-      .pready     (pready),
-      .pslverr    (pslverr),
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .csr        (csr_bus.csr),
-      .ctrl_status(ctrl_status),
-      .err_status (err_status),
-      .prof_status(prof_status),
-      .int_status (int_status)
+      .pclk         (pclk),
+      .presetn      (presetn),
+      .paddr        (paddr),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .prdata       (prdata),
+      .pready       (pready),
+      .pslverr      (pslverr),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .csr          (csr_bus.csr),
+      .wr_dbi_prog  (wr_dbi_prog),
+      .rd_dbi_prog  (rd_dbi_prog),
+      .cl_base      (cl_base),
+      .wr_dbi_active(wr_dbi_active),
+      .rd_dbi_active(rd_dbi_active),
+      .lp_suspend   (lp_suspend),
+      .ctrl_status  (ctrl_status),
+      .err_status   (err_status),
+      .prof_status  (prof_status),
+      .int_status   (int_status)
   );
 
   // ==========================================================================
@@ -262,6 +277,7 @@ module tdmc_top
   ) u_admit (
       .clk    (clk),
       .rst_n  (rst_n),
+      .hold   (admit_hold),
       .csr    (csr_bus.unit),
       .port_rd(port_rd_req),
       .port_wr(port_wr_req),
@@ -352,6 +368,18 @@ module tdmc_top
       .init_error           (init_error),
       .mr_busy              (mr_busy),
       .phymstr_active       (phymstr_active),
+      .wr_dbi_prog          (wr_dbi_prog),
+      .rd_dbi_prog          (rd_dbi_prog),
+      .cl_base              (cl_base),
+      .rank_pending         (rank_pending),
+      .rd_idle              (rd_idle),
+      .rank_sref            (rank_sref),
+      .rank_pdown           (rank_pdown),
+      .wr_dbi_active        (wr_dbi_active),
+      .rd_dbi_active        (rd_dbi_active),
+      .admit_hold           (admit_hold),
+      .lp_suspend           (lp_suspend),
+      .dbi_busy             (dbi_busy),
       .dfi_init_start       (dfi_init_start),
       .dfi_init_complete    (dfi_init_complete),
       .dfi_phymstr_req      (dfi_phymstr_req),
@@ -375,6 +403,7 @@ module tdmc_top
     ctrl_status.rank_sref      = rank_sref;
     ctrl_status.rank_pdown     = rank_pdown;
     ctrl_status.phymstr_active = phymstr_active;
+    ctrl_status.dbi_busy       = dbi_busy;
   end
 
   // ==========================================================================
@@ -405,7 +434,8 @@ module tdmc_top
       .dfi_rddata      (dfi_rddata),
       .dfi_rddata_valid(dfi_rddata_valid),
       .dfi_rddata_dbi  (dfi_rddata_dbi),
-      .rd_result       (rd_result.source)
+      .rd_result       (rd_result.source),
+      .idle            (rd_idle)
   );
 
   // ==========================================================================

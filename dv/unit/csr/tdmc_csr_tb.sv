@@ -60,29 +60,41 @@ module tdmc_csr_tb;
   logic         [  MAX_RANKS-1:0] prof_rank_pending;
   prof_status_t                   prof_engine_status;
   logic                           prof_engine_done;
+  logic                           wr_dbi_prog;
+  logic                           rd_dbi_prog;
+  logic         [            5:0] cl_base;
+  logic                           wr_dbi_active = 1'b0;
+  logic                           rd_dbi_active = 1'b0;
+  logic                           lp_suspend = 1'b0;
 
   assign init_done = ctrl_status.init_done;
 
   tdmc_csr u_csr (
-      .pclk       (pclk),
-      .presetn    (presetn),
-      .paddr      (paddr),
-      .psel       (psel),
-      .penable    (penable),
-      .pwrite     (pwrite),
-      .pwdata     (pwdata),
-      .pstrb      (pstrb),
-      .pprot      (pprot),
-      .prdata     (prdata),
-      .pready     (pready),
-      .pslverr    (pslverr),
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .csr        (csr_bus.csr),
-      .ctrl_status(ctrl_status),
-      .err_status (err_status),
-      .prof_status(prof_status),
-      .int_status (int_status)
+      .pclk         (pclk),
+      .presetn      (presetn),
+      .paddr        (paddr),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .prdata       (prdata),
+      .pready       (pready),
+      .pslverr      (pslverr),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .csr          (csr_bus.csr),
+      .wr_dbi_prog  (wr_dbi_prog),
+      .rd_dbi_prog  (rd_dbi_prog),
+      .cl_base      (cl_base),
+      .wr_dbi_active(wr_dbi_active),
+      .rd_dbi_active(rd_dbi_active),
+      .lp_suspend   (lp_suspend),
+      .ctrl_status  (ctrl_status),
+      .err_status   (err_status),
+      .prof_status  (prof_status),
+      .int_status   (int_status)
   );
 
   tdmc_errmgr u_errmgr (
@@ -327,8 +339,8 @@ module tdmc_csr_tb;
     c = csr_bus.cfg;
     m = csr_bus.cmd;
     case (name)
-      "CTRL.WR_DBI_EN":        return 32'(c.misc.wr_dbi_en);
-      "CTRL.RD_DBI_EN":        return 32'(c.misc.rd_dbi_en);
+      "CTRL.WR_DBI_EN":        return 32'(wr_dbi_prog);
+      "CTRL.RD_DBI_EN":        return 32'(rd_dbi_prog);
       "CTRL.REF_EN":           return 32'(c.refresh.ref_en);
       "CTRL.ZQ_EN":            return 32'(c.refresh.zq_en);
       "CTRL.PD_EN":            return 32'(c.refresh.pd_en);
@@ -592,6 +604,70 @@ module tdmc_csr_tb;
   `include "tdmc_csr_tb_prof.svh"
 
   // ==========================================================================
+  // DBI enables and read latency seen by the units
+  // ==========================================================================
+  // CTRL keeps the programmed enables while the units follow the active ones
+  // driven here in place of the switch sequencer. The read DBI adder must
+  // move CL, T_RTW and TRDDATA_EN together with the active read enable.
+  task automatic test_dbi_presentation();
+    localparam int CTRL = 'h004;
+    localparam int TIM_LAT = 'h040;
+    localparam int TIM_TURN = 'h050;
+    localparam int DFI_LAT = 'h0C0;
+    cfg_t c;
+
+    $display("test: DBI enables and read latency presentation");
+    set_status(1'b0, '0);
+    apb_write(TIM_LAT, {4'd0, 4'd3, 2'd0, 6'd0, 2'd0, 6'd16, 2'd0, 6'd20});
+    apb_write(TIM_TURN, 32'h0802_0C0C);
+    apb_write(DFI_LAT, {10'd0, 6'd18, 4'd0, 4'd2, 2'd0, 6'd14});
+    apb_write(CTRL, 32'h0000_083F);
+    repeat (4) @(posedge clk);
+
+    `CHECK(wr_dbi_prog && rd_dbi_prog && cl_base == 6'd20, "programmed enables or base CL wrong")
+    c = csr_bus.cfg;
+    `CHECK(!c.misc.wr_dbi_en && !c.misc.rd_dbi_en, "units see programmed DBI enables")
+    `CHECK(c.timing.cl == 6'd20 && c.timing.t_rtw == 8'd12 && c.dfi.trddata_en == 6'd18,
+           "read latency carries the adder with read DBI inactive")
+    `CHECK(c.refresh.pd_en && c.refresh.sr_en, "power enables lost")
+
+    @(posedge clk);
+    wr_dbi_active <= 1'b1;
+    @(posedge clk);
+    #1;
+    c = csr_bus.cfg;
+    `CHECK(c.misc.wr_dbi_en && !c.misc.rd_dbi_en && c.timing.cl == 6'd20,
+           "write DBI activation moved the read latency")
+
+    @(posedge clk);
+    rd_dbi_active <= 1'b1;
+    @(posedge clk);
+    #1;
+    c = csr_bus.cfg;
+    `CHECK(
+        c.misc.rd_dbi_en && c.timing.cl == 6'd23 && c.timing.t_rtw == 8'd15 && c.dfi.trddata_en == 6'd21,
+        $sformatf("read DBI active: CL %0d T_RTW %0d TRDDATA_EN %0d, expected 23 15 21",
+                  c.timing.cl, c.timing.t_rtw, c.dfi.trddata_en))
+    apb_check(CTRL, 32'h0000_083F);
+    apb_check(TIM_LAT, {4'd0, 4'd3, 2'd0, 6'd0, 2'd0, 6'd16, 2'd0, 6'd20});
+
+    @(posedge clk);
+    lp_suspend <= 1'b1;
+    @(posedge clk);
+    #1;
+    c = csr_bus.cfg;
+    `CHECK(!c.refresh.pd_en && !c.refresh.sr_en && c.refresh.ref_en,
+           "power-down and self-refresh not suspended")
+    apb_check(CTRL, 32'h0000_083F);
+
+    @(posedge clk);
+    lp_suspend    <= 1'b0;
+    wr_dbi_active <= 1'b0;
+    rd_dbi_active <= 1'b0;
+    restore_defaults();
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   string csv_path;
@@ -627,6 +703,7 @@ module tdmc_csr_tb;
     test_rwt_lock();
     test_unmapped();
     test_commands();
+    test_dbi_presentation();
     test_core_reset_mid_access();
     test_short_core_reset();
     test_apb_reset_mid_access();
