@@ -48,7 +48,9 @@ module tdmc_port_rob
 );
 
   localparam int unsigned TXNS = 1 << TXN_W;
-  localparam int unsigned OUT_DEPTH = 3;
+  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned OUT_W = $clog2(OUT_DEPTH);
+  localparam int unsigned COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned HALF_W = LINE_W / 2;
 
   function automatic logic [TXN_W-1:0] first_txn(logic [TXNS-1:0] mask);
@@ -147,12 +149,19 @@ module tdmc_port_rob
   logic             load_cont;
   logic [TXN_W-1:0] load_txn;
   logic [BUF_W-1:0] cont_slot;
+  logic             load_any;
+  logic [BUF_W-1:0] load_slot;
+  logic             load_hit;
+  logic             load_illegal;
 
+  // A line is ready in the cycle its result arrives, so the sequencer can
+  // take it straight from the result instead of the buffer
   always_comb begin
     for (int t = 0; t < TXNS; t++) begin
-      head_ready[t]     = txn_cur_valid[t] && slot_ready[txn_cur_slot[t]];
-      base_ok[t]        = txn_valid[t] && (txn_illegal[t] || head_ready[t]);
-      eligible[t]       = base_ok[t] && !txn_has_pred[t] && !(seq_active && (seq_txn == TXN_W'(t)));
+      head_ready[t]     = txn_cur_valid[t] && (slot_ready[txn_cur_slot[t]] ||
+                                               (fill_valid && (fill_slot == txn_cur_slot[t])));
+      base_ok[t] = txn_valid[t] && (txn_illegal[t] || head_ready[t]);
+      eligible[t] = base_ok[t] && !txn_has_pred[t] && !(seq_active && (seq_txn == TXN_W'(t)));
       eligible_upper[t] = eligible[t] && (TXN_W'(t) >= rr_ptr);
     end
 
@@ -160,7 +169,8 @@ module tdmc_port_rob
     pick_txn = (eligible_upper != '0) ? first_txn(eligible_upper) : first_txn(eligible);
 
     cont_slot = slot_next[seq_slot];
-    cont_ok = !seq_illegal && (seq_slot != txn_last_slot[seq_txn]) && slot_ready[cont_slot];
+    cont_ok = !seq_illegal && (seq_slot != txn_last_slot[seq_txn]) &&
+              (slot_ready[cont_slot] || (fill_valid && (fill_slot == cont_slot)));
     succ_txn = txn_succ[seq_txn];
     succ_ok = txn_succ_valid[seq_txn] && base_ok[succ_txn];
 
@@ -177,6 +187,11 @@ module tdmc_port_rob
         load_txn   = succ_txn;
       end
     end
+
+    load_any     = load_table || load_cont;
+    load_slot    = load_table ? txn_cur_slot[load_txn] : cont_slot;
+    load_hit     = fill_valid && (fill_slot == load_slot);
+    load_illegal = load_table && txn_illegal[load_txn];
   end
 
   always_ff @(posedge clk) begin
@@ -186,6 +201,10 @@ module tdmc_port_rob
       rr_ptr <= pick_txn + 1'b1;
     end
   end
+
+  logic [1:0] load_resp;
+
+  assign load_resp = load_hit ? (fill_error ? RESP_SLVERR : RESP_OKAY) : slot_resp[load_slot];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -218,11 +237,11 @@ module tdmc_port_rob
         seq_excl      <= txn_excl[load_txn];
         seq_illegal   <= txn_illegal[load_txn];
         seq_id        <= txn_id[load_txn];
-        seq_slot      <= txn_cur_slot[load_txn];
-        seq_slot_resp <= slot_resp[txn_cur_slot[load_txn]];
+        seq_slot      <= load_slot;
+        seq_slot_resp <= load_resp;
       end else if (load_cont) begin
-        seq_slot      <= cont_slot;
-        seq_slot_resp <= slot_resp[cont_slot];
+        seq_slot      <= load_slot;
+        seq_slot_resp <= load_resp;
       end else if (seq_free) begin
         seq_active <= 1'b0;
       end
@@ -346,13 +365,17 @@ module tdmc_port_rob
   // ==========================================================================
   // Read buffer
   // ==========================================================================
+  // Both halves of a line are read when the sequencer loads it and stay on
+  // the RAM outputs for its beats. A line loaded in the cycle its result
+  // arrives comes from a bypass register, because the RAM write is not yet
+  // readable.
   logic [HALF_W-1:0] even_rdata;
   logic [HALF_W-1:0] odd_rdata;
-  logic              read_even;
-  logic              read_odd;
+  logic              buf_read;
+  logic [LINE_W-1:0] bypass_data;
+  logic              line_bypass;
 
-  assign read_even = beat_issue && !seq_illegal && !seq_addr[5];
-  assign read_odd  = beat_issue && !seq_illegal && seq_addr[5];
+  assign buf_read = load_any && !load_illegal;
 
   tdmc_ram_1r1w #(
       .DEPTH(PORT_LINES),
@@ -363,8 +386,8 @@ module tdmc_port_rob
       .waddr(fill_slot),
       .wdata(fill_data[HALF_W-1:0]),
       .wmask('1),
-      .re   (read_even),
-      .raddr(seq_slot),
+      .re   (buf_read),
+      .raddr(load_slot),
       .rdata(even_rdata)
   );
 
@@ -377,32 +400,45 @@ module tdmc_port_rob
       .waddr(fill_slot),
       .wdata(fill_data[LINE_W-1:HALF_W]),
       .wmask('1),
-      .re   (read_odd),
-      .raddr(seq_slot),
+      .re   (buf_read),
+      .raddr(load_slot),
       .rdata(odd_rdata)
   );
 
-  // ==========================================================================
-  // Beat pipeline and R output queue
-  // ==========================================================================
-  logic                                 mid_valid;
-  logic                                 mid_half;
-  logic                                 mid_zero;
-  logic [ AXI_ID_W-1:0]                 mid_id;
-  logic [          1:0]                 mid_resp;
-  logic                                 mid_last;
-  logic [          1:0]                 beat_resp;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_bypass <= 1'b0;
+    end else if (load_any) begin
+      line_bypass <= load_hit;
+    end
+  end
 
-  logic [OUT_DEPTH-1:0][AXI_DATA_W-1:0] out_data;
-  logic [OUT_DEPTH-1:0][  AXI_ID_W-1:0] out_id;
-  logic [OUT_DEPTH-1:0][           1:0] out_resp;
-  logic [OUT_DEPTH-1:0]                 out_last;
-  logic [          1:0]                 out_head;
-  logic [          1:0]                 out_tail;
-  logic [          1:0]                 out_count;
-  logic                                 out_pop;
+  always_ff @(posedge clk) begin
+    if (load_any && load_hit) begin
+      bypass_data <= fill_data;
+    end
+  end
 
-  assign credit = (3'(out_count) + 3'(mid_valid)) < 3'(OUT_DEPTH);
+  // ==========================================================================
+  // R output queue
+  // ==========================================================================
+  logic [AXI_DATA_W-1:0]                 beat_data;
+  logic [           1:0]                 beat_resp;
+  logic                                  out_push;
+
+  logic [ OUT_DEPTH-1:0][AXI_DATA_W-1:0] out_data;
+  logic [ OUT_DEPTH-1:0][  AXI_ID_W-1:0] out_id;
+  logic [ OUT_DEPTH-1:0][           1:0] out_resp;
+  logic [ OUT_DEPTH-1:0]                 out_last;
+  logic [     OUT_W-1:0]                 out_head;
+  logic [     OUT_W-1:0]                 out_tail;
+  logic [   COUNT_W-1:0]                 out_count;
+  logic                                  out_pop;
+
+  // Credit from the registered count only, so RREADY reaches no RAM pin
+  assign credit   = out_count < COUNT_W'(OUT_DEPTH);
+  assign out_push = beat_issue;
+  assign out_pop  = rvalid && rready;
 
   always_comb begin
     if (seq_illegal) begin
@@ -412,36 +448,22 @@ module tdmc_port_rob
     end else begin
       beat_resp = seq_excl ? RESP_EXOKAY : RESP_OKAY;
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mid_valid <= 1'b0;
-      mid_half  <= 1'b0;
-      mid_zero  <= 1'b0;
-      mid_id    <= '0;
-      mid_resp  <= '0;
-      mid_last  <= 1'b0;
+    if (seq_illegal) begin
+      beat_data = '0;
+    end else if (seq_addr[5]) begin
+      beat_data = line_bypass ? bypass_data[LINE_W-1:HALF_W] : odd_rdata;
     end else begin
-      mid_valid <= beat_issue;
-      if (beat_issue) begin
-        mid_half <= seq_addr[5];
-        mid_zero <= seq_illegal;
-        mid_id   <= seq_id;
-        mid_resp <= beat_resp;
-        mid_last <= beat_last;
-      end
+      beat_data = line_bypass ? bypass_data[HALF_W-1:0] : even_rdata;
     end
   end
 
-  assign out_pop = rvalid && rready;
-
   always_ff @(posedge clk) begin
-    if (mid_valid) begin
-      out_data[out_tail] <= mid_zero ? '0 : (mid_half ? odd_rdata : even_rdata);
-      out_id[out_tail]   <= mid_id;
-      out_resp[out_tail] <= mid_resp;
-      out_last[out_tail] <= mid_last;
+    if (out_push) begin
+      out_data[out_tail] <= beat_data;
+      out_id[out_tail]   <= seq_id;
+      out_resp[out_tail] <= beat_resp;
+      out_last[out_tail] <= beat_last;
     end
   end
 
@@ -451,13 +473,13 @@ module tdmc_port_rob
       out_tail  <= '0;
       out_count <= '0;
     end else begin
-      if (mid_valid) out_tail <= (out_tail == 2'(OUT_DEPTH - 1)) ? 2'd0 : out_tail + 2'd1;
-      if (out_pop) out_head <= (out_head == 2'(OUT_DEPTH - 1)) ? 2'd0 : out_head + 2'd1;
-      out_count <= out_count + 2'(mid_valid) - 2'(out_pop);
+      if (out_push) out_tail <= (out_tail == OUT_W'(OUT_DEPTH - 1)) ? '0 : out_tail + OUT_W'(1);
+      if (out_pop) out_head <= (out_head == OUT_W'(OUT_DEPTH - 1)) ? '0 : out_head + OUT_W'(1);
+      out_count <= out_count + COUNT_W'(out_push) - COUNT_W'(out_pop);
     end
   end
 
-  assign rvalid = out_count != 2'd0;
+  assign rvalid = out_count != '0;
   assign rid    = out_id[out_head];
   assign rdata  = out_data[out_head];
   assign rresp  = out_resp[out_head];

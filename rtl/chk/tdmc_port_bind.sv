@@ -57,5 +57,5 @@ bind tdmc_port tdmc_port_chk u_chk (
     .burst_count     (u_wr.bq_count),
     .line_queue_count(u_wr.lq_count),
     .out_count       (u_rob.out_count),
-    .out_push        (u_rob.mid_valid)
+    .out_push        (u_rob.out_push)
 );

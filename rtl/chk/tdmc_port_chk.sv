@@ -174,7 +174,7 @@ module tdmc_port_chk
   else $error("line queue overflow");
 
   a_out_push :
-  assert property (out_push && (out_count == 2'd3) |-> rvalid && rready)
+  assert property (out_push && (out_count == 2'd2) |-> rvalid && rready)
   else $error("R queue overflow");
 
   // ==========================================================================

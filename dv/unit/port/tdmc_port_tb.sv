@@ -1032,6 +1032,37 @@ module tdmc_port_tb;
     wait_drained("random traffic");
   endtask
 
+  // Read return latency: from the read result to RVALID on an idle port
+  task automatic latency_check();
+    int fill_cycle;
+    int latency;
+    int worst;
+    p_ready   = 100;
+    p_rready  = 100;
+    p_drop    = 0;
+    p_err     = 0;
+    res_delay = 1;
+    p_foreign = 0;
+    p_valid   = 100;
+    worst     = 0;
+    wait_drained("before latency");
+    for (int n = 0; n < 8; n++) begin
+      new_read(7, 36'h3_0000_0000 + 36'(n * 64 + (n % 2) * 32), 0, 5, 1, 0);
+      do
+      @(negedge clk);
+      while (
+          !(res_if.valid && res_if.info.tag.src == SRC_W'(PORT) && res_if.info.tag.op == OP_READ));
+      fill_cycle = cycle;
+      check(!rvalid, "R beat pending before the latency probe");
+      do @(negedge clk); while (!rvalid && cycle - fill_cycle < 16);
+      latency = cycle - fill_cycle;
+      if (latency > worst) worst = latency;
+      wait_drained("latency probe");
+    end
+    $display("read return latency: %0d cycles from the read result to RVALID", worst);
+    check(worst == 2, $sformatf("read return takes %0d cycles, expected 2", worst));
+  endtask
+
   // Full-rate streaming: one R beat and one W beat a cycle
   task automatic stream_check();
     int beats0;
@@ -1093,6 +1124,7 @@ module tdmc_port_tb;
     random_traffic(600, 1'b1);
     w_first = 0;
     stream_check();
+    latency_check();
     knobs_random();
     random_traffic(300, 1'b1);
 
