@@ -272,7 +272,11 @@ Responses
 ---------
 
 R beats of one ID leave in AR order. Transactions with different IDs return as
-soon as their data is ready and may interleave at line boundaries. B responses
+soon as their data is ready and may interleave at line boundaries. A port returns
+one R beat a cycle while RREADY is high. RVALID of a line's first beat rises two
+cycles after the line's read result reaches the port, when the line is next in
+its ID order and the port has no other R beat waiting (measured by ``make -f
+dv/unit/port/unit.mk run``). B responses
 of one ID leave in AW order. The response codes are listed below.
 
 .. list-table::
