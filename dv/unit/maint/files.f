@@ -6,6 +6,7 @@ rtl/tdmc_refresh_rank.sv
 rtl/tdmc_refresh.sv
 rtl/tdmc_init_seq.sv
 rtl/tdmc_phy_hs.sv
+rtl/tdmc_dbi_switch.sv
 rtl/tdmc_init.sv
 rtl/tdmc_dfi.sv
 rtl/chk/tdmc_maint_chk.sv
