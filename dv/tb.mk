@@ -30,9 +30,18 @@ TB_DEPS       := $(wildcard $(TB_RTL_F) $(TB_CHK_F) $(TB_REF_F) $(TB_WAIVERS) dv
                    dv/bfm/*.sv dv/tb/*.sv $(shell cat $(TB_RTL_F) $(TB_CHK_F) $(TB_REF_F) 2>/dev/null)) \
                  $(TB_TESTS)
 
+# C++ build of the model
+# Verilator groups its output into one file per build job, and a few groups of
+# 10 MB at -Os kept the build serial. Small ungrouped files and split functions
+# spread over the jobs instead. The initial and static code runs once, so it
+# is compiled without optimization.
+TB_SPLIT      ?= --output-split 4000 --output-split-cfuncs 2000 --output-groups 0
+TB_CXX_OPT    ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
 # Random initial state in every flop the design does not reset
 TB_VFLAGS     := --binary --timing --assert -j $(TB_JOBS) --timescale 1ns/1ps \
                  --x-assign unique --x-initial unique \
+                 $(TB_SPLIT) -MAKEFLAGS "$(TB_CXX_OPT)" \
                  -Idv/models -Idv/bfm -Idv/tb -I$(TB_TEST_DIR) -I$(TB_DIR)
 TB_RUNFLAGS   := +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
 
