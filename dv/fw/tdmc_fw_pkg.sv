@@ -49,8 +49,9 @@ package tdmc_fw_pkg;
     bit              ctrlupd_en     = 1'b0;
     bit              phymstr_en     = 1'b1;
     int              page_policy    = 2;
+    bit              pd_clk_stop    = 1'b0;
     bit [1:0]        rank_offline   = 2'b00;
-    bit [6:0]        int_enable     = '0;
+    bit [7:0]        int_enable     = '0;
 
     // QoS and scheduler
     int              rate_guar[PORTS] = '{64, 64, 64, 64};
@@ -74,6 +75,8 @@ package tdmc_fw_pkg;
     int              pd_idle        = 64;
     int              sr_idle        = 'hFFFF;
     int              scrub_interval = 4096;
+    int              zq_limit       = 4096;
+    int              zq_guard       = 512;
 
     // Initialization. The device figures (200 us and 500 us) are cut to a few
     // hundred cycles in simulation; the rank model does not time them.
@@ -88,6 +91,18 @@ package tdmc_fw_pkg;
     bit [3:0]        odt_wr_map     = 4'h9;
     bit [3:0]        odt_rd_map     = 4'h0;
     int              phyupd_resp    = 64;
+    int              ctrlupd_min    = 16;
+    int              ctrlupd_max    = 1023;
+    int              phymstr_max[4] = '{1, 2, 4, 8};
+
+    // Profiler
+    int              prof_rank      = 1;
+    int              prof_quota     = 8;
+    int              prof_prescale  = 10;
+    int              prof_row_start = 0;
+    int              prof_row_end   = 0;
+    bit [31:0]       prof_seed      = 32'h1;
+    int              prof_hold      = 0;
 
     function new();
       timing = new();
@@ -311,6 +326,7 @@ package tdmc_fw_pkg;
       value[7]     = cfg.ctrlupd_en;
       value[8]     = cfg.phymstr_en;
       value[11:10] = 2'(cfg.page_policy);
+      value[12]    = cfg.pd_clk_stop;
       return value;
     endfunction
 
@@ -338,6 +354,7 @@ package tdmc_fw_pkg;
       write(REG_TIM_ZQ, {6'd0, 10'(t.t_zqoper), 6'd0, 10'(t.t_zqcs)});
       write(REG_TIM_ZQINIT, {21'd0, 11'(t.t_zqinit)});
       write(REG_TIM_REFI, {16'd0, 16'(t.t_refi)});
+      write(REG_TIM_CKSR, {16'd0, 8'(t.t_cksrx), 8'(t.t_cksre)});
     endtask
 
     task program_map();
@@ -363,6 +380,9 @@ package tdmc_fw_pkg;
                           6'(cfg.tphy_wrlat)});
       write(REG_DFI_ODT, {20'd0, cfg.odt_rd_map, 4'd0, cfg.odt_wr_map});
       write(REG_DFI_UPD, 32'(cfg.phyupd_resp));
+      write(REG_DFI_CTRLUPD, {12'd0, 12'(cfg.ctrlupd_max), 8'(cfg.ctrlupd_min)});
+      write(REG_PHYMSTR_MAX, {16'd0, 4'(cfg.phymstr_max[3]), 4'(cfg.phymstr_max[2]),
+                              4'(cfg.phymstr_max[1]), 4'(cfg.phymstr_max[0])});
     endtask
 
     task program_regions();
@@ -396,6 +416,7 @@ package tdmc_fw_pkg;
       write(REG_PD_IDLE, 32'(cfg.pd_idle));
       write(REG_SR_IDLE, 32'(cfg.sr_idle));
       write(REG_SCRUB_INTERVAL, 32'(cfg.scrub_interval));
+      write(REG_ZQ_LIMIT, {4'd0, 12'(cfg.zq_guard), 16'(cfg.zq_limit)});
       write(REG_INIT_RESET, 32'(cfg.reset_cycles));
       write(REG_INIT_CKE, 32'(cfg.cke_cycles));
     endtask
@@ -420,7 +441,7 @@ package tdmc_fw_pkg;
     task program_ctrl();
       write(REG_CTRL, ctrl_value());
       write(REG_RANK_OFFLINE, {30'd0, cfg.rank_offline});
-      write(REG_INT_ENABLE, {25'd0, cfg.int_enable});
+      write(REG_INT_ENABLE, {24'd0, cfg.int_enable});
     endtask
 
     // ========================================================================
@@ -428,11 +449,21 @@ package tdmc_fw_pkg;
     // ========================================================================
     // The PHY and rank models are told the same timing and latencies as the
     // controller, so their checks follow the programmed set
+    // The rank model takes CL and T_RTW without the read DBI adder, as they
+    // are programmed, and applies the adder while its MR5 enables read DBI
     function void sync_models();
       cfg.derive_dfi();
-      env.dram.timing = cfg.timing.copy();
+      env.dram.timing              = cfg.timing.copy();
+      env.dram.timing.cl           = cfg.timing.cl - dbi_adder();
+      env.dram.timing.t_rtw        = cfg.timing.t_rtw - dbi_adder();
+      env.dram.timing.rd_dbi_add   = 4;
       env.dram.timing.postpone_max = cfg.postpone_max;
-      env.phy.set_latencies(cfg.tphy_wrlat, cfg.tphy_wrdata, cfg.trddata_en);
+      env.dram.pd_clock_stop       = cfg.pd_clk_stop;
+      env.phy.set_latencies(cfg.tphy_wrlat, cfg.tphy_wrdata, cfg.trddata_en - dbi_adder());
+      env.phy.ctrlupd_min          = cfg.ctrlupd_min;
+      env.phy.ctrlupd_max          = cfg.ctrlupd_max;
+      env.phy.phyupd_resp          = cfg.phyupd_resp;
+      env.phy.phymstr_max          = cfg.phymstr_max;
     endfunction
 
     task program_all();
@@ -475,6 +506,80 @@ package tdmc_fw_pkg;
     task bring_up(output bit done);
       program_all();
       run_init(400000, done);
+    endtask
+
+    // ========================================================================
+    // Run-time changes
+    // ========================================================================
+    // A DBI enable change is carried out by the controller while STATUS.DBI_BUSY
+    // is set. Returns the cycles from the CTRL write to the busy bit clearing,
+    // or -1 when it did not clear within the limit.
+    task switch_dbi(bit write_dbi, bit read_dbi, output longint cycles, input longint limit = 200000);
+      bit [31:0] status;
+      longint    start;
+      cfg.set_dbi(write_dbi, read_dbi);
+      start = env.cycle();
+      write(REG_CTRL, ctrl_value());
+      cycles = -1;
+      do begin
+        read(REG_STATUS, status);
+        if (!status[STATUS_DBI_BUSY]) begin
+          cycles = env.cycle() - start;
+          return;
+        end
+      end while (env.cycle() - start < limit);
+      error($sformatf("STATUS.DBI_BUSY still set %0d cycles after the CTRL write", limit));
+    endtask
+
+    task set_ctrl();
+      write(REG_CTRL, ctrl_value());
+    endtask
+
+    task set_offline(bit [1:0] ranks);
+      cfg.rank_offline = ranks;
+      write(REG_RANK_OFFLINE, {30'd0, ranks});
+    endtask
+
+    // ========================================================================
+    // Profiler
+    // ========================================================================
+    task program_profiler();
+      write(REG_PROF_ROW_START, 32'(cfg.prof_row_start));
+      write(REG_PROF_ROW_END, 32'(cfg.prof_row_end));
+      write(REG_PROF_SEED, cfg.prof_seed);
+      write(REG_PROF_HOLD, 32'(cfg.prof_hold));
+      write(REG_PROF_CTRL, profiler_ctrl(1'b0));
+    endtask
+
+    function bit [31:0] profiler_ctrl(bit start);
+      return {12'd0, 4'(cfg.prof_prescale), 2'd0, 6'(cfg.prof_quota), 3'd0, 1'(cfg.prof_rank),
+              3'd0, start};
+    endfunction
+
+    task start_profiler();
+      write(REG_PROF_CTRL, profiler_ctrl(1'b1));
+    endtask
+
+    task profiler_phase(output int phase, output bit [31:0] status);
+      read(REG_PROF_STATUS, status);
+      phase = int'(status[PROF_STATUS_PHASE+:3]);
+    endtask
+
+    // Polls PROF_STATUS until PHASE leaves the given phase, returning the new
+    // phase, or -1 when it stays past the limit
+    task wait_profiler_leaves(int phase, longint limit, output int next_phase,
+                              output bit [31:0] status);
+      longint start = env.cycle();
+      next_phase = -1;
+      do begin
+        int now_phase;
+        profiler_phase(now_phase, status);
+        if (now_phase != phase) begin
+          next_phase = now_phase;
+          return;
+        end
+        env.wait_cycles(16);
+      end while (env.cycle() - start < limit);
     endtask
 
   endclass

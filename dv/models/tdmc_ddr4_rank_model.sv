@@ -34,11 +34,16 @@ class tdmc_ddr4_rank_model;
   bit                 random_fill     = 1'b0;
   bit                 refresh_check   [RANKS];
 
+  // The DRAM clock may stop in precharge power-down only where the
+  // controller is programmed for it (CTRL.PD_CLK_STOP)
+  bit                 pd_clock_stop   = 1'b0;
+
   // ==========================================================================
   // Array and mode registers
   // ==========================================================================
   logic [71:0]        mem             [bit [31:0]];
   logic [13:0]        mode_reg        [RANKS][8];
+  bit                 mode_written    [RANKS][8];
 
   // ==========================================================================
   // Command history
@@ -75,6 +80,16 @@ class tdmc_ddr4_rank_model;
   int                 t_last_ref      [RANKS];
   bit                 ref_armed       [RANKS];
   bit                 ref_overdue     [RANKS];
+  int                 rl_of_rd        [RANKS];
+
+  // nCK the refresh gap may exceed its limit until the next REF, granted
+  // across a PHY mastership
+  int                 refresh_extra   [RANKS];
+
+  // DRAM clock
+  bit                 clock_stopped;
+  int                 t_clock_stop;
+  int                 t_clock_start;
 
   // Column operations wait here in command order until their write data
   // arrives, so a read always sees every write issued before it
@@ -91,6 +106,8 @@ class tdmc_ddr4_rank_model;
   tdmc_dram_flip      flip_log        [$];
   tdmc_weak_cell      weak_cells      [$];
   longint             cmd_count       [RANKS][TDMC_DRAM_CMD_KINDS];
+  int                 clock_stops_sref;
+  int                 clock_stops_pdown;
   int                 util_start;
   longint             util_read_bursts;
   longint             util_write_bursts;
@@ -105,11 +122,19 @@ class tdmc_ddr4_rank_model;
       state[r]         = ST_OFF;
       cke_q[r]         = 1'b0;
       refresh_check[r] = 1'b1;
-      for (int m = 0; m < 8; m++) mode_reg[r][m] = '0;
+      for (int m = 0; m < 8; m++) begin
+        mode_reg[r][m]     = '0;
+        mode_written[r][m] = 1'b0;
+      end
       for (int k = 0; k < TDMC_DRAM_CMD_KINDS; k++) cmd_count[r][k] = 0;
     end
     clear_history();
     util_clear();
+    clock_stopped     = 1'b0;
+    t_clock_stop      = NEVER;
+    t_clock_start     = NEVER;
+    clock_stops_sref  = 0;
+    clock_stops_pdown = 0;
   endfunction
 
   // ==========================================================================
@@ -176,6 +201,40 @@ class tdmc_ddr4_rank_model;
     return mode_reg[rank][5][12];
   endfunction
 
+  // CL of the MR0 code on A12, A6..A4 and A2, or -1 for a reserved code
+  static function int cl_of_code(bit [4:0] code);
+    case (code)
+      5'b00000: return 9;   5'b00001: return 10;  5'b00010: return 11;  5'b00011: return 12;
+      5'b00100: return 13;  5'b00101: return 14;  5'b00110: return 15;  5'b00111: return 16;
+      5'b01000: return 18;  5'b01001: return 20;  5'b01010: return 22;  5'b01011: return 24;
+      5'b01100: return 23;  5'b01101: return 17;  5'b01110: return 19;  5'b01111: return 21;
+      5'b10000: return 25;  5'b10001: return 26;  5'b10010: return 27;  5'b10011: return 28;
+      5'b10101: return 30;  5'b10110: return 31;  5'b10111: return 32;
+      default:  return -1;
+    endcase
+  endfunction
+
+  // CAS latency the device applies: MR0's CL, or the programmed base before
+  // MR0 is written, plus the read DBI adder while MR5 A12 is set
+  function int cas_latency(int rank);
+    int cl = timing.cl;
+    if (mode_written[rank][0]) begin
+      logic [13:0] mr0 = mode_reg[rank][0];
+      int          coded = cl_of_code({mr0[12], mr0[6:4], mr0[2]});
+      if (coded > 0) cl = coded;
+    end
+    return cl + (read_dbi_enabled(rank) ? timing.rd_dbi_add : 0);
+  endfunction
+
+  function int read_latency(int rank);
+    return timing.al + cas_latency(rank);
+  endfunction
+
+  // nCK by which a read of the rank lags the programmed base latency
+  function int read_latency_extra(int rank);
+    return read_latency(rank) - timing.rl();
+  endfunction
+
   function longint count(int rank, tdmc_dram_cmd_e kind);
     return cmd_count[rank][int'(kind)];
   endfunction
@@ -193,9 +252,62 @@ class tdmc_ddr4_rank_model;
     return state[rank] == ST_PDOWN;
   endfunction
 
-  function bit clock_running_needed();
-    for (int r = 0; r < RANKS; r++) if (state[r] == ST_ACTIVE || state[r] == ST_PDOWN) return 1'b1;
-    return 1'b0;
+  // ==========================================================================
+  // DRAM clock stop
+  // ==========================================================================
+  // Called once per DRAM clock ahead of pins. The clock is shared by both
+  // ranks, so it may stop only while every initialized rank is in
+  // self-refresh, or in precharge power-down where that is enabled, for at
+  // least tCKSRE. It must run tCKSRX before SRX or PDX.
+  function void clock_pin(int nck, bit stopped);
+    now = nck;
+    if (stopped && !clock_stopped) begin
+      bit in_sref = 1'b0;
+      bit in_pd   = 1'b0;
+      for (int r = 0; r < RANKS; r++) begin
+        case (state[r])
+          ST_SREF: begin
+            in_sref = 1'b1;
+            need(t_sre[r], timing.t_cksre, "tCKSRE", r, -1, "self-refresh entry");
+          end
+          ST_PDOWN: begin
+            in_pd = 1'b1;
+            if (!pd_clock_stop) violation("clock stop", r, -1, "clock stopped in power-down without CTRL.PD_CLK_STOP");
+            else if (!rank_idle(r)) violation("clock stop", r, -1, "clock stopped in active power-down");
+            need(t_pde[r], timing.t_cksre, "tCKSRE", r, -1, "power-down entry");
+          end
+          ST_ACTIVE: violation("clock stop", r, -1, "clock stopped while the rank is out of power-down");
+          default: ;
+        endcase
+      end
+      clock_stopped = 1'b1;
+      t_clock_stop  = now;
+      if (in_sref && !in_pd) clock_stops_sref++;
+      else if (in_pd) clock_stops_pdown++;
+    end else if (!stopped && clock_stopped) begin
+      clock_stopped = 1'b0;
+      t_clock_start = now;
+    end
+  endfunction
+
+  // A rank left in the low-power state with the clock stopped since entry
+  // needs tCKSRX of running clock before CKE rises
+  local function void check_clock_restart(int r, int entered);
+    if (t_clock_start > entered) need(t_clock_start, timing.t_cksrx, "tCKSRX", r, -1, "clock restart");
+  endfunction
+
+  // ==========================================================================
+  // Refresh hold of the profiler
+  // ==========================================================================
+  // The controller drops the refresh ticks of a rank under the profiler's
+  // hold and owes one refresh on release, so the deadline restarts one
+  // T_REFI short
+  function void refresh_hold(int rank, bit hold);
+    refresh_check[rank] = !hold;
+    if (!hold) begin
+      t_last_ref[rank]  = now - timing.t_refi;
+      ref_overdue[rank] = 1'b0;
+    end
   endfunction
 
   function bit data_pending();
@@ -267,6 +379,18 @@ class tdmc_ddr4_rank_model;
       end
     end
 
+    // Nothing moves while the clock is stopped
+    if (clock_stopped) begin
+      for (int r = 0; r < RANKS; r++) begin
+        if (decode(cs_n[r], act_n, address, kind)) violation("clock stop", r, -1, $sformatf("%s with the clock stopped", kind.name()));
+        if (cke[r] != cke_q[r]) begin
+          violation("clock stop", r, -1, "CKE changes with the clock stopped");
+          cke_q[r] = cke[r];
+        end
+      end
+      return -1;
+    end
+
     // Per-rank decode
     for (int r = 0; r < RANKS; r++) begin
       bit is_write;
@@ -284,9 +408,9 @@ class tdmc_ddr4_rank_model;
 
   // Refresh deadline, called once per controller cycle
   function void tick(int nck);
-    int limit = (timing.postpone_max + 1) * timing.t_refi;
     now = nck;
     for (int r = 0; r < RANKS; r++) begin
+      int limit = (timing.postpone_max + 1) * timing.t_refi + refresh_extra[r];
       if (ref_armed[r] && refresh_check[r] && !ref_overdue[r] && state[r] != ST_SREF &&
           now - t_last_ref[r] > limit) begin
         violation("tREFI", r, -1, $sformatf("no REF for %0d nCK, %0d allowed", now - t_last_ref[r], limit));
@@ -518,16 +642,17 @@ class tdmc_ddr4_rank_model;
 
     // Bus direction and rank switching
     for (int o = 0; o < RANKS; o++) begin
-      if (is_write) need(t_rank_rd[o], timing.t_rtw, "tRTW", r, b, $sformatf("RD to rank %0d", o));
+      if (is_write)
+        need(t_rank_rd[o], timing.t_rtw + rl_of_rd[o] - timing.rl(), "tRTW", r, b, $sformatf("RD to rank %0d", o));
       if (o == r) continue;
       if (is_write) need(t_rank_wr[o], 4 + timing.t_rtrs, "tRTRS", r, b, $sformatf("WR to rank %0d", o));
       else begin
         need(t_rank_rd[o], 4 + timing.t_rtrs, "tRTRS", r, b, $sformatf("RD to rank %0d", o));
         // Data-bus gap from the other rank's write burst to this read burst
         if (t_rank_wr[o] > NEVER / 2 &&
-            now + timing.rl() - (t_rank_wr[o] + timing.wl() + 4) < timing.t_rtrs)
+            now + read_latency(r) - (t_rank_wr[o] + timing.wl() + 4) < timing.t_rtrs)
           violation("tRTRS", r, b, $sformatf("read burst starts %0d nCK after the write burst of rank %0d, %0d required",
-                                             now + timing.rl() - (t_rank_wr[o] + timing.wl() + 4), o, timing.t_rtrs));
+                                             now + read_latency(r) - (t_rank_wr[o] + timing.wl() + 4), o, timing.t_rtrs));
       end
     end
 
@@ -541,6 +666,7 @@ class tdmc_ddr4_rank_model;
       util_write_bursts++;
     end else begin
       t_rank_rd[r] = now;
+      rl_of_rd[r]  = read_latency(r);
       t_rd[r][b]   = now;
       util_read_bursts++;
     end
@@ -570,15 +696,16 @@ class tdmc_ddr4_rank_model;
   endfunction
 
   local function void refresh(int r);
-    int limit = (timing.postpone_max + 1) * timing.t_refi;
+    int limit = (timing.postpone_max + 1) * timing.t_refi + refresh_extra[r];
     check_common(r, DRAM_REF);
     check_idle(r, "REF");
     if (ref_armed[r] && refresh_check[r] && !ref_overdue[r] && now - t_last_ref[r] > limit)
       violation("tREFI", r, -1, $sformatf("REF %0d nCK after the previous one, %0d allowed", now - t_last_ref[r], limit));
-    t_last_ref[r]  = now;
-    ref_armed[r]   = 1'b1;
-    ref_overdue[r] = 1'b0;
-    t_ref[r]       = now;
+    t_last_ref[r]    = now;
+    ref_armed[r]     = 1'b1;
+    ref_overdue[r]   = 1'b0;
+    refresh_extra[r] = 0;
+    t_ref[r]         = now;
     weak_check_rank(r);
   endfunction
 
@@ -586,7 +713,8 @@ class tdmc_ddr4_rank_model;
     int mr = bg % 2 * 4 + ba;
     check_common(r, DRAM_MRS);
     check_idle(r, "MRS");
-    mode_reg[r][mr] = address[13:0];
+    mode_reg[r][mr]     = address[13:0];
+    mode_written[r][mr] = 1'b1;
     t_mrs[r]        = now;
   endfunction
 
@@ -619,17 +747,20 @@ class tdmc_ddr4_rank_model;
   local function void exit_self_refresh(int r);
     notify_state(r, DRAM_SRX);
     need(t_sre[r], timing.t_ckesr, "tCKESR", r, -1, "self-refresh entry");
+    check_clock_restart(r, t_sre[r]);
     state[r]       = ST_ACTIVE;
     t_srx[r]       = now;
     t_cke_up[r]    = now;
-    t_last_ref[r]  = now;
-    ref_armed[r]   = 1'b1;
-    ref_overdue[r] = 1'b0;
+    t_last_ref[r]    = now;
+    ref_armed[r]     = 1'b1;
+    ref_overdue[r]   = 1'b0;
+    refresh_extra[r] = 0;
     foreach (weak_cells[i]) if (weak_cells[i].rank == r) weak_cells[i].last_restore = now;
   endfunction
 
   local function void enter_power_down(int r);
     notify_state(r, DRAM_PDE);
+    if (pd_clock_stop && !rank_idle(r)) violation("active power-down", r, -1, "CTRL.PD_CLK_STOP requires precharge power-down");
     need(t_cke_up[r], timing.t_cke, "tCKE", r, -1, "CKE rise");
     state[r] = ST_PDOWN;
     t_pde[r] = now;
@@ -638,13 +769,17 @@ class tdmc_ddr4_rank_model;
   local function void exit_power_down(int r);
     notify_state(r, DRAM_PDX);
     need(t_pde[r], timing.t_cke, "tCKE", r, -1, "power-down entry");
+    check_clock_restart(r, t_pde[r]);
     state[r]    = ST_ACTIVE;
     t_pdx[r]    = now;
     t_cke_up[r] = now;
   endfunction
 
   local function void enter_reset();
-    for (int r = 0; r < RANKS; r++) state[r] = ST_RESET;
+    for (int r = 0; r < RANKS; r++) begin
+      state[r] = ST_RESET;
+      for (int m = 0; m < 8; m++) mode_written[r][m] = 1'b0;
+    end
     clear_history();
     col_ops.delete();
     read_ready.delete();
@@ -668,6 +803,7 @@ class tdmc_ddr4_rank_model;
       for (int i = 0; i < 4; i++) t_act_hist[r][i] = NEVER;
       act_hist_next[r]  = 0;
       t_rank_rd[r]      = NEVER;
+      rl_of_rd[r]       = timing.rl();
       t_rank_wr[r]      = NEVER;
       t_ref[r]          = NEVER;
       t_mrs[r]          = NEVER;
@@ -683,6 +819,7 @@ class tdmc_ddr4_rank_model;
       t_last_ref[r]     = NEVER;
       ref_armed[r]      = 1'b0;
       ref_overdue[r]    = 1'b0;
+      refresh_extra[r]  = 0;
     end
   endfunction
 

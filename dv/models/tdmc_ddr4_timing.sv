@@ -3,7 +3,9 @@
 // ============================================================================
 class tdmc_ddr4_timing;
 
-  // Latencies and constraints in nCK
+  // Latencies and constraints in nCK. The rank model takes cl and t_rtw
+  // without the read DBI adder and adds rd_dbi_add itself while MR5 A12 is
+  // set.
   int cl       = 22;
   int cwl      = 16;
   int al       = 0;
@@ -35,6 +37,9 @@ class tdmc_ddr4_timing;
   int t_zqoper = 512;
   int t_zqinit = 1024;
   int t_refi   = 12480;
+  int t_cksre  = 16;
+  int t_cksrx  = 16;
+  int rd_dbi_add = 4;
 
   // Refreshes that may be postponed, so the longest REF-to-REF gap is
   // (postpone_max + 1) x tREFI
@@ -78,6 +83,9 @@ class tdmc_ddr4_timing;
     t_zqoper = 512;
     t_zqinit = 1024;
     t_refi   = 12480;
+    t_cksre  = 16;
+    t_cksrx  = 16;
+    rd_dbi_add = 4;
   endfunction
 
   // ==========================================================================
@@ -115,6 +123,9 @@ class tdmc_ddr4_timing;
     t_zqoper = int'(cfg.t_zqoper);
     t_zqinit = int'(cfg.t_zqinit);
     t_refi   = int'(cfg.t_refi);
+    t_cksre  = int'(cfg.t_cksre);
+    t_cksrx  = int'(cfg.t_cksrx);
+    rd_dbi_add = int'(cfg.rd_dbi_add);
   endfunction
 
   function tdmc_ddr4_timing copy();
@@ -150,6 +161,9 @@ class tdmc_ddr4_timing;
     result.t_zqoper     = t_zqoper;
     result.t_zqinit     = t_zqinit;
     result.t_refi       = t_refi;
+    result.t_cksre      = t_cksre;
+    result.t_cksrx      = t_cksrx;
+    result.rd_dbi_add   = rd_dbi_add;
     result.postpone_max = postpone_max;
     return result;
   endfunction

@@ -53,6 +53,18 @@ class tdmc_dfi_phy_model;
 
   int ctrlupd_ack_delay   = 2;
   bit ctrlupd_ack_enable  = 1'b1;
+
+  // Cycles the PHY holds dfi_ctrlupd_ack before it drops it, negative to hold
+  // it until the request drops
+  int ctrlupd_busy        = 8;
+
+  // Controller update limits (DFI_CTRLUPD.MIN and MAX), the PHY update
+  // response time once the data bus is idle (PHYUPD_RESP), in cycles, and
+  // the longest PHY mastership of each type (PHYMSTR_MAX) in T_REFI
+  int ctrlupd_min         = 16;
+  int ctrlupd_max         = 1023;
+  int phyupd_resp         = 64;
+  int phymstr_max[4]      = '{1, 2, 4, 8};
   int handshake_timeout   = 100000;
   bit report_as_error     = 1'b1;
 
@@ -71,6 +83,11 @@ class tdmc_dfi_phy_model;
   int     ctrlupd_count;
   int     phyupd_count;
   int     phymstr_count;
+  int     init_complete_cycle;
+  int     ctrlupd_given_up;
+  int     ctrlupd_longest;
+  int     phyupd_idle_latency;
+  int     phymstr_sref_ranks;
   longint write_bursts;
   longint read_bursts;
 
@@ -91,6 +108,15 @@ class tdmc_dfi_phy_model;
   local bit              init_complete_drv;
   local int              ctrlupd_wait;
   local bit              ctrlupd_ack_drv;
+  local bit              ctrlupd_req_q;
+  local bit              ctrlupd_was_acked;
+  local bit              ctrlupd_acked_pulse;
+  local int              ctrlupd_busy_left;
+  local int              ctrlupd_start;
+  local int              ctrlupd_ack_low;
+  local bit              ctrlupd_overlong;
+  local int              last_data_cycle;
+  local bit [RANKS-1:0]  cke_window;
 
   // Handshakes started by tests and driven from step
   local bit              phyupd_want;
@@ -217,11 +243,13 @@ class tdmc_dfi_phy_model;
       end
       for (int p = 0; p < PHASES; p++) begin
         bit write;
+        dram.clock_pin(cycle * 4 + p, 1'b0);
         void'(dram.pins(cycle * 4 + p, 1'b0, cke[p*RANKS+:RANKS], '1, 1'b1, '0, '0, '0,
                         write));
       end
       ctrlupd_wait    = 0;
       ctrlupd_ack_drv = 1'b0;
+      ctrlupd_req_q   = 1'b0;
       phyupd_ack_q    = 1'b0;
       phymstr_ack_q   = 1'b0;
       drive_outputs('0, '0, '1);
@@ -237,14 +265,13 @@ class tdmc_dfi_phy_model;
       if (cs_n[p*RANKS+:RANKS] != '1) any_command = 1'b1;
       if (check_phases) check_phase(nck, p, cs_n[p*RANKS+:RANKS], act_n[p], address[p*ADDR_W+:ADDR_W],
                                     cke[p*RANKS+:RANKS]);
-      if (clk_disable[p] && dram.clock_running_needed())
-        error($sformatf("dfi_dram_clk_disable high at nCK %0d while a rank is out of self-refresh", nck));
+      dram.clock_pin(nck, clk_disable[p]);
       rank = dram.pins(nck, reset_n[p], cke[p*RANKS+:RANKS], cs_n[p*RANKS+:RANKS], act_n[p],
                        address[p*ADDR_W+:ADDR_W], bg[p*2+:2], bank[p*2+:2], write);
       if (rank >= 0) begin
         any_cas = 1'b1;
         if (write) schedule_write(nck);
-        else schedule_read(nck);
+        else schedule_read(nck, rank);
       end
     end
     dram.tick(cycle * 4);
@@ -268,6 +295,10 @@ class tdmc_dfi_phy_model;
       if (!rddata_en[p] && expected) error($sformatf("dfi_rddata_en missing at nCK %0d", nck));
     end
 
+    if (clk_disable != '0 && clk_disable != '1)
+      error($sformatf("dfi_dram_clk_disable differs between the phases of cycle %0d", cycle));
+    if (wrdata_en != '0 || rddata_en != '0 || busy() || dram.data_pending()) last_data_cycle = cycle;
+
     // Bus rules during handshakes
     if (phymstr_window && (any_command || wrdata_en != '0 || rddata_en != '0))
       error($sformatf("controller drove the DFI in cycle %0d while the PHY master was granted", cycle));
@@ -280,9 +311,28 @@ class tdmc_dfi_phy_model;
         if (!dram.rank_idle(r)) error($sformatf("PHY master granted in cycle %0d with a bank of rank %0d open", cycle, r));
       if (busy() || dram.data_pending())
         error($sformatf("PHY master granted in cycle %0d with data in flight", cycle));
+      phymstr_sref_ranks = 0;
+      for (int r = 0; r < RANKS; r++) begin
+        if (phymstr_sel_drv && phymstr_cs_drv[r] && dram.state[r] != tdmc_ddr4_rank_model::ST_OFF &&
+            !dram.in_self_refresh(r))
+          error($sformatf("PHY master granted in cycle %0d with rank %0d out of self-refresh, state_sel 1", cycle, r));
+        if (dram.in_self_refresh(r)) phymstr_sref_ranks++;
+        else refresh_allowance(r, cycle - phymstr_req_cycle);
+      end
+      cke_window = cke[RANKS*(PHASES-1)+:RANKS];
     end
+    if (phymstr_window && cke[RANKS*(PHASES-1)+:RANKS] != cke_window)
+      error($sformatf("CKE changed in cycle %0d while the PHY master was granted", cycle));
     if (phyupd_ack && !phyupd_ack_q && (busy() || dram.data_pending()))
       error($sformatf("PHY update acknowledged in cycle %0d with data in flight", cycle));
+    if (phyupd_ack && !phyupd_ack_q && phyupd_req_drv) begin
+      int idle_from = last_data_cycle + 1 > phyupd_req_cycle ? last_data_cycle + 1 : phyupd_req_cycle;
+      phyupd_idle_latency = cycle - idle_from;
+      if (phyupd_idle_latency > phyupd_resp)
+        error($sformatf("PHY update acknowledged %0d cycles after the data bus went idle, PHYUPD_RESP %0d",
+                        phyupd_idle_latency, phyupd_resp));
+    end
+    ctrlupd_rules(ctrlupd_req, any_command);
 
     handshakes(init_start, ctrlupd_req, phyupd_ack, phymstr_ack);
     drive_read_data();
@@ -371,10 +421,14 @@ class tdmc_dfi_phy_model;
   // ==========================================================================
   // Read data
   // ==========================================================================
-  local function void schedule_read(int nck);
-    tdmc_dfi_return item = new();
-    for (int k = 0; k < 4; k++) rden_expect[nck + trddata_en + k] = 1'b1;
-    item.first = nck + trddata_en + rd_latency;
+  // The enable follows the latency that MR0 and MR5 give the device, so a
+  // controller that switches read DBI without the MR writes, or the MR
+  // writes without its own latency, is caught here
+  local function void schedule_read(int nck, int rank);
+    tdmc_dfi_return item   = new();
+    int             enable = nck + trddata_en + dram.read_latency_extra(rank);
+    for (int k = 0; k < 4; k++) rden_expect[enable + k] = 1'b1;
+    item.first = enable + rd_latency;
     if (item.first < (cycle + 1) * 4) begin
       error($sformatf("rd_latency %0d too short for the read CAS at nCK %0d", rd_latency, nck));
       item.first = (cycle + 1) * 4;
@@ -416,27 +470,87 @@ class tdmc_dfi_phy_model;
   // ==========================================================================
   // Handshakes
   // ==========================================================================
+  // With MIN' = max(MIN, 1) and MAX' = max(MAX, MIN'), dfi_ctrlupd_req is
+  // held at least MIN' cycles, given up after exactly MIN' cycles when the
+  // PHY has not acknowledged, dropped once the acknowledge falls, and never
+  // held past MAX'
+  // Across a mastership the refresh gap may reach (P + 1) x T_REFI plus the
+  // acknowledge latency, with P = min(PHYMSTR_MAX[type], 8)
+  local function void refresh_allowance(int rank, int ack_latency);
+    int ahead = phymstr_max[phymstr_type_drv] < 8 ? phymstr_max[phymstr_type_drv] : 8;
+    int extra = (ahead - dram.timing.postpone_max) * dram.timing.t_refi;
+    dram.refresh_extra[rank] = (extra > 0 ? extra : 0) + 4 * ack_latency;
+  endfunction
+
+  local function void ctrlupd_rules(bit ctrlupd_req, bit any_command);
+    int min_hold = ctrlupd_min > 1 ? ctrlupd_min : 1;
+    int max_hold = ctrlupd_max > min_hold ? ctrlupd_max : min_hold;
+    if (ctrlupd_req && !ctrlupd_req_q) begin
+      ctrlupd_start     = cycle;
+      ctrlupd_was_acked = 1'b0;
+      ctrlupd_ack_low   = -1;
+      ctrlupd_overlong  = 1'b0;
+      if (busy() || dram.data_pending())
+        error($sformatf("dfi_ctrlupd_req raised in cycle %0d with data in flight", cycle));
+    end
+    if (ctrlupd_req && ctrlupd_ack_drv) ctrlupd_was_acked = 1'b1;
+    if (ctrlupd_req && ctrlupd_was_acked && !ctrlupd_ack_drv && ctrlupd_ack_low < 0) ctrlupd_ack_low = cycle;
+    if ((ctrlupd_req || ctrlupd_ack_drv) && any_command)
+      error($sformatf("command in cycle %0d during a controller update", cycle));
+    if (ctrlupd_req && !ctrlupd_overlong && cycle - ctrlupd_start > max_hold + 1) begin
+      ctrlupd_overlong = 1'b1;
+      error($sformatf("dfi_ctrlupd_req held past DFI_CTRLUPD.MAX' %0d", max_hold));
+    end
+    if (!ctrlupd_req && ctrlupd_req_q) begin
+      int held   = cycle - ctrlupd_start;
+      int latest = ctrlupd_start + min_hold;
+      if (ctrlupd_ack_low >= 0 && ctrlupd_ack_low + 1 > latest) latest = ctrlupd_ack_low + 1;
+      if (held > ctrlupd_longest) ctrlupd_longest = held;
+      if (held < min_hold)
+        error($sformatf("dfi_ctrlupd_req held %0d cycles, DFI_CTRLUPD.MIN' %0d", held, min_hold));
+      if (!ctrlupd_was_acked) ctrlupd_given_up++;
+      if ((!ctrlupd_was_acked || ctrlupd_ack_low >= 0) && cycle > latest + 1)
+        error($sformatf("dfi_ctrlupd_req dropped in cycle %0d, %0d cycles after it could", cycle,
+                        cycle - latest));
+    end
+    ctrlupd_req_q = ctrlupd_req;
+  endfunction
+
   local function void handshakes(bit init_start, bit ctrlupd_req, bit phyupd_ack, bit phymstr_ack);
     // Initialization
     if (init_start && !init_start_q) begin
       init_count++;
       init_complete_drv = 1'b0;
       init_countdown    = init_complete_delay;
-      if (init_complete_delay == 0) init_complete_drv = 1'b1;
+      if (init_complete_delay == 0) begin
+        init_complete_drv   = 1'b1;
+        init_complete_cycle = cycle + 1;
+      end
     end
     init_start_q = init_start;
     if (init_countdown > 0) begin
       init_countdown--;
-      if (init_countdown == 0) init_complete_drv = 1'b1;
+      if (init_countdown == 0) begin
+        init_complete_drv   = 1'b1;
+        init_complete_cycle = cycle + 1;
+      end
     end
 
-    // Controller update
+    // Controller update, acknowledged once a request
     if (!ctrlupd_req) begin
-      ctrlupd_wait    = 0;
-      ctrlupd_ack_drv = 1'b0;
-    end else if (ctrlupd_ack_enable && !ctrlupd_ack_drv) begin
+      ctrlupd_wait        = 0;
+      ctrlupd_ack_drv     = 1'b0;
+      ctrlupd_acked_pulse = 1'b0;
+    end else if (ctrlupd_ack_drv) begin
+      if (ctrlupd_busy >= 0) begin
+        if (ctrlupd_busy_left > 0) ctrlupd_busy_left--;
+        else ctrlupd_ack_drv = 1'b0;
+      end
+    end else if (ctrlupd_ack_enable && !ctrlupd_acked_pulse) begin
       if (ctrlupd_wait >= ctrlupd_ack_delay) begin
-        ctrlupd_ack_drv = 1'b1;
+        ctrlupd_ack_drv     = 1'b1;
+        ctrlupd_acked_pulse = 1'b1;
+        ctrlupd_busy_left   = ctrlupd_busy;
         ctrlupd_count++;
       end else ctrlupd_wait++;
     end

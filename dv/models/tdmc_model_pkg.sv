@@ -9,5 +9,6 @@ package tdmc_model_pkg;
   `include "tdmc_cell_polarity.sv"
   `include "tdmc_ddr4_rank_model.sv"
   `include "tdmc_dfi_phy_model.sv"
+  `include "tdmc_refresh_monitor.sv"
 
 endpackage

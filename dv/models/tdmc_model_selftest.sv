@@ -57,6 +57,8 @@ module tdmc_model_selftest;
   logic [143:0]      sched_wrdata [int];
   logic [17:0]       sched_mask   [int];
   logic              sched_rden   [int];
+  logic              sched_clkoff [int];
+  bit                read_dbi_on  [2];
   logic [1:0]        cke_level   = 2'b00;
   logic              reset_level = 1'b0;
 
@@ -72,6 +74,7 @@ module tdmc_model_selftest;
     logic [DFI_PHASES*DFI_DATA_W-1:0] wrdata;
     logic [DFI_PHASES*DFI_MASK_W-1:0] wrdata_mask;
     logic [DFI_PHASES-1:0]            rddata_en;
+    logic [DFI_PHASES-1:0]            clk_disable;
 
     @(posedge clk);
     for (int p = 0; p < DFI_PHASES; p++) begin
@@ -90,6 +93,7 @@ module tdmc_model_selftest;
       wrdata[p*DFI_DATA_W+:DFI_DATA_W] = sched_wrdata.exists(nck) ? sched_wrdata[nck] : '0;
       wrdata_mask[p*DFI_MASK_W+:DFI_MASK_W] = sched_mask.exists(nck) ? sched_mask[nck] : '1;
       rddata_en[p]                   = sched_rden.exists(nck);
+      clk_disable[p]                 = sched_clkoff.exists(nck);
     end
     if (!rst_n) cs_n = '1;
 
@@ -101,7 +105,7 @@ module tdmc_model_selftest;
     dfi.cke              <= cke;
     dfi.odt              <= '0;
     dfi.reset_n          <= reset_n;
-    dfi.dram_clk_disable <= '0;
+    dfi.dram_clk_disable <= clk_disable;
     dfi.wrdata_en        <= wrdata_en;
     dfi.wrdata           <= wrdata;
     dfi.wrdata_mask      <= wrdata_mask;
@@ -169,6 +173,7 @@ module tdmc_model_selftest;
     logic [17:0] bits = '0;
     bits[13:0] = value;
     put(nck, rank, 1'b1, bits, mr / 4, mr % 4);
+    if (mr == 5) read_dbi_on[rank] = value[12];
   endfunction
 
   function automatic void wr(int nck, int rank, int bg, int ba, int col, logic [71:0] beat[8],
@@ -182,8 +187,9 @@ module tdmc_model_selftest;
   endfunction
 
   function automatic void rd(int nck, int rank, int bg, int ba, int col);
+    int enable = nck + RDEN + (read_dbi_on[rank] ? 4 : 0);
     put(nck, rank, 1'b1, cmd_bits(3'b101, 1'b0, col), bg, ba);
-    for (int k = 0; k < 4; k++) sched_rden[nck+RDEN+k] = 1'b1;
+    for (int k = 0; k < 4; k++) sched_rden[enable+k] = 1'b1;
   endfunction
 
   task automatic wait_nck(int nck);
@@ -304,6 +310,7 @@ module tdmc_model_selftest;
     int               flips;
     int               flip_base;
     int               weak_ref;
+    int               stop;
 
     dram                 = new(7);
     phy                  = new(dfi, dram);
@@ -485,6 +492,37 @@ module tdmc_model_selftest;
     check(dram.peek(0, 2, 3, 'h77, 'h18) === '0, "uncharged weak cell changed");
     check(dram.flip_log[$].cause == "weak cell", "weak cell flip cause");
     t = at(weak_ref + dram.timing.t_rfc, 0);
+
+    // ------------------------------------------------------------------------
+    // Clock stop in self-refresh, legal on rank 0 and late restart on rank 1
+    // ------------------------------------------------------------------------
+    t = at(t + 300 + dram.timing.t_rfc, 3);
+    sched_cke[t] = 2'b00;
+    put(t, 0, 1'b1, cmd_bits(3'b001, 1'b0, 0), 0, 0);
+    sched_cs_n[t] = 2'b00;
+    stop = at(t + dram.timing.t_cksre, 0);
+    for (int n = stop; n < stop + 40; n++) sched_clkoff[n] = 1'b1;
+    sched_cke[at(stop + 40 + dram.timing.t_cksrx, 3)] = 2'b01;
+    sched_cke[at(stop + 44 + dram.timing.t_cksrx, 3)] = 2'b11;
+    t = at(stop + 44 + dram.timing.t_cksrx + dram.timing.t_xsdll, 0);
+    wait_nck(t);
+    check(dram.clock_stops_sref == 1, $sformatf("%0d clock stops in self-refresh counted, expected 1",
+                                                dram.clock_stops_sref));
+    check(dram.violation_count == 0, "violations around a legal clock stop");
+    t = t + 32;
+    sched_cke[t + 3] = 2'b00;
+    put(t + 3, 0, 1'b1, cmd_bits(3'b001, 1'b0, 0), 0, 0);
+    sched_cs_n[t + 3] = 2'b00;
+    stop = at(t + 3 + dram.timing.t_cksre, 0);
+    for (int n = stop; n < stop + 40; n++) sched_clkoff[n] = 1'b1;
+    sched_cke[at(stop + 40, 3)] = 2'b11;
+    expect_violation("tCKSRX", 0, -1);
+    expect_violation("tCKSRX", 1, -1);
+    t = at(t + 3 + dram.timing.t_cksre + 44 + dram.timing.t_xsdll, 0);
+    for (int n = t; n < t + 8; n++) sched_clkoff[n] = 1'b1;
+    expect_violation("clock stop", 0, -1);
+    expect_violation("clock stop", 1, -1);
+    t = at(t + 16, 0);
 
     // ------------------------------------------------------------------------
     // Planted violations

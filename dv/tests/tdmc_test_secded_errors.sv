@@ -34,7 +34,7 @@ class tdmc_test_secded_errors extends tdmc_scenario;
   endtask
 
   virtual function void configure();
-    cfg.int_enable = 7'h7f;
+    cfg.int_enable = 8'h7f;
   endfunction
 
   virtual task body();
