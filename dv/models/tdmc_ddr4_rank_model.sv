@@ -277,6 +277,7 @@ class tdmc_ddr4_rank_model;
             need(t_pde[r], timing.t_cksre, "tCKSRE", r, -1, "power-down entry");
           end
           ST_ACTIVE: violation("clock stop", r, -1, "clock stopped while the rank is out of power-down");
+          ST_RESET, ST_POWERUP: violation("clock stop", r, -1, "clock stopped before initialization");
           default: ;
         endcase
       end

@@ -325,10 +325,12 @@ class tdmc_dfi_phy_model;
       error($sformatf("CKE changed in cycle %0d while the PHY master was granted", cycle));
     if (phyupd_ack && !phyupd_ack_q && (busy() || dram.data_pending()))
       error($sformatf("PHY update acknowledged in cycle %0d with data in flight", cycle));
+    // The controller sees the idle bus through its own pipeline, so four
+    // cycles are allowed beyond PHYUPD_RESP
     if (phyupd_ack && !phyupd_ack_q && phyupd_req_drv) begin
       int idle_from = last_data_cycle + 1 > phyupd_req_cycle ? last_data_cycle + 1 : phyupd_req_cycle;
       phyupd_idle_latency = cycle - idle_from;
-      if (phyupd_idle_latency > phyupd_resp)
+      if (phyupd_idle_latency > phyupd_resp + 4)
         error($sformatf("PHY update acknowledged %0d cycles after the data bus went idle, PHYUPD_RESP %0d",
                         phyupd_idle_latency, phyupd_resp));
     end

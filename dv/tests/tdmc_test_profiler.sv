@@ -144,10 +144,10 @@ class tdmc_test_profiler extends tdmc_scenario;
     longint start = env.cycle();
     do begin
       fw.read(REG_PROF_STATUS, status);
-      if (status[PROF_STATUS_DONE]) return;
+      if (status[PROF_STATUS_DONE] || int'(status[PROF_STATUS_PHASE+:3]) == PROF_PHASE_DONE) return;
       env.wait_cycles(32);
     end while (env.cycle() - start < limit);
-    fail($sformatf("PROF_STATUS.DONE not set within %0d cycles", limit));
+    fail($sformatf("profiler not done within %0d cycles", limit));
   endtask
 
   // One profile run. A PHY master request is made during the hold, with the

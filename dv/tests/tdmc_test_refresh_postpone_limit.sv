@@ -42,7 +42,9 @@ class tdmc_test_refresh_postpone_limit extends tdmc_scenario;
     cfg.page_policy  = 0;
   endfunction
 
-  // Rank 0, bank group 0, bank 0, row 5: 128 lines four line addresses apart
+  // Rank 0, bank group 0, bank 0, row 5: 128 lines four line addresses apart.
+  // Rank 1 is kept busy as well, because a busy rank joins the refresh window
+  // of an idle one and would never reach its limit.
   virtual task body();
     longint base   = addr_at(0, 0, 0, 5, 0);
     int     period = cfg.timing.t_refi / 4;
@@ -53,6 +55,8 @@ class tdmc_test_refresh_postpone_limit extends tdmc_scenario;
     fork
       keep_busy(0, 16, base, 512, 60, 4);
       keep_busy(1, 16, base, 512, 30, 4);
+      keep_busy(2, 12, longint'(1) << 34, 1 << 14, 50);
+      keep_busy(3, 12, (longint'(1) << 34) + 'h10_0000, 1 << 14, 50);
     join_none
 
     // Run until the forced refresh has come round twice
