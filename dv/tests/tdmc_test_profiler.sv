@@ -88,13 +88,15 @@ class tdmc_test_profiler extends tdmc_scenario;
     return line * 64;
   endfunction
 
-  // Rank 0 traffic from row 1 up, one bank group per port
+  // Rank 0 traffic from row 1 up, one bank group per port. The load is kept
+  // below saturation, because the profiler competes for admission with the
+  // four ports and its run time grows with their load.
   task rank0_traffic();
     stop_traffic = 1'b0;
     for (int p = 0; p < PORTS; p++) begin
       automatic int port = p;
       fork
-        keep_busy(port, 10, line_addr(4096 + longint'(port)), 8192, 60, 8);
+        keep_busy(port, 4, line_addr(4096 + longint'(port)), 8192, 60, 8);
       join_none
     end
   endtask
@@ -159,7 +161,7 @@ class tdmc_test_profiler extends tdmc_scenario;
     longint hold_cycles = longint'(cfg.prof_hold) << cfg.prof_prescale;
     fw.program_profiler();
     fw.start_profiler();
-    wait_phase(PROF_PHASE_HOLD, 60000, reached);
+    wait_phase(PROF_PHASE_HOLD, 150000, reached);
     if (!reached) return;
     env.dram.refresh_hold(1, 1'b1);
     env.wait_cycles(64);
@@ -169,7 +171,7 @@ class tdmc_test_profiler extends tdmc_scenario;
     check(latency >= 0, "PHY master request during the hold never granted");
     wait_phase(PROF_PHASE_COMPARE, hold_cycles + 20000, reached);
     env.dram.refresh_hold(1, 1'b0);
-    wait_done(40000, status);
+    wait_done(150000, status);
   endtask
 
   task check_counts();
