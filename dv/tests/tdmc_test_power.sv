@@ -75,7 +75,7 @@ class tdmc_test_power extends tdmc_scenario;
     cfg.sr_en       = 1'b1;
     cfg.pd_clk_stop = 1'b1;
     cfg.pd_idle     = 32;
-    cfg.sr_idle     = 1;
+    cfg.sr_idle     = 4;
   endfunction
 
   // Ports 0 and 2 load rank 0, ports 1 and 3 rank 1
@@ -95,6 +95,13 @@ class tdmc_test_power extends tdmc_scenario;
     stop_traffic = 1'b1;
     drain();
   endtask
+
+  // An idle rank first pays its owed refreshes and pulls in up to
+  // PULLIN_MAX more, so the medium gap leaves room for all of them ahead of
+  // PD_IDLE and stays short of SR_IDLE
+  function int medium_gap();
+    return cfg.pd_idle + (cfg.postpone_max + cfg.pullin_max) * ceil4(cfg.timing.t_rfc + 8) + 100;
+  endfunction
 
   function bit low_power(int rank);
     return env.dram.in_power_down(rank) || env.dram.in_self_refresh(rank);
@@ -146,7 +153,7 @@ class tdmc_test_power extends tdmc_scenario;
       stops_pdown = env.dram.clock_stops_pdown;
       case (kinds[n])
         GAP_SHORT:  env.wait_cycles(cfg.pd_idle / 2);
-        GAP_MEDIUM: env.wait_cycles(cfg.pd_idle + 160);
+        GAP_MEDIUM: env.wait_cycles(medium_gap());
         default:    env.wait_cycles(sr_cycles + 1500);
       endcase
 
@@ -154,7 +161,7 @@ class tdmc_test_power extends tdmc_scenario;
       for (int r = 0; r < 2; r++) begin
         if (kinds[n] == GAP_MEDIUM)
           check(idle.pde_count[r] > pde_before[r] || idle.sre_count[r] > sre_before[r],
-                $sformatf("gap %0d: rank %0d idle for %0d cycles without power-down", n, r, cfg.pd_idle + 160));
+                $sformatf("gap %0d: rank %0d idle for %0d cycles without power-down", n, r, medium_gap()));
         if (kinds[n] == GAP_LONG)
           check(idle.sre_count[r] > sre_before[r] && env.dram.in_self_refresh(r),
                 $sformatf("gap %0d: rank %0d not in self-refresh after %0d idle cycles", n, r, sr_cycles + 1500));
