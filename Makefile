@@ -13,7 +13,7 @@ VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
 
-.PHONY: all lint elab test mutants mutants-ci formal formal-prove model regs-check clean
+.PHONY: all lint elab test mutants mutants-ci formal formal-prove model regs-check synth clean
 
 all: lint elab test
 
@@ -91,6 +91,22 @@ model:
 	  timeout 300 $(BUILD)/model/$$m || { echo "model $$m: FAILED"; exit 1; }; \
 	done
 	@echo "model: every model passed"
+
+# ----------------------------------------------------------------------------
+# Synthesis and slow-corner timing (outside CI)
+# ----------------------------------------------------------------------------
+# SYNTH_TOP names a unit to synthesize alone with the same config and SDC
+SYNTH_TOP   ?= $(TOP)
+SYNTH_WORK  := $(abspath $(BUILD)/synth)
+SYNTH_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+               DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYNTH_WORK) \
+               DESIGN_NAME=$(SYNTH_TOP) NUM_CORES=2
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	$(SYNTH_FLOW) synth
+	$(SYNTH_FLOW) run RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=1_3_sta
+	python3 syn/synth_report.py $(SYNTH_WORK) $(SYNTH_TOP)
 
 clean:
 	rm -rf $(BUILD)

@@ -4,8 +4,8 @@
 TDMC_ROOT              := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM         = asap7
-export DESIGN_NAME      = tdmc_top
-export DESIGN_NICKNAME ?= tdmc_top
+export DESIGN_NAME     ?= tdmc_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 # ----------------------------------------------------------------------------
 # Sources

@@ -1,38 +1,96 @@
 # ============================================================================
-# constraints.sdc : clocks, port delays and exceptions for tdmc_top
+# constraints.sdc : clocks, port delays and exceptions
 # ============================================================================
-current_design tdmc_top
+# The same file constrains tdmc_top and any unit synthesized on its own, so
+# every group below is applied only where its ports exist.
 
 # ----------------------------------------------------------------------------
 # Clocks
 # ----------------------------------------------------------------------------
-set clk_period  2500
-set pclk_period 10000
+set clk_period   2500
+set pclk_period  10000
 
-create_clock -name clk  -period $clk_period  [get_ports clk]
-create_clock -name pclk -period $pclk_period [get_ports pclk]
+set clk_ports    [get_ports -quiet clk]
+set pclk_ports   [get_ports -quiet pclk]
 
-# The bridge carries level handshakes through two-flop synchronizers, so no
-# path between the domains is timed
-set_clock_groups -asynchronous -group {clk} -group {pclk}
+if {[llength $clk_ports]} {
+  create_clock -name clk  -period $clk_period  $clk_ports
+}
+if {[llength $pclk_ports]} {
+  create_clock -name pclk -period $pclk_period $pclk_ports
+}
 
 # ----------------------------------------------------------------------------
-# Port budget: 30% of the period outside the block, 5% hold allowance
+# Port budget
 # ----------------------------------------------------------------------------
-set io_max 0.30
-set io_min 0.05
+# Logic outside the block may use 30% of the period before an input and
+# after an output. The minimum delays give 5% of the period for hold.
+set io_max       0.30
+set io_min       0.05
 
-set core_inputs [remove_from_collection [all_inputs] [get_ports {clk pclk presetn paddr* psel penable pwrite pwdata* pstrb* pprot*}]]
-set core_outputs [remove_from_collection [all_outputs] [get_ports {prdata* pready pslverr}]]
-set apb_inputs  [get_ports {presetn paddr* psel penable pwrite pwdata* pstrb* pprot*}]
-set apb_outputs [get_ports {prdata* pready pslverr}]
+# Each port is placed in the domain of its clock by name
+set apb_names    {presetn paddr psel penable pwrite pwdata pstrb pprot prdata pready pslverr}
+set clock_names  {clk pclk}
 
-set_input_delay  -max [expr {$clk_period * $io_max}]  -clock clk  $core_inputs
-set_input_delay  -min [expr {$clk_period * $io_min}]  -clock clk  $core_inputs
-set_output_delay -max [expr {$clk_period * $io_max}]  -clock clk  $core_outputs
-set_output_delay -min [expr {-$clk_period * $io_min}] -clock clk  $core_outputs
+foreach domain {clk pclk} {
+  set ${domain}_inputs  {}
+  set ${domain}_outputs {}
+}
 
-set_input_delay  -max [expr {$pclk_period * $io_max}]  -clock pclk $apb_inputs
-set_input_delay  -min [expr {$pclk_period * $io_min}]  -clock pclk $apb_inputs
-set_output_delay -max [expr {$pclk_period * $io_max}]  -clock pclk $apb_outputs
-set_output_delay -min [expr {-$pclk_period * $io_min}] -clock pclk $apb_outputs
+foreach port [get_ports *] {
+  regsub {\[.*} [get_full_name $port] {} base
+  if {[lsearch -exact $clock_names $base] >= 0} {
+    continue
+  }
+  set domain [expr {[lsearch -exact $apb_names $base] >= 0 ? "pclk" : "clk"}]
+  if {[get_property $port direction] == "input"} {
+    lappend ${domain}_inputs $port
+  } else {
+    lappend ${domain}_outputs $port
+  }
+}
+
+foreach {domain period} [list clk $clk_period pclk $pclk_period] {
+  if {![llength [get_clocks -quiet $domain]]} {
+    continue
+  }
+  set inputs  [set ${domain}_inputs]
+  set outputs [set ${domain}_outputs]
+  if {[llength $inputs]} {
+    set_input_delay  -max [expr {$period * $io_max}]  -clock $domain $inputs
+    set_input_delay  -min [expr {$period * $io_min}]  -clock $domain $inputs
+  }
+  if {[llength $outputs]} {
+    set_output_delay -max [expr {$period * $io_max}]  -clock $domain $outputs
+    set_output_delay -min [expr {-$period * $io_min}] -clock $domain $outputs
+  }
+}
+
+# ----------------------------------------------------------------------------
+# Clock crossings
+# ----------------------------------------------------------------------------
+# clk and pclk are asynchronous, and only the register bridge crosses between
+# them. Its levels pass through two-flop synchronizers, and its payload is
+# held stable around each level change.
+if {[llength $clk_ports] && [llength $pclk_ports]} {
+  # Hold is meaningless between unrelated clocks
+  set_false_path -hold -from [get_clocks clk]  -to [get_clocks pclk]
+  set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
+
+  # Synchronizer first stages sample the bridge levels (req, ack and the
+  # reset handshakes) asynchronously and settle in the second stage. They are
+  # found by name, with the hierarchy kept or flattened.
+  set sync_meta [get_cells -quiet {u_csr/u_bridge/u_sync/meta* u_csr/u_apb_slave/u_sync/meta*
+                                   u_csr.u_bridge.u_sync.meta* u_csr.u_apb_slave.u_sync.meta*}]
+  if {![llength $sync_meta]} {
+    error "constraints.sdc: synchronizer first stages not found"
+  }
+  set_false_path -setup -to $sync_meta
+
+  # Every other crossing is bridge payload (request address, data and strobes,
+  # response data and error). It is stable from before its level rises until
+  # after it falls, so it only has to settle within one core period, well
+  # inside the delay of the synchronizer that qualifies it.
+  set_max_delay -datapath_only $clk_period -from [get_clocks pclk] -to [get_clocks clk]
+  set_max_delay -datapath_only $clk_period -from [get_clocks clk]  -to [get_clocks pclk]
+}
