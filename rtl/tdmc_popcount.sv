@@ -9,33 +9,28 @@ module tdmc_popcount #(
     output logic [COUNT_W-1:0] count
 );
 
-  // Split in halves down to single bits, so the sums form a balanced tree
-  if (WIDTH == 1) begin : g_leaf
-    assign count = COUNT_W'(bits);
-  end else begin : g_split
-    localparam int unsigned LOW_W = WIDTH / 2;
-    localparam int unsigned HIGH_W = WIDTH - LOW_W;
-    localparam int unsigned LOW_COUNT_W = $clog2(LOW_W + 1);
-    localparam int unsigned HIGH_COUNT_W = $clog2(HIGH_W + 1);
+  // The tree is kept in one module, in heap order: node n sums nodes 2n and
+  // 2n + 1, and the leaves are the bits padded to a power of two. A
+  // recursive split gives the same adders but one module per node, thousands
+  // per design, which slows synthesis for nothing.
+  localparam int unsigned LEVELS = (WIDTH > 1) ? $clog2(WIDTH) : 0;
+  localparam int unsigned LEAVES = 1 << LEVELS;
+  localparam int unsigned SUM_W = $clog2(WIDTH + 1);
 
-    logic [ LOW_COUNT_W-1:0] low_count;
-    logic [HIGH_COUNT_W-1:0] high_count;
+  logic [2*LEAVES-1:1][SUM_W-1:0] node;
 
-    tdmc_popcount #(
-        .WIDTH(LOW_W)
-    ) u_low (
-        .bits (bits[LOW_W-1:0]),
-        .count(low_count)
-    );
-
-    tdmc_popcount #(
-        .WIDTH(HIGH_W)
-    ) u_high (
-        .bits (bits[WIDTH-1:LOW_W]),
-        .count(high_count)
-    );
-
-    assign count = COUNT_W'(low_count) + COUNT_W'(high_count);
+  for (genvar leaf = 0; leaf < LEAVES; leaf++) begin : g_leaf
+    if (leaf < WIDTH) begin : g_bit
+      assign node[LEAVES+leaf] = SUM_W'(bits[leaf]);
+    end else begin : g_pad
+      assign node[LEAVES+leaf] = '0;
+    end
   end
+
+  for (genvar inner = 1; inner < LEAVES; inner++) begin : g_add
+    assign node[inner] = node[2*inner] + node[2*inner+1];
+  end
+
+  assign count = COUNT_W'(node[1]);
 
 endmodule
