@@ -91,6 +91,6 @@ if {[llength $clk_ports] && [llength $pclk_ports]} {
   # response data and error). It is stable from before its level rises until
   # after it falls, so it only has to settle within one core period, well
   # inside the delay of the synchronizer that qualifies it.
-  set_max_delay -datapath_only $clk_period -from [get_clocks pclk] -to [get_clocks clk]
-  set_max_delay -datapath_only $clk_period -from [get_clocks clk]  -to [get_clocks pclk]
+  set_max_delay -ignore_clock_latency $clk_period -from [get_clocks pclk] -to [get_clocks clk]
+  set_max_delay -ignore_clock_latency $clk_period -from [get_clocks clk]  -to [get_clocks pclk]
 }
