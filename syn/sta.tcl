@@ -9,6 +9,7 @@ set path_count  20
 set detail_count 60
 set summary     $::env(REPORTS_DIR)/tdmc_sta.rpt
 set detail      $::env(REPORTS_DIR)/tdmc_sta_paths.rpt
+set checks      $::env(REPORTS_DIR)/tdmc_sta_checks.rpt
 
 # ----------------------------------------------------------------------------
 # Reset paths
@@ -42,16 +43,25 @@ foreach port $reset_ports {
 }
 puts $file "reset_paths left_out $reset_names"
 
+# One path per group, and the groups are the capture clocks
 foreach clock [all_clocks] {
-  set name  [get_name $clock]
-  set paths [find_timing_paths -path_delay max -to $clock -corner $corner \
-               -group_path_count 1 -endpoint_path_count 1]
-  if {[llength $paths]} {
-    puts $file [format "clock %s period %g worst_slack %.1f" $name \
-                  [get_property $clock period] [get_property [lindex $paths 0] slack]]
-  } else {
-    puts $file [format "clock %s period %g worst_slack none" $name [get_property $clock period]]
+  set worst([get_name $clock]) none
+}
+foreach path [find_timing_paths -path_delay max -corner $corner \
+                -group_path_count 1 -endpoint_path_count 1] {
+  set name [get_name [get_property $path endpoint_clock]]
+  set slack [get_property $path slack]
+  if {$worst($name) == "none" || $slack < $worst($name)} {
+    set worst($name) $slack
   }
+}
+foreach clock [all_clocks] {
+  set name [get_name $clock]
+  set slack $worst($name)
+  if {$slack != "none"} {
+    set slack [format %.1f $slack]
+  }
+  puts $file [format "clock %s period %g worst_slack %s" $name [get_property $clock period] $slack]
 }
 
 set paths [find_timing_paths -path_delay max -corner $corner -sort_by_slack \
@@ -64,6 +74,11 @@ foreach path $paths {
 }
 puts $file "end"
 close $file
+
+# ----------------------------------------------------------------------------
+# Endpoints without a check
+# ----------------------------------------------------------------------------
+check_setup -verbose -unconstrained_endpoints -no_clock -loops > $checks
 
 # ----------------------------------------------------------------------------
 # Worst paths in full

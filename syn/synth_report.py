@@ -18,6 +18,8 @@ CELLS_RE = re.compile(r"^\s*(\d+)\s+([0-9.Ee+-]+)\s+cells$")
 CLOCK_RE = re.compile(r"^clock (\S+) period (\S+) worst_slack (\S+)$")
 PATH_RE = re.compile(r"^path (-?[0-9.]+) (\d+) (\S+) (\S+)$")
 RESET_RE = re.compile(r"^reset_paths left_out(.*)$")
+AREA_RE = re.compile(r"^\s*Chip area for top module '\\?(\S+)': ([0-9.]+)$")
+CHECK_RE = re.compile(r"^Warning: There (?:is|are) (\d+) (.+)\.$")
 
 
 class ReportError(Exception):
@@ -38,6 +40,10 @@ def parse_stat(lines):
     blocks = {}
     module = None
     for line in lines:
+        match = AREA_RE.match(line)
+        if match:
+            blocks["chip area"] = (0, float(match.group(2)))
+            continue
         match = MODULE_RE.match(line.strip())
         if match:
             module = match.group(1).lstrip("\\")
@@ -98,6 +104,22 @@ def parse_sta(lines):
     return clocks, paths, reset
 
 
+def parse_checks(lines):
+    """Return [(count, kind, [items])] from check_setup."""
+    checks = []
+    for number, line in enumerate(lines, 1):
+        if not line.strip():
+            continue
+        match = CHECK_RE.match(line)
+        if match:
+            checks.append((int(match.group(1)), match.group(2), []))
+        elif line.startswith(" ") and checks:
+            checks[-1][2].append(line.strip())
+        else:
+            raise ReportError(f"tdmc_sta_checks.rpt line {number} does not parse: {line}")
+    return checks
+
+
 def unit_of_pin(pin, instances, top):
     """Unit that holds a pin, from the longest instance path that prefixes it."""
     if "/" not in pin:
@@ -127,6 +149,7 @@ def main():
     try:
         blocks = parse_stat(read(reports / "synth_stat.txt"))
         clocks, paths, reset = parse_sta(read(reports / "tdmc_sta.rpt"))
+        checks = parse_checks(read(reports / "tdmc_sta_checks.rpt"))
     except ReportError as error:
         print(f"synth_report: {error}", file=sys.stderr)
         return 1
@@ -134,7 +157,7 @@ def main():
     units = defaultdict(lambda: [0, 0.0, 0])
     instances = {}
     for module, (cells, area) in blocks.items():
-        if module == "design hierarchy":
+        if module in ("design hierarchy", "chip area"):
             continue
         unit = unit_of_module(module)
         units[unit][0] += cells
@@ -151,7 +174,8 @@ def main():
         print(f"synth_report: no total for {top} in synth_stat.txt", file=sys.stderr)
         return 1
 
-    print(f"{top}: {total[0]} cells, area {total[1]:.1f} um2 (make synth)")
+    area = blocks.get("chip area", total)[1]
+    print(f"{top}: {total[0]} cells, area {area:.1f} um2 (make synth)")
     print()
     print(f"{'unit':<24} {'instances':>9} {'cells':>8} {'area um2':>10}")
     for unit, (cells, area, count) in sorted(units.items(), key=lambda item: -item[1][0]):
@@ -162,6 +186,10 @@ def main():
     for name, period, slack in clocks:
         print(f"  {name:<6} period {float(period):>7.0f}  worst slack {slack}")
     print(f"  reset paths left out: {' '.join(reset) if reset else 'none'}")
+    for count, kind, items in checks:
+        print(f"  {count} {kind}: {' '.join(items)}")
+    if not checks:
+        print("  every endpoint is constrained")
     print()
 
     print(f"{len(paths)} worst endpoints (ps)")
