@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, elaboration, tests and models
+# Makefile : lint, elaboration, tests, models and synthesis
 # ============================================================================
 SHELL       := /bin/bash
 BUILD       := build
