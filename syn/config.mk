@@ -4,6 +4,7 @@
 TDMC_ROOT              := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM         = asap7
+# A flat-port unit can be named instead, with the same sources and SDC
 export DESIGN_NAME     ?= tdmc_top
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
@@ -20,6 +21,8 @@ export SDC_FILE         = $(TDMC_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
+# Units above the platform's keep size (1,000 gate equivalents) stay
+# separate modules, so cells are counted per unit
 export SYNTH_HIERARCHICAL ?= 1
 
 # ----------------------------------------------------------------------------
