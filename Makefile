@@ -92,5 +92,22 @@ model:
 	done
 	@echo "model: every model passed"
 
+# ----------------------------------------------------------------------------
+# Residual error rates (outside CI)
+# ----------------------------------------------------------------------------
+# One row per mode, cell polarity and data set, with no threshold. The run
+# fails on a response the reference model cannot explain or a missing row.
+RESIDUAL_SEED  ?= 1
+RESIDUAL_ARGS  ?= +RESIDUAL_LINES=1024
+RESIDUAL_LOG   := $(BUILD)/tb/residual_$(RESIDUAL_SEED).log
+
+.PHONY: residual
+
+residual:
+	$(MAKE) -s -f dv/tb.mk sim TEST=residual SEED=$(RESIDUAL_SEED) TB_PLUSARGS="$(RESIDUAL_ARGS)"
+	@rows=$$(grep -c "^RESIDUAL " $(RESIDUAL_LOG)); \
+	 if [ "$$rows" -ne 24 ]; then echo "residual: $$rows of 24 rows"; exit 1; fi
+	@grep "^RESIDUAL" $(RESIDUAL_LOG)
+
 clean:
 	rm -rf $(BUILD)

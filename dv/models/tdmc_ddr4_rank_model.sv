@@ -853,6 +853,28 @@ class tdmc_ddr4_rank_model;
     return done;
   endfunction
 
+  // Asymmetric retention over the eight words of one burst. A charged cell
+  // leaks with weak_rate and an uncharged one is disturbed with weak_rate x
+  // strong_ratio. Returns the flips, with the charged cells counted before.
+  function int inject_retention_burst(int rank, int bg, int ba, int row, int col, real weak_rate,
+                                      real strong_ratio, output int charged_cells);
+    real strong_rate = weak_rate * strong_ratio;
+    int  done        = 0;
+    charged_cells = 0;
+    for (int b = 0; b < 8; b++) begin
+      bit [31:0]   location = key(rank, bg, ba, row, col + b);
+      logic [71:0] charged  = read_word(location) ^ anti_of(location);
+      charged_cells += $countones(charged);
+      for (int i = 0; i < 72; i++) begin
+        if (rng.unit() < (charged[i] ? weak_rate : strong_rate)) begin
+          apply_flip(location, i, "retention");
+          done++;
+        end
+      end
+    end
+    return done;
+  endfunction
+
   function void add_weak_cell(int rank, int bg, int ba, int row, int col, int bit_index,
                               int retention);
     tdmc_weak_cell entry = new();

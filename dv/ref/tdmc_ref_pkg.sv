@@ -609,6 +609,54 @@ package tdmc_ref_pkg;
       return 1'b1;
     endfunction
 
+    // A line has landed when its content is settled and the cells hold the
+    // encoding of it
+    function bit landed(longint line);
+      bit [511:0] data;
+      bit [575:0] stored;
+      int         status;
+      if (!settled(line, data, stored, status)) return 1'b0;
+      return dram_line(line) == stored;
+    endfunction
+
+    // A scrub rewrites a corrected line with no write since its flip. When the
+    // cells hold the encoding of the corrected data, they become the base.
+    function bit adopt_scrub(longint line);
+      tdmc_ref_line entry = get_line(line);
+      line_result_t base  = base_read(entry);
+      bit [575:0]   cells = dram_line(line);
+      int           index, mode;
+      bit           anti;
+      if (base.status != ST_CORRECTED) return 1'b0;
+      foreach (entry.writes[i]) if (entry.writes[i].performed != 0) return 1'b0;
+      cfg.region_of(line, index, anti, mode);
+      if (cells != encode_line(mode, anti, base.data)) return 1'b0;
+      entry.base_stored = cells;
+      entry.base_time   = env.cycle() + SLACK;
+      return 1'b1;
+    endfunction
+
+    // Asymmetric retention flips into a landed line, with the flipped cells
+    // kept as the line's new base
+    function bit inject_retention(longint line, real weak_rate, real strong_ratio,
+                                  output int charged, output int flips);
+      tdmc_ref_line entry = get_line(line);
+      int rank, bg, ba, row, col;
+      charged = 0;
+      flips   = 0;
+      if (!landed(line)) begin
+        mismatch($sformatf("retention flips into line 0x%0h whose cells are not settled", line));
+        return 1'b0;
+      end
+      cfg.map_line(line, rank, bg, ba, row, col);
+      flips = env.dram.inject_retention_burst(rank, bg, ba, row, col, weak_rate, strong_ratio,
+                                              charged);
+      entry.base_stored = dram_line(line);
+      entry.base_time   = env.cycle() + SLACK;
+      entry.writes.delete();
+      return 1'b1;
+    endfunction
+
     function line_result_t predict(longint line);
       return base_read(get_line(line));
     endfunction
