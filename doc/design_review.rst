@@ -83,8 +83,9 @@ reading.
      - A merge read that is uncorrectable or contradicted cancels the write
        phase. The line keeps its old, still detectable content and B is
        SLVERR.
-     - ``test_dr05_rmw_after_error`` in SEC/DED mode, the other modes not
-       yet written
+     - ``test_dr05_rmw_after_error`` (SEC/DED), ``test_coding_corners``
+       (contradicted per-byte line, detected doubles in SEC/DED and 64-bit
+       SEC, in both polarities)
    * - R6
      - During the profiler's hold the scrubber opens rows of the offline
        rank, which refreshes them, and writes raw data back as corrected.
@@ -94,7 +95,9 @@ reading.
      - Only the profiler's requests are admitted to an offline rank, the
        scrubber skips it without logging, and an offline rank never enters
        self-refresh.
-     - not yet written
+     - Top-level test not yet written. ``make -f dv/unit/csr/unit.mk run``
+       runs the profiler against stand-ins that model neither the scrubber
+       nor self-refresh, so it does not cover this case.
    * - R7
      - A read to a rank leaving self-refresh waits only tXS, about 144
        cycles, and not tXSDLL of 1024 nCK. Entering self-refresh also
@@ -104,7 +107,7 @@ reading.
        issued before self-refresh entry, and only the pulled-in credit is
        cleared on exit.
      - ``make -f dv/unit/sched/unit.mk run`` (power states and maintenance
-       phase), top-level test not yet written
+       phase), ``test_sref_exit``
    * - R8
      - With a toggle handshake across the APB bridge, an APB reset alone
        after an odd number of accesses flips the request toggle and the core
@@ -173,7 +176,7 @@ reading.
        clears nothing, and the exclusive write then succeeds over it.
      - high
      - The reservation is set at the exclusive read's admission handshake.
-     - ``make model``, top-level test not yet written
+     - ``make model``, ``test_excl_at_admission``
    * - M4
      - A partial write from another port does not clear reservations
        because it completes later, and an exclusive write after it
@@ -195,7 +198,7 @@ reading.
      - high
      - The insert writes the tail bit cleared by the A1 match of the same
        cycle.
-     - ``make model``, top-level test not yet written
+     - ``make model``, ``test_same_line_storm`` (section 2)
    * - P3
      - A request in A1 matches a tail entry in the cycle that entry issues
        its final CAS, and keeps a wait on the freed index.
@@ -203,21 +206,21 @@ reading.
      - A match on an entry with a final event in the same cycle gives no
        predecessor.
      - ``make model``, ``make -f dv/unit/admit/unit.mk run`` (chain timing
-       phase), top-level test not yet written
+       phase), ``test_same_line_storm`` (section 2)
    * - P4
      - The predecessor of a request in A2 issues its final CAS, and the
        request reaches A3 waiting on the freed index.
      - high
      - A2 clears its wait on a final event naming its predecessor.
      - ``make model``, ``make -f dv/unit/admit/unit.mk run`` (chain timing
-       phase), top-level test not yet written
+       phase), ``test_same_line_storm`` (section 2)
    * - P5
      - The predecessor of the request in A3 issues its final CAS in the
        insert cycle, and the entry is written waiting on the freed index.
      - high
      - The insert clears the wait on a final event of the same cycle.
      - ``make model``, ``make -f dv/unit/admit/unit.mk run`` (chain timing
-       phase), top-level test not yet written
+       phase), ``test_same_line_storm`` (section 2)
    * - P6
      - The admission stages apply only the final-CAS broadcast. An RMW
        cancelled on retire[1] while a younger request matches it leaves
@@ -225,14 +228,14 @@ reading.
      - high
      - Every admission stage applies retire[0] and retire[1].
      - ``make model``, ``make -f dv/unit/admit/unit.mk run`` (chain timing
-       phase, retire[1]), top-level test not yet written
+       phase, retire[1]), ``test_same_line_storm`` (section 2)
    * - P7
      - A request that is dropped in A1 clears the tail flag of the request
        it matched. The next request for the line finds no tail and issues
        before the older one.
      - high
      - A dropped request changes no tail bit and takes no predecessor.
-     - ``make model``, top-level test not yet written
+     - ``make model``, ``test_same_line_storm`` (section 2)
    * - L1
      - With the index chosen at the insert, the compare matches a tail
        entry in the cycle that entry issues its final CAS. The insert one
@@ -240,7 +243,7 @@ reading.
      - high
      - The compare leaves out an entry with a final event in its own cycle.
      - ``make model``, ``make -f dv/unit/admit/unit.mk run`` (chain timing
-       phase), top-level test not yet written
+       phase), ``test_same_line_storm`` (section 2)
    * - L2
      - A request linked to the request inserted in the cycle before is
        inserted in the cycle that its predecessor issues its final CAS, and
@@ -249,14 +252,14 @@ reading.
      - The insert clears the wait on a final event naming the linked or
        matched predecessor in its cycle.
      - ``make model``, ``make -f dv/unit/admit/unit.mk run`` (chain timing
-       phase), top-level test not yet written
+       phase), ``test_same_line_storm`` (section 2)
    * - L3
      - As L2 for an RMW cancelled on retire[1], when the insert applies only
        the final-CAS broadcast.
      - high
      - The compare and the insert apply retire[0] and retire[1].
      - ``make model``, ``make -f dv/unit/admit/unit.mk run`` (chain timing
-       phase, retire[1]), top-level test not yet written
+       phase, retire[1]), ``test_same_line_storm`` (section 2)
    * - L4
      - Two requests to one line granted back to back. The younger compares
        while the older is in the insert stage and not yet in the table, so
@@ -317,3 +320,105 @@ reading.
        starts when no top-class read waits for the rank, and REF is issued
        as soon as the rank's banks are precharged.
      - ``test_rc5_refresh_latency_bound`` at 8 Gb, 16 Gb not yet written
+
+Same-line storm alignments
+==========================
+
+The admission stages cannot be seen from the ports, so ``test_same_line_storm``
+counts what the testbench sees. It runs four ports with backpressure on four to
+eight lines of one bank (rows 0, 1 and 2), with reads, full and partial writes,
+single-byte writes, exclusive pairs, scrubs at the fastest interval, and single
+and double flips left in the cells between waves. The handshake of a request is
+its AR handshake, or for a write line the later of its AW handshake and its
+last W beat. A column command is a RD or WR of the line in the DFI trace.
+A request that meets no admission wait reaches each admission stage a fixed
+number of cycles after its handshake, so handshakes spread around a CAS put
+requests in every stage at that CAS.
+
+The counts below are the sums over seeds 35, 37 and 39 (4, 6 and 8 lines, 24
+waves each), for each offset in cycles from the first event to the second.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 7 7 7 7 7 7 7 7 7
+
+   * - Pair of events on one line
+     - -4
+     - -3
+     - -2
+     - -1
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+   * - Write line handshake, then read handshake
+     - 17
+     - 8
+     - 11
+     - 15
+     - 19
+     - 14
+     - 11
+     - 10
+     - 22
+   * - Read handshake, then write line handshake
+     - 22
+     - 10
+     - 11
+     - 14
+     - 19
+     - 15
+     - 11
+     - 8
+     - 17
+   * - Write line, then another write line
+     - 15
+     - 16
+     - 28
+     - 23
+     - 12
+     - 23
+     - 28
+     - 16
+     - 15
+   * - Write CAS, then read handshake
+     - 12
+     - 7
+     - 14
+     - 21
+     - 11
+     - 4
+     - 14
+     - 10
+     - 14
+   * - Write CAS, then write line handshake
+     - 18
+     - 22
+     - 20
+     - 13
+     - 11
+     - 21
+     - 14
+     - 13
+     - 18
+   * - Read CAS, then any request
+     - 49
+     - 38
+     - 52
+     - 65
+     - 31
+     - 42
+     - 56
+     - 50
+     - 50
+
+Every offset from -4 to 4 is reached for each pair, in particular a read
+handshake in the cycle after a write line of the same line, and requests in
+each of the four cycles after a write or read CAS of their line. The same
+runs dropped 261 failed exclusive writes on storm lines (row P7) and
+cancelled 48 merges whose read was uncorrectable (retire[1], rows P6 and
+L3) while the other ports kept issuing to those lines. Which
+admission stage a request occupied in a given cycle is not observed, so the
+rows name this test as exercising their alignment, not as proving it. The
+cycle-exact cases stay with the admission unit test and the pipeline model.
