@@ -24,17 +24,39 @@ LINT_BUILDS := default asap7 proof
 MACRO_MODELS := rtl/tdmc_fakeregfile_model.sv $(wildcard dv/macros/fakeregfile_*.sv)
 PROOF_PARAMS := -GENTRIES=8 -GRANKS=1 -GBANKS=2
 
+LINT_JOBS   ?= $(JOBS)
+LINT_RUNS   := lint-verilator-default lint-verilator-asap7 lint-verilator-proof \
+               lint-slang-default lint-slang-asap7 lint-slang-proof lint-slang-chk
+.PHONY: $(LINT_RUNS)
+
+# The seven runs are independent, so they run side by side with their output
+# kept whole per run
 lint: regs-check
+	@$(MAKE) --no-print-directory -k -j $(LINT_JOBS) --output-sync=target $(LINT_RUNS)
+	@echo "lint: clean on builds $(LINT_BUILDS)"
+
+lint-verilator-default:
 	$(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt -f $(RTL_F) --top-module $(TOP)
+
+lint-verilator-asap7:
 	$(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt +define+TDMC_ASAP7_MACROS \
 	    -f $(RTL_F) $(MACRO_MODELS) --top-module $(TOP)
+
+lint-verilator-proof:
 	$(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt $(PROOF_PARAMS) \
 	    -f $(RTL_F) --top-module $(TOP)
+
+lint-slang-default:
 	$(SLANG) -Werror -f $(RTL_F) --top $(TOP)
+
+lint-slang-asap7:
 	$(SLANG) -Werror -D TDMC_ASAP7_MACROS -f $(RTL_F) $(MACRO_MODELS) --top $(TOP)
+
+lint-slang-proof:
 	$(SLANG) -Werror $(PROOF_PARAMS) -f $(RTL_F) --top $(TOP)
+
+lint-slang-chk:
 	$(SLANG) -Werror -f $(RTL_F) -f $(CHK_F) --top $(TOP)
-	@echo "lint: clean on builds $(LINT_BUILDS)"
 
 regs-check:
 	python3 sw/gen_tdmc_regs.py --check
