@@ -4,15 +4,20 @@
 ROOT      ?= .
 BUILD_DIR ?= $(ROOT)/build/datapath
 SEED      ?= 1
+# Cycle watchdog, twice the longest passing run (9,500 clk cycles)
+WATCHDOG  ?= 20000
 UNIT_DIR  := $(ROOT)/dv/unit/datapath
 SIM_DIR   := $(BUILD_DIR)/tb
 
 VERILATOR_FLAGS := --binary --timing --assert -j 2 --build-jobs 2 \
                    -Wno-fatal -Wno-lint -Wno-style \
                    --unroll-count 4 --output-split 20000 --output-split-cfuncs 1000 \
+                   --output-groups 0 \
                    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
                    --x-assign unique --x-initial unique \
-                   --timescale 1ns/1ps --top-module tdmc_datapath_tb
+                   --timescale 1ns/1ps --top-module tdmc_datapath_tb \
+                   dv/unit/tdmc_unit_watchdog.sv +define+TDMC_WATCHDOG_TB=tdmc_datapath_tb \
+                   +define+TDMC_WATCHDOG_CYCLES=$(WATCHDOG)
 
 .PHONY: run build formal formal-sim clean
 
@@ -22,7 +27,8 @@ CODING_FILES := $(filter rtl/tdmc_pkg.sv rtl/tdmc_popcount.sv rtl/tdmc_enc_%.sv 
 
 build: $(SIM_DIR)/Vtdmc_datapath_tb
 
-$(SIM_DIR)/Vtdmc_datapath_tb: $(UNIT_DIR)/files.f $(shell sed 's|^|$(ROOT)/|' $(UNIT_DIR)/files.f)
+$(SIM_DIR)/Vtdmc_datapath_tb: $(UNIT_DIR)/files.f $(shell sed 's|^|$(ROOT)/|' $(UNIT_DIR)/files.f) \
+                              $(UNIT_DIR)/unit.mk $(ROOT)/dv/unit/tdmc_unit_watchdog.sv
 	mkdir -p $(SIM_DIR)
 	cd $(ROOT) && verilator $(VERILATOR_FLAGS) -Mdir $(abspath $(SIM_DIR)) -f $(UNIT_DIR)/files.f
 

@@ -4,9 +4,12 @@
 MAINT_ROOT  ?= .
 MAINT_BUILD ?= $(MAINT_ROOT)/build/maint
 MAINT_SEEDS ?= 1 2 3
+# Cycle watchdog, twice the longest passing run (1,074,000 clk cycles)
+MAINT_WATCHDOG ?= 2200000
 MAINT_BIN   := $(MAINT_BUILD)/obj/Vtdmc_maint_tb
 MAINT_SRC   := $(shell sed 's|^|$(MAINT_ROOT)/|' $(MAINT_ROOT)/dv/unit/maint/files.f) \
-               $(wildcard $(MAINT_ROOT)/dv/unit/maint/*.sv $(MAINT_ROOT)/dv/unit/maint/*.svh)
+               $(wildcard $(MAINT_ROOT)/dv/unit/maint/*.sv $(MAINT_ROOT)/dv/unit/maint/*.svh) \
+               $(MAINT_ROOT)/dv/unit/maint/unit.mk $(MAINT_ROOT)/dv/unit/tdmc_unit_watchdog.sv
 
 .PHONY: run build
 
@@ -14,7 +17,10 @@ build: $(MAINT_BIN)
 
 $(MAINT_BIN): $(MAINT_SRC)
 	cd $(MAINT_ROOT) && mkdir -p build/maint && verilator --binary --timing --assert -j 2 -Wno-fatal -CFLAGS -O1 \
+	  --output-split 4000 --output-split-cfuncs 2000 --output-groups 0 \
 	  -Idv/unit/maint -f dv/unit/maint/files.f dv/unit/maint/tdmc_maint_tb.sv \
+	  dv/unit/tdmc_unit_watchdog.sv +define+TDMC_WATCHDOG_TB=tdmc_maint_tb \
+	  +define+TDMC_WATCHDOG_CYCLES=$(MAINT_WATCHDOG) \
 	  --top-module tdmc_maint_tb -Mdir build/maint/obj > build/maint/build.log 2>&1 \
 	  || (cat build/maint/build.log; exit 1)
 

@@ -4,8 +4,13 @@
 ROOT      ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 PORT_DIR  := $(ROOT)/build/port
 SEEDS     ?= 1 2 3
+# Cycle watchdog, twice the longest passing run (9,700 clk cycles)
+WATCHDOG  ?= 20000
 VFLAGS    := --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTH \
-             --timescale 1ns/1ps --top-module tdmc_port_tb -CFLAGS -O1
+             --timescale 1ns/1ps --top-module tdmc_port_tb -CFLAGS -O1 \
+             --output-split 4000 --output-split-cfuncs 2000 --output-groups 0 \
+             dv/unit/tdmc_unit_watchdog.sv +define+TDMC_WATCHDOG_TB=tdmc_port_tb \
+             +define+TDMC_WATCHDOG_CYCLES=$(WATCHDOG)
 
 .PHONY: run run-macros
 

@@ -6,12 +6,17 @@
 SCHED_BUILD ?= build/sched
 SCHED_FILES := dv/unit/sched/files.f
 SCHED_SEEDS ?= 1 2
+# Cycle watchdog, twice the longest passing run (the proof size at 52,000)
+SCHED_WATCHDOG ?= 110000
 
 SCHED_VFLAGS := --binary --timing --assert -j 2 --x-assign fast --x-initial unique \
-                --unroll-count 8 -MAKEFLAGS OPT_FAST=-O1 --top-module tdmc_sched_tb \
-                -Wno-fatal -Wno-lint -Wno-style
+                --unroll-count 8 --output-split 4000 --output-split-cfuncs 2000 --output-groups 0 \
+                -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" --top-module tdmc_sched_tb \
+                -Wno-fatal -Wno-lint -Wno-style \
+                dv/unit/tdmc_unit_watchdog.sv +define+TDMC_WATCHDOG_TB=tdmc_sched_tb \
+                +define+TDMC_WATCHDOG_CYCLES=$(SCHED_WATCHDOG)
 
-SCHED_SRCS := $(shell grep -v '^//' $(SCHED_FILES))
+SCHED_SRCS := $(shell grep -v '^//' $(SCHED_FILES)) dv/unit/sched/unit.mk dv/unit/tdmc_unit_watchdog.sv
 
 .PHONY: run build clean
 
