@@ -19,6 +19,7 @@ ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 WORK = ROOT / "build" / "mutants"
 COPIED = ["rtl", "dv", "doc", "Makefile"]
+NEAR = 200
 
 # Simulation binary that each unit test builds, relative to the copy. A test
 # that fails without producing it did not build, which is not a kill.
@@ -30,6 +31,9 @@ BINARIES = {
     "sched":    "build/sched/full/sim",
     "csr":      "build/csr/obj/Vtdmc_csr_tb",
 }
+
+# Unit tests from the longest run to the shortest
+UNIT_ORDER = ["sched", "csr", "maint", "datapath", "port", "admit"]
 
 # Failure lines of the testbench; echoed make recipes hold these words too
 FAILURE = re.compile(r"^(?!make|cd |\s)(.*(FAIL|ERROR|%Error|%Fatal|Assertion failed|watchdog).*)$",
@@ -67,6 +71,20 @@ def ci_units(header):
 # ============================================================================
 # One run
 # ============================================================================
+def use_ccache():
+    # The copies share one compiler cache, so the Verilator runtime and every
+    # file a fault leaves unchanged are compiled once. Without ccache every
+    # copy compiles in full.
+    if shutil.which("ccache") is None:
+        print("ccache not found: every copy compiles in full")
+        return
+    os.environ.setdefault("OBJCACHE", "ccache")
+    os.environ.setdefault("CCACHE_DIR", str(WORK / "ccache"))
+    os.environ.setdefault("CCACHE_BASEDIR", str(WORK))
+    os.environ.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,"
+                                               "include_file_ctime")
+
+
 def make_copy(name):
     copy = WORK / name
     if copy.exists():
@@ -81,25 +99,41 @@ def make_copy(name):
     return copy
 
 
+def normalized(text):
+    return " ".join(text.split())
+
+
+def find_line(lines, number, old):
+    # The recorded line first, then the one line holding the old text within
+    # NEAR lines of it, then the one line in the whole file. Spacing is not
+    # compared, because the formatter may realign a line.
+    wanted = normalized(old)
+    if 1 <= number <= len(lines) and normalized(lines[number - 1]) == wanted:
+        return number, None
+    matches = [i + 1 for i, text in enumerate(lines) if normalized(text) == wanted]
+    near = [line for line in matches if abs(line - number) <= NEAR]
+    if len(near) == 1:
+        return near[0], None
+    if len(matches) == 1:
+        return matches[0], None
+    if not matches:
+        return None, "old text gone"
+    return None, f"old text on {len(matches)} lines, none alone within {NEAR} lines of {number}"
+
+
 def apply_fault(copy, row):
-    # The recorded line is used if it still holds the old text, otherwise
-    # the one line in the file that does
     path = copy / row["file"]
     if not path.exists():
-        return f"stale: {row['file']} is gone"
+        return None, f"{row['file']} is gone"
     lines = path.read_text().splitlines(keepends=True)
-    number = int(row["line"])
-    old = row["old text"]
-    if not (number <= len(lines) and lines[number - 1].strip() == old):
-        matches = [i + 1 for i, text in enumerate(lines) if text.strip() == old]
-        if len(matches) != 1:
-            return f"stale: old text found on {len(matches)} lines"
-        number = matches[0]
+    number, problem = find_line(lines, int(row["line"]), row["old text"])
+    if problem:
+        return None, problem
     text = lines[number - 1]
     indent = text[:len(text) - len(text.lstrip())]
     lines[number - 1] = indent + row["new text"] + "\n"
     path.write_text("".join(lines))
-    return None
+    return number, None
 
 
 def run_test(copy, unit, command, timeout):
@@ -140,14 +174,15 @@ def verdict(copy, unit, code, output, timeout):
 def run_row(row, timeout, keep):
     name = row["id"]
     copy = make_copy(name)
-    stale = apply_fault(copy, row)
-    if stale:
-        return row["id"], "stale", stale, 0.0
+    line, problem = apply_fault(copy, row)
+    if problem:
+        shutil.rmtree(copy, ignore_errors=True)
+        return name, "gone", f"not run: {problem} in {row['file']} (recorded line {row['line']})", 0.0, None
     code, output, seconds = run_test(copy, row["unit"], row["test"], timeout)
     outcome, status = verdict(copy, row["unit"], code, output, timeout)
     if not keep:
         shutil.rmtree(copy / "build", ignore_errors=True)
-    return row["id"], outcome, status, seconds
+    return name, outcome, status, seconds, line
 
 
 def run_baseline(task, timeout, keep):
@@ -157,7 +192,7 @@ def run_baseline(task, timeout, keep):
     if not keep:
         shutil.rmtree(copy / "build", ignore_errors=True)
     label = {"passed": "passed", "failed": "fails"}.get(outcome, status)
-    return task["id"], outcome, label, seconds
+    return task["id"], outcome, label, seconds, None
 
 
 # ============================================================================
@@ -169,7 +204,7 @@ def main():
     parser.add_argument("--id", action="append", help="run only these rows")
     parser.add_argument("--ci", action="store_true", help="run only the units in CI")
     parser.add_argument("--jobs", type=int, default=3)
-    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per run")
+    parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per run")
     parser.add_argument("--record", action="store_true", help="write the status column back")
     parser.add_argument("--keep", action="store_true", help="keep each copy's build folder")
     args = parser.parse_args()
@@ -184,31 +219,44 @@ def main():
         print("no mutant selected")
         return 1
 
-    # Every unit's test first runs unmutated in its own copy, because a test
-    # that fails anyway would count every mutant of its unit as killed
-    tests = {}
+    # Every test named by a selected row first runs unmutated in its own
+    # copy, because a test that fails anyway would count every mutant as killed
+    baselines = {}
     for row in selected:
-        tests.setdefault(row["unit"], row["test"])
-    baselines = [{"id": f"baseline_{unit}", "unit": unit, "test": test}
-                 for unit, test in tests.items()]
+        if row["test"] not in baselines:
+            count = sum(task["unit"] == row["unit"] for task in baselines.values())
+            ident = f"baseline_{row['unit']}" + (f"_{count + 1}" if count else "")
+            baselines[row["test"]] = {"id": ident, "unit": row["unit"], "test": row["test"]}
+
+    # Longest units first, so that none is left running alone at the end
+    order = {unit: rank for rank, unit in enumerate(UNIT_ORDER)}
+    tasks = [(run_baseline, task) for task in baselines.values()]
+    tasks += [(run_row, dict(row)) for row in selected]
+    tasks.sort(key=lambda task: order.get(task[1]["unit"], -1))
 
     WORK.mkdir(parents=True, exist_ok=True)
+    use_ccache()
     results = {}
     start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(run_baseline, task, args.timeout, args.keep) for task in baselines]
-        futures += [pool.submit(run_row, dict(row), args.timeout, args.keep) for row in selected]
+        futures = [pool.submit(function, task, args.timeout, args.keep) for function, task in tasks]
         for future in concurrent.futures.as_completed(futures):
-            ident, outcome, status, seconds = future.result()
-            results[ident] = (outcome, status, seconds)
+            ident, outcome, status, seconds, line = future.result()
+            results[ident] = (outcome, status, seconds, line)
             print(f"{ident:18s} {seconds:7.1f} s  {status}", flush=True)
 
     killed = survived = not_run = 0
     failing = []
+    gone = []
+    moved = []
     for row in selected:
-        outcome, status, seconds = results[row["id"]]
-        baseline = results[f"baseline_{row['unit']}"]
-        if baseline[0] != "passed" and outcome != "stale":
+        outcome, status, seconds, line = results[row["id"]]
+        baseline = results[baselines[row["test"]]["id"]]
+        if outcome == "gone":
+            gone.append(f"{row['id']} ({row['file']})")
+        elif line is not None and line != int(row["line"]):
+            moved.append(f"{row['id']} {row['file']} {row['line']} -> {line}")
+        if baseline[0] != "passed" and outcome != "gone":
             status = f"not run: unmutated test {baseline[1]}"
         waived = row["status"].startswith("waived:")
         if status.startswith("killed"):
@@ -231,6 +279,10 @@ def main():
     if args.record:
         write_table(header, columns, rows)
     print(f"wall-clock {time.monotonic() - start:.0f} s with {args.jobs} jobs")
+    for text in moved:
+        print(f"found off its recorded line: {text}")
+    for text in gone:
+        print(f"old text gone, to be retired by the table's rule: {text}")
     for ident in failing:
         print(f"in-CI mutant not killed: {ident}")
     print(f"{killed} killed, {survived} survived, {not_run} not run")
