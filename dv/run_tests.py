@@ -80,10 +80,13 @@ def main():
         return 1
     known = known_failures()
 
+    # Longest time-outs first, so that a long test does not start last
+    order = sorted(tests, key=lambda test: -test[2])
+
     passed = failed = known_failed = 0
     unexpected = []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for name, group, verdict, reason, seconds in pool.map(run_one, tests):
+        for name, group, verdict, reason, seconds in pool.map(run_one, order):
             tag = verdict
             if verdict == "PASS":
                 passed += 1
