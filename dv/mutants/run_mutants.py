@@ -35,8 +35,9 @@ BINARIES = {
 # Unit tests from the longest run to the shortest
 UNIT_ORDER = ["sched", "csr", "maint", "datapath", "port", "admit"]
 
-# Failure lines of the testbench; echoed make recipes hold these words too
-FAILURE = re.compile(r"^(?!make|cd |\s)(.*(FAIL|ERROR|%Error|%Fatal|Assertion failed|watchdog).*)$",
+# Failure lines of the testbench; echoed make recipes hold these words too,
+# and the watchdog's file name holds the last one
+FAILURE = re.compile(r"^(?!make|cd |\s)(.*(FAIL|ERROR|%Error|%Fatal|Assertion failed|\bwatchdog\b).*)$",
                      re.MULTILINE)
 
 
