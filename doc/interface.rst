@@ -618,6 +618,9 @@ sources are listed below.
    * - 6
      - PHYMSTR
      - the PHY master interface is granted
+   * - 7
+     - PROF_INVALID
+     - a profile run is marked invalid
 
 Quality of service
 ==================
@@ -716,13 +719,26 @@ new ACT and CAS as soon as no top-class request is waiting for it, or at the
 last moment that still lets the precharge and REF meet the limit, and REF is
 issued as soon as its banks are closed. A busy rank that owes a refresh and has
 no top-class request joins the other rank's window. While the profiler holds a
-rank, its refresh ticks are dropped and one refresh is owed on release. ZQCS is issued per rank every
-ZQ_INTERVAL x 1024 cycles with the rank precharged. The interval is counted in
+rank, its refresh ticks are dropped and one refresh is owed on release.
+
+ZQCS is issued per rank every ZQ_INTERVAL x 1024 cycles with the rank
+precharged. The interval is counted in
 units of 1024 cycles from the end of initialization, so the first ZQCS follows
 initialization by at least ZQ_INTERVAL x 1024 cycles and each later one follows
-the previous by at least (ZQ_INTERVAL - 1) x 1024 cycles. It is deferred while a
-top-class request targets the rank, skipped inside a forced-refresh window and
-issued no sooner than 256 cycles after a forced REF.
+the previous by at least (ZQ_INTERVAL - 1) x 1024 cycles. It is skipped inside a
+forced-refresh window and issued no sooner than 256 cycles after a forced REF.
+
+A due ZQCS is deferred while a top-class request targets the rank, for at most
+ZQ_LIMIT.LIMIT cycles counted from the cycle it became due. It is then forced:
+the rank is blocked and precharged as for a forced refresh, whatever requests
+wait. Because ZQCS has no device deadline, a forced ZQCS is kept clear of the
+rank's refreshes, to avoid adding its cost to the cost of a forced REF. The
+guard spans are the ZQ_LIMIT.GUARD cycles after a REF of the rank and the
+ZQ_LIMIT.GUARD cycles before a tick at which the rank will owe POSTPONE_MAX
+refreshes. When the limit expires outside both spans the ZQCS starts at once.
+When it expires inside one, the ZQCS is moved to the middle of a refresh
+interval: it starts in the cycle ``floor(T_REFI/8)`` cycles before a tick, or
+later in that half of the interval at the first cycle outside both spans.
 
 Power
 -----
@@ -731,7 +747,37 @@ A rank idle for PD_IDLE cycles enters power-down and one idle for SR_IDLE x 256
 cycles enters self-refresh, after any postponed refreshes have been issued. A
 request to a rank in a low-power state wakes it, and the controller waits tXP,
 or tXS and tXSDLL. A rank taken offline for profiling never enters
-self-refresh. ``dfi_dram_clk_disable`` is held low.
+self-refresh on its idle timer. With CTRL.PD_CLK_STOP set, power-down entry
+first precharges the rank, so every power-down is precharge power-down.
+
+The DRAM clock is shared by the ranks. ``dfi_dram_clk_disable`` is driven alike
+on the four phases of a cycle, and is high only while every configured rank is
+in self-refresh or, with CTRL.PD_CLK_STOP set, in power-down. The rules below
+use cycle numbers of the DFI pins, with SRE, SRX, PDE and PDX in phase 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Rule
+   * - clock stop
+     - ``dfi_dram_clk_disable`` is first high in cycle ``n`` only if
+       ``4n >= 4m + 3 + T_CKSRE``, where ``m`` is the cycle of the latest SRE
+       or PDE to any rank
+   * - clock restart
+     - ``dfi_dram_clk_disable`` falls as soon as a rank is to leave its
+       low-power state, and stays low until every configured rank is again
+       in a stoppable state
+   * - exit
+     - SRX or PDX in cycle ``j`` only if ``4j + 3 >= 4k + T_CKSRX``, where
+       ``k`` is the first cycle with ``dfi_dram_clk_disable`` low after the
+       stop
+   * - reset
+     - ``dfi_dram_clk_disable`` is low while DRAM reset is asserted and until
+       initialization completes
+
+No command is placed on the DFI while ``dfi_dram_clk_disable`` is high.
 
 Scheduling
 ----------
@@ -778,17 +824,76 @@ precharged. STATUS.MR_BUSY is set until it has been issued.
 PHY handshakes
 --------------
 
-A PHY master request is granted, when CTRL.PHYMSTR_EN is set, once every rank
-is precharged and the data bus is idle, and held until the PHY drops its
-request. A PHY update request is acknowledged within PHYUPD_RESP cycles of the
-data bus becoming idle, and commands stay blocked until the request drops. With
-CTRL.CTRLUPD_EN set, a controller update is requested after every ZQCS.
+PHY master requests are served when CTRL.PHYMSTR_EN is set. The controller
+samples ``dfi_phymstr_state_sel``, ``dfi_phymstr_cs_state`` and
+``dfi_phymstr_type`` with the rising request and blocks new ACT and CAS to every
+rank. It then prepares each configured rank as listed below, and raises
+``dfi_phymstr_ack`` once every rank is prepared, every rank not in
+self-refresh is precharged and the data bus is idle. The acknowledge is held
+until the PHY drops its request, and no command is placed on the DFI while it is
+high. A request that drops before its acknowledge ends the preparation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rank
+     - Preparation
+   * - state_sel 1, named by cs_state
+     - Every owed refresh is issued, then SRE. This applies whatever SR_EN,
+       RANK_OFFLINE or the profiler hold say, and a rank held by the profiler
+       enters self-refresh with its refreshes still owed.
+   * - any other
+     - Every owed refresh is issued, and refreshes are pulled in until the
+       rank is ``P = min(PHYMSTR_MAX[type], 8)`` ahead, whatever PULLIN_MAX
+       says. A rank in power-down or self-refresh is woken first. A rank held
+       by the profiler gets no refresh.
+
+Bit ``r`` of ``dfi_phymstr_cs_state`` names rank ``r``. Refresh ticks
+keep counting while the PHY owns the bus, and a mastership of at most
+``PHYMSTR_MAX[type] x T_REFI`` ends with no rank owing more than one refresh
+beyond the ticks between its last pulled-in REF and the acknowledge. Across a
+mastership the refresh gap limit of the section above becomes
+``(P + 1) x T_REFI`` plus the acknowledge latency. The PHY's response limit
+(tphymstr_resp) must allow, before the acknowledge, the precharge of every rank
+and up to ``POSTPONE_MAX + P`` refreshes of each rank, each taking tRFC.
+
+After the request drops, every rank that entered self-refresh for it leaves it
+(SRX follows the rules of the section above), its refresh interval restarts
+and its pulled-in credit is cleared. The controller then waits tXS before
+any other command to the rank and tXSDLL before a read, as after every
+self-refresh. A rank that was in the profiler's hold phase when it entered
+self-refresh marks the profile run invalid (section on the scrubber and
+profiler).
+
+A PHY update request is acknowledged within PHYUPD_RESP cycles of the data bus
+becoming idle, and commands stay blocked until the request drops.
+
+With CTRL.CTRLUPD_EN set, a controller update is requested after every ZQCS
+once the data bus is idle. Commands are held from the request until
+``dfi_ctrlupd_ack`` is low after the request has dropped. With
+``MIN' = max(DFI_CTRLUPD.MIN, 1)`` and ``MAX' = max(DFI_CTRLUPD.MAX, MIN')``,
+``dfi_ctrlupd_req`` is held high for at least MIN' cycles. It drops after the
+first cycle in which it has been high for at least MIN' cycles with
+``dfi_ctrlupd_ack`` low, and after MAX' cycles at the latest. A PHY that has not
+raised the acknowledge by the MIN'-th cycle therefore has the update given up
+after exactly MIN' cycles, and an acknowledged update keeps the request while
+the acknowledge is high, up to MAX' cycles.
+
+INIT_CMD.START written while a PHY master, PHY update or controller update
+handshake is in progress is held until the handshake ends, and no new
+handshake is started while it is held. The initialization then starts, so an
+acknowledge is never dropped while its request is high.
 
 Scrubber and profiler
 =====================
 
-The scrubber walks every line address below the capacity, one scrub request
-every SCRUB_INTERVAL cycles, and wraps. A scrub reads the line, and a corrected
+The scrubber walks every line address below the capacity and wraps. A scrub
+request is raised SCRUB_INTERVAL cycles after the previous one was raised (0
+counts as 1), once admission has taken the previous one and one of the two
+line slots is free. Admission holds at most one scrub in the queue, so the
+sustained rate is one line per scrub lifetime in the queue, however small
+SCRUB_INTERVAL is. A scrub reads the line, and a corrected
 line is written back through the same queue entry. SCRUB_POS shows the next
 line and SCRUB_PASSES the completed passes.
 
@@ -802,6 +907,12 @@ to 0, the eight ECC lanes in bits 575 to 512) is the low state bit after ``i``
 steps. PROF_CTRL.START is ignored unless the rank is offline and PROF_ROW_END is
 at least PROF_ROW_START. The profiler's writes and reads are raw, with no coding
 and no region attributes.
+
+A run whose rank enters self-refresh during the hold phase, which only a PHY
+master request with ``dfi_phymstr_state_sel`` 1 can cause, is invalid, because
+the device refreshes itself. PROF_STATUS.INVALID is then set, INT_STATUS bit 7
+(PROF_INVALID) is raised once, and the run goes on to its compare phase as
+usual. PROF_STATUS.INVALID is cleared by the next accepted PROF_CTRL.START.
 
 Registers
 =========
