@@ -12,6 +12,10 @@ module tdmc_dfi
           tdmc_cmd_if.sink cmd,
     input logic            dram_reset_n,
 
+    // DRAM clock stop
+    input  logic [MAX_RANKS-1:0] clk_stop_ok,
+    output logic                 clk_ready,
+
     input logic [           DFI_PHASES-1:0] wr_en,
     input logic [DFI_PHASES*DFI_DATA_W-1:0] wr_data,
     input logic [DFI_PHASES*DFI_MASK_W-1:0] wr_mask,
@@ -169,6 +173,64 @@ module tdmc_dfi
   end
 
   // ==========================================================================
+  // DRAM clock stop
+  // ==========================================================================
+  // Counts run on the pin timeline: entry_age is the number of cycles since
+  // the latest SRE or PDE reached the pins, run_age the number of cycles the
+  // clock has been running since it was last stopped.
+  localparam int unsigned AGE_W = 7;
+
+  logic [MAX_RANKS-1:0] rank_cfg;
+  logic                 entry_now;
+  logic                 stop_allowed;
+  logic                 clk_disable_d;
+  logic [    AGE_W-1:0] entry_age_q;
+  logic [    AGE_W-1:0] run_age_q;
+  logic [    AGE_W-1:0] cksre_cycles_q;
+  logic [    AGE_W-1:0] cksrx_cycles_q;
+
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      rank_cfg[r] = (r < RANKS) && ((r == 0) || csr.cfg.geom.two_ranks);
+    end
+  end
+
+  assign entry_now = cmd.mnt.valid && (mnt_ranks != '0) &&
+                     ((cmd.mnt.op == MNT_SRE) || (cmd.mnt.op == MNT_PDE));
+  assign stop_allowed = dram_reset_n && ((clk_stop_ok | ~rank_cfg) == '1);
+
+  // Stop at the first cycle n with 4n >= 4m + 3 + tCKSRE, m the entry cycle
+  assign clk_disable_d = stop_allowed && !entry_now && (entry_age_q >= cksre_cycles_q);
+
+  // An exit command reaches the pins at least one cycle after clk_ready, so
+  // a whole cycle per four nCK of tCKSRX keeps it late enough
+  assign clk_ready = !dfi_dram_clk_disable[0] && (run_age_q >= cksrx_cycles_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_age_q    <= '0;
+      run_age_q      <= '1;
+      cksre_cycles_q <= '1;
+      cksrx_cycles_q <= '1;
+    end else begin
+      cksre_cycles_q <= AGE_W'((9'(csr.cfg.timing.t_cksre) + 9'd6) >> 2);
+      cksrx_cycles_q <= AGE_W'((9'(csr.cfg.timing.t_cksrx) + 9'd3) >> 2);
+
+      if (entry_now) begin
+        entry_age_q <= AGE_W'(1);
+      end else if (entry_age_q != '1) begin
+        entry_age_q <= entry_age_q + AGE_W'(1);
+      end
+
+      if (dfi_dram_clk_disable[0]) begin
+        run_age_q <= '0;
+      end else if (run_age_q != '1) begin
+        run_age_q <= run_age_q + AGE_W'(1);
+      end
+    end
+  end
+
+  // ==========================================================================
   // ODT windows
   // ==========================================================================
   // Bit k of a rank's window is nCK 4n + k of the cycle n now on the pins.
@@ -234,7 +296,7 @@ module tdmc_dfi
       dfi_act_n            <= act_n_d;
       dfi_cs_n             <= cs_n_d;
       dfi_reset_n          <= {DFI_PHASES{dram_reset_n}};
-      dfi_dram_clk_disable <= '0;
+      dfi_dram_clk_disable <= {DFI_PHASES{clk_disable_d}};
       dfi_wrdata_en        <= wr_en;
       dfi_wrdata           <= wr_data;
       dfi_wrdata_mask      <= wr_mask;

@@ -20,17 +20,20 @@ module tdmc_init
     output logic                mr_busy,
     output logic                phymstr_active,
 
+    // PHY mastership toward the refresh unit
+    output logic                 mstr_active,
+    output logic                 mstr_prep,
+    output logic [MAX_RANKS-1:0] mstr_sr,
+    output logic [          1:0] mstr_type,
+    input  logic                 mstr_ready,
+
     output logic dfi_init_start,
     input  logic dfi_init_complete,
 
     input  logic                 dfi_phymstr_req,
-    // The controller closes every rank for PHY mastership, so the rank state
-    // and type the PHY asks for are always met.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [MAX_RANKS-1:0] dfi_phymstr_cs_state,
     input  logic                 dfi_phymstr_state_sel,
     input  logic [          1:0] dfi_phymstr_type,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                 dfi_phymstr_ack,
 
     input  logic       dfi_phyupd_req,
@@ -56,6 +59,25 @@ module tdmc_init
   end
 
   // ==========================================================================
+  // Start hold
+  // ==========================================================================
+  // A start written during a PHY handshake waits for the handshake to end,
+  // because the sequence would otherwise drop an acknowledge the PHY holds.
+  logic hs_busy;
+  logic start_pending_q;
+  logic start_go;
+
+  assign start_go = (csr.cmd.init_start || start_pending_q) && !hs_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_pending_q <= 1'b0;
+    end else begin
+      start_pending_q <= (csr.cmd.init_start || start_pending_q) && hs_busy;
+    end
+  end
+
+  // ==========================================================================
   // Initialization sequence
   // ==========================================================================
   logic                     seq_req;
@@ -66,7 +88,7 @@ module tdmc_init
   tdmc_init_seq u_seq (
       .clk              (clk),
       .rst_n            (rst_n),
-      .start            (csr.cmd.init_start),
+      .start            (start_go),
       .init_cfg         (csr.cfg.init),
       .t_xpr            (csr.cfg.timing.t_xpr),
       .t_zqinit         (csr.cfg.timing.t_zqinit),
@@ -96,32 +118,44 @@ module tdmc_init
   logic     [MAX_RANKS-1:0] hs_close;
 
   tdmc_phy_hs u_hs (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .enable         (init_done),
-      .rank_cfg       (rank_cfg),
-      .phymstr_en     (csr.cfg.dfi.phymstr_en),
-      .ctrlupd_en     (csr.cfg.dfi.ctrlupd_en),
-      .mr_go          (csr.cmd.mr_go),
-      .mr_rank_mask   (csr.cmd.mr_rank_mask),
-      .mr_num         (csr.cmd.mr_num),
-      .mr_value       (csr.cmd.mr_value),
-      .mr_busy        (mr_busy),
-      .zq_done        (zq_done),
-      .closed         (maint.closed),
-      .bus_idle       (bus_idle),
-      .gnt            (maint.gnt && init_done),
-      .req            (hs_req),
-      .req_cmd        (hs_cmd),
-      .block          (hs_block),
-      .close          (hs_close),
-      .dfi_phymstr_req(dfi_phymstr_req),
-      .dfi_phymstr_ack(dfi_phymstr_ack),
-      .dfi_phyupd_req (dfi_phyupd_req),
-      .dfi_phyupd_ack (dfi_phyupd_ack),
-      .dfi_ctrlupd_req(dfi_ctrlupd_req),
-      .dfi_ctrlupd_ack(dfi_ctrlupd_ack),
-      .phymstr_active (phymstr_active)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .enable               (init_done),
+      .quiesce              (start_pending_q || csr.cmd.init_start),
+      .rank_cfg             (rank_cfg),
+      .phymstr_en           (csr.cfg.dfi.phymstr_en),
+      .ctrlupd_en           (csr.cfg.dfi.ctrlupd_en),
+      .ctrlupd_min          (csr.cfg.dfi.ctrlupd_min),
+      .ctrlupd_max          (csr.cfg.dfi.ctrlupd_max),
+      .mr_go                (csr.cmd.mr_go),
+      .mr_rank_mask         (csr.cmd.mr_rank_mask),
+      .mr_num               (csr.cmd.mr_num),
+      .mr_value             (csr.cmd.mr_value),
+      .mr_busy              (mr_busy),
+      .zq_done              (zq_done),
+      .closed               (maint.closed),
+      .bus_idle             (bus_idle),
+      .gnt                  (maint.gnt && init_done),
+      .req                  (hs_req),
+      .req_cmd              (hs_cmd),
+      .block                (hs_block),
+      .close                (hs_close),
+      .mstr_active          (mstr_active),
+      .mstr_prep            (mstr_prep),
+      .mstr_sr              (mstr_sr),
+      .mstr_type            (mstr_type),
+      .mstr_ready           (mstr_ready),
+      .busy                 (hs_busy),
+      .dfi_phymstr_req      (dfi_phymstr_req),
+      .dfi_phymstr_cs_state (dfi_phymstr_cs_state),
+      .dfi_phymstr_state_sel(dfi_phymstr_state_sel),
+      .dfi_phymstr_type     (dfi_phymstr_type),
+      .dfi_phymstr_ack      (dfi_phymstr_ack),
+      .dfi_phyupd_req       (dfi_phyupd_req),
+      .dfi_phyupd_ack       (dfi_phyupd_ack),
+      .dfi_ctrlupd_req      (dfi_ctrlupd_req),
+      .dfi_ctrlupd_ack      (dfi_ctrlupd_ack),
+      .phymstr_active       (phymstr_active)
   );
 
   // ==========================================================================

@@ -3,15 +3,16 @@
 // ============================================================================
 module tdmc_phy_hs
   import tdmc_pkg::*;
-#(
-    parameter int unsigned CTRLUPD_MAX = 1023
-) (
+(
     input logic                 clk,
     input logic                 rst_n,
     input logic                 enable,
+    input logic                 quiesce,
     input logic [MAX_RANKS-1:0] rank_cfg,
     input logic                 phymstr_en,
     input logic                 ctrlupd_en,
+    input logic [          7:0] ctrlupd_min,
+    input logic [         11:0] ctrlupd_max,
 
     // Run-time MR write
     input  logic                  mr_go,
@@ -29,24 +30,36 @@ module tdmc_phy_hs
     output logic     [MAX_RANKS-1:0] block,
     output logic     [MAX_RANKS-1:0] close,
 
-    input  logic dfi_phymstr_req,
-    output logic dfi_phymstr_ack,
-    input  logic dfi_phyupd_req,
-    output logic dfi_phyupd_ack,
-    output logic dfi_ctrlupd_req,
-    input  logic dfi_ctrlupd_ack,
-    output logic phymstr_active
+    // PHY mastership toward the refresh unit
+    output logic                 mstr_active,
+    output logic                 mstr_prep,
+    output logic [MAX_RANKS-1:0] mstr_sr,
+    output logic [          1:0] mstr_type,
+    input  logic                 mstr_ready,
+    output logic                 busy,
+
+    input  logic                 dfi_phymstr_req,
+    input  logic [MAX_RANKS-1:0] dfi_phymstr_cs_state,
+    input  logic                 dfi_phymstr_state_sel,
+    input  logic [          1:0] dfi_phymstr_type,
+    output logic                 dfi_phymstr_ack,
+    input  logic                 dfi_phyupd_req,
+    output logic                 dfi_phyupd_ack,
+    output logic                 dfi_ctrlupd_req,
+    input  logic                 dfi_ctrlupd_ack,
+    output logic                 phymstr_active
 );
 
   // ==========================================================================
   // States
   // ==========================================================================
-  localparam int unsigned CTRL_W = $clog2(CTRLUPD_MAX + 1);
+  localparam int unsigned CTRL_W = 12;
 
   typedef enum logic [3:0] {
     H_IDLE,
     H_UPD_WAIT,
     H_UPD_ACK,
+    H_MSTR_PREP,
     H_MSTR_WAIT,
     H_MSTR_ACK,
     H_CTRL_WAIT,
@@ -67,12 +80,24 @@ module tdmc_phy_hs
   logic                    all_closed;
   logic                    mr_closed;
   logic                    ctrl_timeout;
+  logic                    ctrl_min_met;
+  logic   [    CTRL_W-1:0] ctrl_min;
+  logic   [    CTRL_W-1:0] ctrl_max;
+  logic   [ MAX_RANKS-1:0] mstr_cs_q;
+  logic                    mstr_sel_q;
+  logic   [           1:0] mstr_type_q;
 
   assign all_closed = &(closed | ~rank_cfg);
-  assign mr_closed = &(closed | ~mr_ranks_q);
+  assign mr_closed  = &(closed | ~mr_ranks_q);
 
-  // A PHY that never acknowledges releases the controller after CTRLUPD_MAX
-  assign ctrl_timeout = (ctrl_count_q == CTRL_W'(CTRLUPD_MAX));
+  // The request is held for at least MIN cycles and given up after MAX
+  always_comb begin
+    ctrl_min = (ctrlupd_min == '0) ? CTRL_W'(1) : CTRL_W'(ctrlupd_min);
+    ctrl_max = (ctrlupd_max < ctrl_min) ? ctrl_min : ctrlupd_max;
+  end
+
+  assign ctrl_min_met = (ctrl_count_q + CTRL_W'(1) >= ctrl_min);
+  assign ctrl_timeout = (ctrl_count_q + CTRL_W'(1) >= ctrl_max);
 
   // ==========================================================================
   // Handshake sequencing
@@ -81,13 +106,14 @@ module tdmc_phy_hs
     state_d = state_q;
     unique case (state_q)
       H_IDLE: begin
-        if (dfi_phyupd_req) begin
+        // A held initialization start lets no new handshake begin
+        if (dfi_phyupd_req && !quiesce) begin
           state_d = H_UPD_WAIT;
-        end else if (dfi_phymstr_req && phymstr_en) begin
-          state_d = H_MSTR_WAIT;
+        end else if (dfi_phymstr_req && phymstr_en && !quiesce) begin
+          state_d = H_MSTR_PREP;
         end else if (mr_pending_q) begin
           state_d = H_MRW_CLOSE;
-        end else if (ctrl_pending_q) begin
+        end else if (ctrl_pending_q && !quiesce) begin
           state_d = H_CTRL_WAIT;
         end
       end
@@ -101,6 +127,13 @@ module tdmc_phy_hs
       H_UPD_ACK: begin
         if (!dfi_phyupd_req) begin
           state_d = H_IDLE;
+        end
+      end
+      H_MSTR_PREP: begin
+        if (!dfi_phymstr_req) begin
+          state_d = H_IDLE;
+        end else if (mstr_ready) begin
+          state_d = H_MSTR_WAIT;
         end
       end
       H_MSTR_WAIT: begin
@@ -121,7 +154,7 @@ module tdmc_phy_hs
         end
       end
       H_CTRL_REQ: begin
-        if (dfi_ctrlupd_ack || ctrl_timeout) begin
+        if ((ctrl_min_met && !dfi_ctrlupd_ack) || ctrl_timeout) begin
           state_d = H_CTRL_END;
         end
       end
@@ -161,6 +194,19 @@ module tdmc_phy_hs
       end else if (state_q == H_CTRL_WAIT) begin
         ctrl_pending_q <= 1'b0;
       end
+    end
+  end
+
+  // Rank state and type asked for, taken with the request
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mstr_cs_q   <= '0;
+      mstr_sel_q  <= 1'b0;
+      mstr_type_q <= '0;
+    end else if (state_q == H_IDLE) begin
+      mstr_cs_q   <= dfi_phymstr_cs_state;
+      mstr_sel_q  <= dfi_phymstr_state_sel;
+      mstr_type_q <= dfi_phymstr_type;
     end
   end
 
@@ -209,6 +255,9 @@ module tdmc_phy_hs
       H_UPD_WAIT, H_UPD_ACK, H_CTRL_WAIT, H_CTRL_REQ, H_CTRL_END: begin
         block = rank_cfg;
       end
+      H_MSTR_PREP: begin
+        block = rank_cfg;
+      end
       H_MSTR_WAIT, H_MSTR_ACK: begin
         block = rank_cfg;
         close = rank_cfg;
@@ -221,9 +270,18 @@ module tdmc_phy_hs
     endcase
   end
 
-  assign dfi_phyupd_ack  = (state_q == H_UPD_ACK);
+  assign dfi_phyupd_ack = (state_q == H_UPD_ACK);
   assign dfi_phymstr_ack = (state_q == H_MSTR_ACK);
   assign dfi_ctrlupd_req = (state_q == H_CTRL_REQ);
-  assign phymstr_active  = (state_q == H_MSTR_ACK);
+  assign phymstr_active = (state_q == H_MSTR_ACK);
+
+  assign mstr_prep = (state_q == H_MSTR_PREP);
+  assign mstr_active = (state_q == H_MSTR_PREP) || (state_q == H_MSTR_WAIT) ||
+                       (state_q == H_MSTR_ACK);
+  assign mstr_sr = (mstr_active && mstr_sel_q) ? (mstr_cs_q & rank_cfg) : '0;
+  assign mstr_type = mstr_type_q;
+
+  // Handshakes that an initialization start must not cut short
+  assign busy = (state_q != H_IDLE) && (state_q != H_MRW_CLOSE) && (state_q != H_MRW_ISSUE);
 
 endmodule

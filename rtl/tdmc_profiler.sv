@@ -11,6 +11,7 @@ module tdmc_profiler
            tdmc_wdata_if.buffer                       wdata,
            tdmc_rd_result_if.sink                     rd_result,
     input  logic                      [MAX_RANKS-1:0] rank_pending,
+    input  logic                      [MAX_RANKS-1:0] rank_sref,
     output logic                      [MAX_RANKS-1:0] hold,
     output prof_status_t                              status,
     output logic                                      done,
@@ -502,13 +503,37 @@ module tdmc_profiler
   assign compare_done = drain_q == $bits(drain_q)'(DRAIN_CYCLES);
 
   // ==========================================================================
+  // Run validity
+  // ==========================================================================
+  // The device refreshes itself in self-refresh, which only a PHY master
+  // request can force on an offline rank. A run that sees it in the hold
+  // phase is kept going but marked invalid, with one interrupt.
+  logic invalid_q;
+  logic invalid_set;
+
+  assign invalid_set = (phase_q == PH_HOLD) && rank_sref[rank_q] && !invalid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      invalid_q <= 1'b0;
+      invalid   <= 1'b0;
+    end else begin
+      invalid <= invalid_set;
+      if (phase_q == PH_DRAIN) begin
+        invalid_q <= 1'b0;
+      end else if (invalid_set) begin
+        invalid_q <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Status
   // ==========================================================================
-  assign status.busy  = phase_q != PH_IDLE && phase_q != PH_DONE;
-  assign status.done  = phase_q == PH_DONE;
-  assign status.invalid = 1'b0;
-  assign invalid = 1'b0;
-  assign status.phase = phase_q;
+  assign status.busy    = phase_q != PH_IDLE && phase_q != PH_DONE;
+  assign status.done    = phase_q == PH_DONE;
+  assign status.invalid = invalid_q;
+  assign status.phase   = phase_q;
 
   // ==========================================================================
   // Unused inputs

@@ -18,7 +18,21 @@ module tdmc_refresh
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                [MAX_RANKS-1:0] rank_sref,
     output logic                [MAX_RANKS-1:0] rank_pdown,
-    output logic                                zq_done
+    output logic                                zq_done,
+
+    // PHY mastership
+    input  logic                 mstr_active,
+    input  logic                 mstr_prep,
+    // Upper bits are unused when RANKS is below MAX_RANKS
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [MAX_RANKS-1:0] mstr_sr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [          1:0] mstr_type,
+    output logic                 mstr_ready,
+
+    // DRAM clock stop
+    input  logic                 clk_ready,
+    output logic [MAX_RANKS-1:0] clk_stop_ok
 );
 
   // ==========================================================================
@@ -105,6 +119,16 @@ module tdmc_refresh
     end
   end
 
+  // Refreshes pulled in ahead of a PHY mastership, one a T_REFI it may last
+  logic [3:0] mstr_credit;
+
+  always_comb begin
+    mstr_credit = csr.cfg.dfi.phymstr_max[mstr_type];
+    if (mstr_credit > 4'(POSTPONE_HW)) begin
+      mstr_credit = 4'(POSTPONE_HW);
+    end
+  end
+
   // ==========================================================================
   // ZQ prescaler
   // ==========================================================================
@@ -134,6 +158,7 @@ module tdmc_refresh
   logic    [MAX_RANKS-1:0] rank_close;
   logic    [MAX_RANKS-1:0] rank_in_ref;
   logic    [MAX_RANKS-1:0] rank_zq;
+  logic    [MAX_RANKS-1:0] rank_ready;
 
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
@@ -163,6 +188,9 @@ module tdmc_refresh
           .pd_idle       (csr.cfg.refresh.pd_idle),
           .sr_en         (csr.cfg.refresh.sr_en),
           .sr_idle       (csr.cfg.refresh.sr_idle),
+          .pd_clk_stop   (csr.cfg.refresh.pd_clk_stop),
+          .zq_limit      (csr.cfg.refresh.zq_limit),
+          .zq_guard      (csr.cfg.refresh.zq_guard),
           .kilo_tick     (kilo_tick),
           .pending       (maint.pending[r]),
           .top_pending   (maint.top_pending[r]),
@@ -171,6 +199,13 @@ module tdmc_refresh
           .hold          (prof_hold[r]),
           .offline       (csr.cfg.misc.rank_offline[r]),
           .partner_ref   (|(rank_in_ref & ~(MAX_RANKS'(1) << r))),
+          .mstr_active   (mstr_active),
+          .mstr_prep     (mstr_prep),
+          .mstr_sr       (mstr_sr[r]),
+          .mstr_credit   (mstr_credit),
+          .mstr_ready    (rank_ready[r]),
+          .clk_ready     (clk_ready),
+          .clk_stop_ok   (clk_stop_ok[r]),
           .issue_req     (rank_req[r]),
           .issue_op      (rank_op[r]),
           .gnt           (rank_gnt[r]),
@@ -190,6 +225,8 @@ module tdmc_refresh
       assign rank_sref[r]   = 1'b0;
       assign rank_pdown[r]  = 1'b0;
       assign rank_zq[r]     = 1'b0;
+      assign rank_ready[r]  = 1'b1;
+      assign clk_stop_ok[r] = 1'b1;
     end
   end
 
@@ -276,9 +313,11 @@ module tdmc_refresh
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      zq_done <= 1'b0;
+      zq_done    <= 1'b0;
+      mstr_ready <= 1'b0;
     end else begin
-      zq_done <= |rank_zq;
+      zq_done    <= |rank_zq;
+      mstr_ready <= &(rank_ready | ~rank_cfg) && mstr_prep;
     end
   end
 

@@ -25,6 +25,9 @@ module tdmc_refresh_rank
     input logic [      11:0] pd_idle,
     input logic              sr_en,
     input logic [      15:0] sr_idle,
+    input logic              pd_clk_stop,
+    input logic [      15:0] zq_limit,
+    input logic [      11:0] zq_guard,
     input logic              kilo_tick,
 
     // Rank status
@@ -35,6 +38,17 @@ module tdmc_refresh_rank
     input logic hold,
     input logic offline,
     input logic partner_ref,
+
+    // PHY mastership
+    input  logic       mstr_active,
+    input  logic       mstr_prep,
+    input  logic       mstr_sr,
+    input  logic [3:0] mstr_credit,
+    output logic       mstr_ready,
+
+    // DRAM clock stop
+    input  logic clk_ready,
+    output logic clk_stop_ok,
 
     // Command request toward the arbiter
     output logic    issue_req,
@@ -55,6 +69,7 @@ module tdmc_refresh_rank
   localparam int unsigned PULLIN_IDLE = 32;
   localparam int unsigned ZQ_GAP = 256;
   localparam int unsigned ZQ_GAP_W = 9;
+  localparam int unsigned GUARD_W = 12;
   localparam logic signed [DEBT_W-1:0] DEBT_MAX = {1'b0, {(DEBT_W - 1) {1'b1}}};
   localparam logic signed [DEBT_W-1:0] DEBT_MIN = {1'b1, {(DEBT_W - 1) {1'b0}}};
 
@@ -79,6 +94,10 @@ module tdmc_refresh_rank
   logic                       forced_q;
   logic                       forced_d;
   logic                       hold_missed_q;
+  logic                       pd_stop_q;
+  logic                       pd_stop_d;
+  logic                       mstr_entry_q;
+  logic                       mstr_entry_d;
 
   // ==========================================================================
   // Refresh interval and owed count
@@ -144,7 +163,10 @@ module tdmc_refresh_rank
   // ==========================================================================
   // Idle and ZQ timers
   // ==========================================================================
-  logic zq_due;
+  logic               zq_due;
+  logic [       15:0] zq_wait_q;
+  logic               zq_moved_q;
+  logic [GUARD_W-1:0] since_ref_q;
 
   assign zq_due = zq_en && (zq_interval != '0) && (zq_count_q >= zq_interval);
 
@@ -175,6 +197,61 @@ module tdmc_refresh_rank
   end
 
   // ==========================================================================
+  // ZQCS deferral limit
+  // ==========================================================================
+  logic        [REFI_W-1:0] refi_half;
+  logic signed [DEBT_W-1:0] postpone_less;
+  logic                     ref_soon;
+  logic                     near_ref;
+  logic                     zq_forced;
+  logic                     zq_force_go;
+
+  assign refi_half = refi_cycles >> 1;
+  assign postpone_less = postpone_s - DEBT_W'(1);
+
+  // The next tick may open the forced-refresh window
+  assign ref_soon = ref_en && ((debt_q >= postpone_less) || (gap_q >= postpone_limit - 4'd1));
+  assign near_ref = (since_ref_q < zq_guard) || (ref_soon && (refi_count_q < REFI_W'(zq_guard)));
+  assign zq_forced = zq_due && (zq_wait_q >= zq_limit);
+
+  // A limit that expires near a REF waits for the middle of an interval,
+  // so that a top-class read never pays for a ZQCS and a forced REF together
+  always_comb begin
+    if (zq_moved_q) begin
+      zq_force_go = zq_forced && ((refi_count_q == refi_half) ||
+                                  ((refi_count_q < refi_half) && !near_ref));
+    end else begin
+      zq_force_go = zq_forced && !near_ref;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      zq_wait_q   <= '0;
+      zq_moved_q  <= 1'b0;
+      since_ref_q <= '1;
+    end else begin
+      if (!zq_due || zq_issued) begin
+        zq_wait_q  <= '0;
+        zq_moved_q <= 1'b0;
+      end else begin
+        if (zq_wait_q != '1) begin
+          zq_wait_q <= zq_wait_q + 16'd1;
+        end
+        if (zq_forced && near_ref) begin
+          zq_moved_q <= 1'b1;
+        end
+      end
+
+      if (ref_grant) begin
+        since_ref_q <= '0;
+      end else if (since_ref_q != '1) begin
+        since_ref_q <= since_ref_q + GUARD_W'(1);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Start conditions
   // ==========================================================================
   logic force_start;
@@ -186,13 +263,17 @@ module tdmc_refresh_rank
   logic pd_want;
   logic ref_wake;
   logic pullin_drop;
+  logic mstr_ref_start;
+  logic mstr_sre_start;
+  logic credit_short;
+  logic signed [DEBT_W-1:0] credit_s;
 
   assign force_start = window_open && !hold && (!top_pending || last_moment);
   assign due_start = ref_en && !hold && owed && !pending;
   assign join_start = ref_en && !hold && owed && partner_ref && !top_pending;
   assign pullin_start = ref_en && !hold && (debt_q > -pullin_s) && !pending &&
                         (idle_q >= IDLE_W'(PULLIN_IDLE));
-  assign zq_start = zq_due && !top_pending && (zq_gap_q == '0) && !window_open;
+  assign zq_start = zq_due && (!top_pending || zq_force_go) && (zq_gap_q == '0) && !window_open;
   assign sr_want      = sr_en && !hold && !offline && !pending && (debt_q <= 0) && !last_moment &&
                         (idle_q[IDLE_W-1:8] >= sr_idle);
   assign pd_want = pd_en && !pending && (idle_q >= IDLE_W'(pd_idle));
@@ -200,18 +281,38 @@ module tdmc_refresh_rank
 
   // A pulled-in REF still waiting for its grant is given up when traffic
   // arrives, because it would otherwise hold the rank for up to two tRFC.
-  assign pullin_drop = (op_q == MNT_REF) && pending && !owed && !window_open;
+  assign pullin_drop = (op_q == MNT_REF) && pending && !owed && !window_open && !mstr_active;
+
+  // A PHY master request is prepared for by paying every owed refresh and,
+  // for a rank that stays out of self-refresh, pulling in its credit
+  assign credit_s = DEBT_W'(signed'({1'b0, mstr_credit}));
+  assign credit_short = (debt_q > -credit_s);
+  assign mstr_ref_start = mstr_prep && ref_en && !hold && (mstr_sr ? owed : credit_short);
+  assign mstr_sre_start = mstr_prep && mstr_sr && !mstr_ref_start;
 
   // ==========================================================================
   // Rank state
   // ==========================================================================
   always_comb begin
-    state_d  = state_q;
-    op_d     = op_q;
-    forced_d = forced_q;
+    state_d      = state_q;
+    op_d         = op_q;
+    forced_d     = forced_q;
+    pd_stop_d    = pd_stop_q;
+    mstr_entry_d = mstr_entry_q;
     unique case (state_q)
       ST_IDLE: begin
-        if (force_start || due_start || join_start) begin
+        // Nothing but the preparation starts while the PHY is master
+        if (mstr_active) begin
+          if (mstr_ref_start) begin
+            state_d  = ST_CLOSE;
+            op_d     = MNT_REF;
+            forced_d = 1'b0;
+          end else if (mstr_sre_start) begin
+            state_d      = ST_CLOSE;
+            op_d         = MNT_SRE;
+            mstr_entry_d = 1'b1;
+          end
+        end else if (force_start || due_start || join_start) begin
           state_d  = ST_CLOSE;
           op_d     = MNT_REF;
           forced_d = force_start && !due_start;
@@ -226,8 +327,10 @@ module tdmc_refresh_rank
           op_d     = MNT_REF;
           forced_d = 1'b0;
         end else if (pd_want) begin
-          state_d = ST_ISSUE;
-          op_d    = MNT_PDE;
+          // Clock stop needs precharge power-down, so the rank is closed first
+          state_d   = pd_clk_stop ? ST_CLOSE : ST_ISSUE;
+          op_d      = MNT_PDE;
+          pd_stop_d = pd_clk_stop;
         end
       end
       ST_CLOSE: begin
@@ -248,16 +351,23 @@ module tdmc_refresh_rank
             MNT_SRE: state_d = ST_SR;
             default: state_d = ST_IDLE;
           endcase
+          if (op_q == MNT_SRX) begin
+            mstr_entry_d = 1'b0;
+          end
         end
       end
       ST_PD: begin
-        if (pending || ref_wake || zq_start || sr_want || !pd_en) begin
+        if (pending || ref_wake || zq_start || sr_want || !pd_en || mstr_prep) begin
           state_d = ST_ISSUE;
           op_d    = MNT_PDX;
         end
       end
       ST_SR: begin
-        if (pending || !sr_en || hold || offline) begin
+        // A rank taken into self-refresh for the PHY stays there until the
+        // request drops, whatever its own timers or the profiler say
+        if (mstr_active && mstr_sr) begin
+          state_d = ST_SR;
+        end else if (pending || !sr_en || hold || offline || mstr_entry_q || mstr_prep) begin
           state_d = ST_ISSUE;
           op_d    = MNT_SRX;
         end
@@ -268,28 +378,37 @@ module tdmc_refresh_rank
 
   always_ff @(posedge clk) begin
     if (!rst_n || !enable) begin
-      state_q  <= ST_IDLE;
-      op_q     <= MNT_NOP;
-      forced_q <= 1'b0;
+      state_q      <= ST_IDLE;
+      op_q         <= MNT_NOP;
+      forced_q     <= 1'b0;
+      pd_stop_q    <= 1'b0;
+      mstr_entry_q <= 1'b0;
     end else begin
-      state_q  <= state_d;
-      op_q     <= op_d;
-      forced_q <= forced_d;
+      state_q      <= state_d;
+      op_q         <= op_d;
+      forced_q     <= forced_d;
+      pd_stop_q    <= pd_stop_d;
+      mstr_entry_q <= mstr_entry_d;
     end
   end
 
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign issue_req = (state_q == ST_ISSUE);
+  // SRX and PDX wait until the clock has run for tCKSRX
+  assign issue_req = (state_q == ST_ISSUE) &&
+                     (clk_ready || ((op_q != MNT_SRX) && (op_q != MNT_PDX)));
   assign issue_op = op_q;
   assign block = (state_q != ST_IDLE);
   assign close      = ((state_q == ST_CLOSE) || (state_q == ST_ISSUE)) &&
-                      ((op_q == MNT_REF) || (op_q == MNT_ZQCS) || (op_q == MNT_SRE));
+                      ((op_q == MNT_REF) || (op_q == MNT_ZQCS) || (op_q == MNT_SRE) ||
+                       ((op_q == MNT_PDE) && pd_stop_q));
   assign in_forced_ref = ((state_q == ST_CLOSE) || (state_q == ST_ISSUE)) && (op_q == MNT_REF) &&
                          forced_q;
   assign sref = (state_q == ST_SR) || ((state_q == ST_ISSUE) && (op_q == MNT_SRX));
   assign pdown = (state_q == ST_PD) || ((state_q == ST_ISSUE) && (op_q == MNT_PDX));
   assign zq_issued = gnt && (state_q == ST_ISSUE) && (op_q == MNT_ZQCS);
+  assign clk_stop_ok = (state_q == ST_SR) || ((state_q == ST_PD) && pd_stop_q);
+  assign mstr_ready = mstr_sr ? (state_q == ST_SR) : ((state_q == ST_IDLE) && !mstr_ref_start);
 
 endmodule

@@ -91,7 +91,8 @@ module tdmc_scrub
 
   assign enabled   = csr.cfg.misc.scrub_en && init_done;
   assign due       = {1'b0, count_q} + 1'b1 >= {1'b0, csr.cfg.misc.scrub_interval};
-  assign raise     = enabled && due && have_free && !req_valid_q;
+  // A new request may follow in the cycle admission takes the previous one
+  assign raise     = enabled && due && have_free && (!req_valid_q || handshake);
   assign handshake = req_valid_q && req.ready;
 
   always_ff @(posedge clk) begin

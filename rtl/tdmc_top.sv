@@ -164,6 +164,13 @@ module tdmc_top
   logic                                     scrub_pass_done;
   logic                                     prof_done;
   logic                                     prof_invalid;
+  logic                                     mstr_active;
+  logic                                     mstr_prep;
+  logic         [            MAX_RANKS-1:0] mstr_sr;
+  logic         [                      1:0] mstr_type;
+  logic                                     mstr_ready;
+  logic         [            MAX_RANKS-1:0] clk_stop_ok;
+  logic                                     clk_ready;
 
   logic         [           DFI_PHASES-1:0] wr_phase_en;
   logic         [DFI_PHASES*DFI_DATA_W-1:0] wr_phase_data;
@@ -321,16 +328,23 @@ module tdmc_top
   tdmc_refresh #(
       .RANKS(RANKS)
   ) u_refresh (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .csr       (csr_bus.unit),
-      .cmd       (cmd.sink),
-      .maint     (maint_ref.source),
-      .init_done (init_done),
-      .prof_hold (prof_hold),
-      .rank_sref (rank_sref),
-      .rank_pdown(rank_pdown),
-      .zq_done   (zq_done)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .csr        (csr_bus.unit),
+      .cmd        (cmd.sink),
+      .maint      (maint_ref.source),
+      .init_done  (init_done),
+      .prof_hold  (prof_hold),
+      .rank_sref  (rank_sref),
+      .rank_pdown (rank_pdown),
+      .zq_done    (zq_done),
+      .mstr_active(mstr_active),
+      .mstr_prep  (mstr_prep),
+      .mstr_sr    (mstr_sr),
+      .mstr_type  (mstr_type),
+      .mstr_ready (mstr_ready),
+      .clk_ready  (clk_ready),
+      .clk_stop_ok(clk_stop_ok)
   );
 
   // ==========================================================================
@@ -352,6 +366,11 @@ module tdmc_top
       .init_error           (init_error),
       .mr_busy              (mr_busy),
       .phymstr_active       (phymstr_active),
+      .mstr_active          (mstr_active),
+      .mstr_prep            (mstr_prep),
+      .mstr_sr              (mstr_sr),
+      .mstr_type            (mstr_type),
+      .mstr_ready           (mstr_ready),
       .dfi_init_start       (dfi_init_start),
       .dfi_init_complete    (dfi_init_complete),
       .dfi_phymstr_req      (dfi_phymstr_req),
@@ -419,6 +438,8 @@ module tdmc_top
       .csr                 (csr_bus.unit),
       .cmd                 (cmd.sink),
       .dram_reset_n        (dram_reset_n),
+      .clk_stop_ok         (clk_stop_ok),
+      .clk_ready           (clk_ready),
       .wr_en               (wr_phase_en),
       .wr_data             (wr_phase_data),
       .wr_mask             (wr_phase_mask),
@@ -483,6 +504,7 @@ module tdmc_top
       .wdata       (prof_wdata.buffer),
       .rd_result   (rd_result.sink),
       .rank_pending(rank_pending),
+      .rank_sref   (rank_sref),
       .hold        (prof_hold),
       .status      (prof_status),
       .done        (prof_done),

@@ -25,6 +25,7 @@ module tdmc_init_chk
     input logic                     dfi_phyupd_ack,
     input logic                     dfi_ctrlupd_req,
     input logic                     dfi_ctrlupd_ack,
+    input logic                     ctrlupd_min_met,
     input logic                     ctrlupd_timeout
 );
 
@@ -72,7 +73,7 @@ module tdmc_init_chk
   else $error("phyupd_ack with the data bus busy");
 
   a_phyupd_ack_held :
-  assert property (@(posedge clk) disable iff (!rst_n || start)
+  assert property (@(posedge clk) disable iff (!rst_n)
     dfi_phyupd_ack && dfi_phyupd_req |=> dfi_phyupd_ack)
   else $error("phyupd_ack dropped while requested");
 
@@ -88,6 +89,11 @@ module tdmc_init_chk
   ))
   else $error("phymstr_ack with a bank open or the bus busy");
 
+  a_phymstr_ack_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dfi_phymstr_ack && dfi_phymstr_req |=> dfi_phymstr_ack)
+  else $error("phymstr_ack dropped while requested");
+
   a_phymstr_blocked :
   assert property (@(posedge clk) disable iff (!rst_n)
     dfi_phymstr_ack |-> ((rank_cfg & ~block) == '0))
@@ -96,10 +102,20 @@ module tdmc_init_chk
   // ==========================================================================
   // Controller update
   // ==========================================================================
-  a_ctrlupd_held :
-  assert property (@(posedge clk) disable iff (!rst_n || start)
-    dfi_ctrlupd_req && !dfi_ctrlupd_ack && !ctrlupd_timeout |=> dfi_ctrlupd_req)
-  else $error("ctrlupd_req dropped before its acknowledge");
+  a_ctrlupd_min :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dfi_ctrlupd_req && !ctrlupd_min_met |=> dfi_ctrlupd_req)
+  else $error("ctrlupd_req dropped before DFI_CTRLUPD.MIN cycles");
+
+  a_ctrlupd_ack_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dfi_ctrlupd_req && dfi_ctrlupd_ack && !ctrlupd_timeout |=> dfi_ctrlupd_req)
+  else $error("ctrlupd_req dropped while acknowledged");
+
+  a_ctrlupd_max :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dfi_ctrlupd_req && ctrlupd_timeout |=> !dfi_ctrlupd_req)
+  else $error("ctrlupd_req held past DFI_CTRLUPD.MAX cycles");
 
   a_ctrlupd_idle :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(dfi_ctrlupd_req) |-> $past(bus_idle))

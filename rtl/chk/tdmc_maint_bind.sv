@@ -27,7 +27,7 @@ bind tdmc_refresh_rank tdmc_maint_chk #(
 bind tdmc_init tdmc_init_chk u_init_chk (
     .clk              (clk),
     .rst_n            (rst_n),
-    .start            (csr.cmd.init_start),
+    .start            (start_go),
     .bus_idle         (bus_idle),
     .rank_cfg         (rank_cfg),
     .closed           (maint.closed),
@@ -46,5 +46,6 @@ bind tdmc_init tdmc_init_chk u_init_chk (
     .dfi_phyupd_ack   (dfi_phyupd_ack),
     .dfi_ctrlupd_req  (dfi_ctrlupd_req),
     .dfi_ctrlupd_ack  (dfi_ctrlupd_ack),
+    .ctrlupd_min_met  (u_hs.ctrl_min_met),
     .ctrlupd_timeout  (u_hs.ctrl_timeout)
 );

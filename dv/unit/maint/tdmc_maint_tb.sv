@@ -84,6 +84,16 @@ module tdmc_maint_tb;
   logic                             dfi_init_start;
   logic                             dfi_init_complete;
   logic                             dfi_phymstr_req;
+  logic [            MAX_RANKS-1:0] dfi_phymstr_cs_state;
+  logic                             dfi_phymstr_state_sel;
+  logic [                      1:0] dfi_phymstr_type;
+  logic                             mstr_active;
+  logic                             mstr_prep;
+  logic [            MAX_RANKS-1:0] mstr_sr;
+  logic [                      1:0] mstr_type;
+  logic                             mstr_ready;
+  logic [            MAX_RANKS-1:0] clk_stop_ok;
+  logic                             clk_ready;
   logic                             dfi_phymstr_ack;
   logic                             dfi_phyupd_req;
   logic                             dfi_phyupd_ack;
@@ -124,8 +134,15 @@ module tdmc_maint_tb;
       .init_done (init_done),
       .prof_hold (prof_hold),
       .rank_sref (rank_sref),
-      .rank_pdown(rank_pdown),
-      .zq_done   (zq_done)
+      .rank_pdown (rank_pdown),
+      .zq_done    (zq_done),
+      .mstr_active(mstr_active),
+      .mstr_prep  (mstr_prep),
+      .mstr_sr    (mstr_sr),
+      .mstr_type  (mstr_type),
+      .mstr_ready (mstr_ready),
+      .clk_ready  (clk_ready),
+      .clk_stop_ok(clk_stop_ok)
   );
 
   tdmc_init #(
@@ -144,12 +161,17 @@ module tdmc_maint_tb;
       .init_error           (init_error),
       .mr_busy              (mr_busy),
       .phymstr_active       (phymstr_active),
+      .mstr_active          (mstr_active),
+      .mstr_prep            (mstr_prep),
+      .mstr_sr              (mstr_sr),
+      .mstr_type            (mstr_type),
+      .mstr_ready           (mstr_ready),
       .dfi_init_start       (dfi_init_start),
       .dfi_init_complete    (dfi_init_complete),
       .dfi_phymstr_req      (dfi_phymstr_req),
-      .dfi_phymstr_cs_state ('0),
-      .dfi_phymstr_state_sel(1'b0),
-      .dfi_phymstr_type     (2'd0),
+      .dfi_phymstr_cs_state (dfi_phymstr_cs_state),
+      .dfi_phymstr_state_sel(dfi_phymstr_state_sel),
+      .dfi_phymstr_type     (dfi_phymstr_type),
       .dfi_phymstr_ack      (dfi_phymstr_ack),
       .dfi_phyupd_req       (dfi_phyupd_req),
       .dfi_phyupd_type      (2'd0),
@@ -166,6 +188,8 @@ module tdmc_maint_tb;
       .csr                 (csr_bus.unit),
       .cmd                 (cmd.sink),
       .dram_reset_n        (dram_reset_n),
+      .clk_stop_ok         (clk_stop_ok),
+      .clk_ready           (clk_ready),
       .wr_en               (wr_en),
       .wr_data             (wr_data),
       .wr_mask             (wr_mask),
@@ -198,6 +222,7 @@ module tdmc_maint_tb;
   int phy_init_delay = 20;
   bit phy_init_never = 1'b0;
   int ctrlupd_ack_delay = 5;
+  int ctrlupd_ack_len = 20;
 
   // ==========================================================================
   // Scheduler stand-in
@@ -479,8 +504,12 @@ module tdmc_maint_tb;
       if (!dfi_init_start) init_start_t = cyc;
       dfi_init_complete <= dfi_init_start && !phy_init_never &&
                            (cyc - init_start_t >= phy_init_delay);
+      // The acknowledge falls after ctrlupd_ack_len cycles, as DFI requires
+      // before tctrlupd_max, or never rises when ctrlupd_ack_delay is negative
       if (!dfi_ctrlupd_req) ctrl_t = cyc;
-      dfi_ctrlupd_ack <= dfi_ctrlupd_req && (cyc - ctrl_t >= ctrlupd_ack_delay);
+      dfi_ctrlupd_ack <= dfi_ctrlupd_req && ctrlupd_ack_delay >= 0 &&
+                         (cyc - ctrl_t >= ctrlupd_ack_delay) &&
+                         (cyc - ctrl_t < ctrlupd_ack_delay + ctrlupd_ack_len);
     end
   end
 

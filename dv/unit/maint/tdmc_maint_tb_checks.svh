@@ -587,6 +587,17 @@
   bit prev_phyupd_req = 1'b0;
   bit prev_phymstr_req = 1'b0;
   int ctrl_wait = 0;
+  int ctrl_len = 0;
+  int last_ctrl_len = 0;
+  int ctrl_acked = 0;
+
+  function automatic int ctrl_min_eff();
+    return (cfg.dfi.ctrlupd_min == 0) ? 1 : int'(cfg.dfi.ctrlupd_min);
+  endfunction
+
+  function automatic int ctrl_max_eff();
+    return (int'(cfg.dfi.ctrlupd_max) < ctrl_min_eff()) ? ctrl_min_eff() : int'(cfg.dfi.ctrlupd_max);
+  endfunction
 
   task automatic check_handshakes();
     if (rst_n && prev_rst_n) begin
@@ -619,8 +630,17 @@
         `CHECK(cfg.dfi.ctrlupd_en && ctrlupd_total <= zq_total, "ctrlupd_req without a ZQCS")
       end
       if (dfi_ctrlupd_req && prev_ctrlupd_req) `CHECK(!pin_cas, "CAS during a controller update")
-      if (prev_ctrlupd_req && !prev_ctrlupd_ack) `CHECK(dfi_ctrlupd_req, "ctrlupd_req dropped before ack")
-      if (prev_ctrlupd_ack && prev_ctrlupd_req) `CHECK(!dfi_ctrlupd_req, "ctrlupd_req held after ack")
+      // The request ends after MIN' cycles with the acknowledge low, or at MAX'
+      if (prev_ctrlupd_req) begin
+        bit may_end;
+        may_end = (ctrl_len >= ctrl_min_eff() && !prev_ctrlupd_ack) || ctrl_len >= ctrl_max_eff();
+        `CHECK(dfi_ctrlupd_req == !may_end,
+               $sformatf("ctrlupd_req after %0d cycles (ack %0d)", ctrl_len, prev_ctrlupd_ack))
+        if (!dfi_ctrlupd_req) last_ctrl_len = ctrl_len;
+      end
+      if (dfi_ctrlupd_ack) `CHECK(dfi_ctrlupd_req || prev_ctrlupd_req, "ctrlupd_ack without a request")
+      if (dfi_ctrlupd_ack && !prev_ctrlupd_ack) ctrl_acked++;
+      ctrl_len = dfi_ctrlupd_req ? ctrl_len + 1 : 0;
       if (cfg.dfi.ctrlupd_en && ctrlupd_total < zq_total && !dfi_ctrlupd_req) ctrl_wait++;
       else ctrl_wait = 0;
       `CHECK(ctrl_wait < 200, "no controller update after a ZQCS")

@@ -38,6 +38,15 @@
     c.dfi.odt_wr_map  = '{2'b11, 2'b01};
     c.dfi.odt_rd_map  = '{2'b01, 2'b10};
     c.dfi.phyupd_resp = 12'd4;
+
+    // Register reset values
+    c.timing.t_cksre       = 8'd16;
+    c.timing.t_cksrx       = 8'd16;
+    c.dfi.ctrlupd_min      = 8'd16;
+    c.dfi.ctrlupd_max      = 12'd1023;
+    c.dfi.phymstr_max      = '{4'd8, 4'd4, 4'd2, 4'd1};
+    c.refresh.zq_limit     = 16'd4096;
+    c.refresh.zq_guard     = 12'd512;
     return c;
   endfunction
 
@@ -111,6 +120,9 @@
     ccmd = '0;
     prof_hold = '0;
     dfi_phymstr_req = 1'b0;
+    dfi_phymstr_cs_state = '0;
+    dfi_phymstr_state_sel = 1'b0;
+    dfi_phymstr_type = '0;
     dfi_phyupd_req = 1'b0;
     for (int r = 0; r < RANKS; r++) begin
       traffic[r] = 1'b0;
