@@ -714,7 +714,8 @@ their refreshes are issued in one window. The interval counter starts when
 initialization completes, with the first tick ``T_REFI/4 - 1`` cycles later,
 and restarts at self-refresh exit, which also clears the pulled-in credit. A
 rank's forced-refresh window opens when it owes POSTPONE_MAX refreshes (a value
-of 0 counts as 1), one T_REFI before the limit. The rank is then blocked for
+of 0 counts as 1), or when POSTPONE_MAX refresh ticks have passed since its last
+REF, one T_REFI before the limit. The rank is then blocked for
 new ACT and CAS as soon as no top-class request is waiting for it, or at the
 last moment that still lets the precharge and REF meet the limit, and REF is
 issued as soon as its banks are closed. A busy rank that owes a refresh and has
@@ -725,13 +726,15 @@ ZQCS is issued per rank every ZQ_INTERVAL x 1024 cycles with the rank
 precharged. The interval is counted in
 units of 1024 cycles from the end of initialization, so the first ZQCS follows
 initialization by at least ZQ_INTERVAL x 1024 cycles and each later one follows
-the previous by at least (ZQ_INTERVAL - 1) x 1024 cycles. It is skipped inside a
-forced-refresh window and issued no sooner than 256 cycles after a forced REF.
+the previous by at least (ZQ_INTERVAL - 1) x 1024 cycles. It is issued no
+sooner than 256 cycles after a forced REF, and unless it is forced (below) it is
+skipped inside a forced-refresh window.
 
 A due ZQCS is deferred while a top-class request targets the rank, for at most
 ZQ_LIMIT.LIMIT cycles counted from the cycle it became due. It is then forced:
 the rank is blocked and precharged as for a forced refresh, whatever requests
-wait. Because ZQCS has no device deadline, a forced ZQCS is kept clear of the
+wait, and inside a forced-refresh window too. A REF that the window forces at
+once still goes first. Because ZQCS has no device deadline, a forced ZQCS is kept clear of the
 rank's refreshes, to avoid adding its cost to the cost of a forced REF. The
 guard spans are the ZQ_LIMIT.GUARD cycles after a REF of the rank and the
 ZQ_LIMIT.GUARD cycles before a tick at which the rank will owe POSTPONE_MAX
@@ -747,7 +750,8 @@ A rank idle for PD_IDLE cycles enters power-down and one idle for SR_IDLE x 256
 cycles enters self-refresh, after any postponed refreshes have been issued. A
 request to a rank in a low-power state wakes it, and the controller waits tXP,
 or tXS and tXSDLL. A rank taken offline for profiling never enters
-self-refresh on its idle timer. With CTRL.PD_CLK_STOP set, power-down entry
+self-refresh on its idle timer. A rank that a run-time MR write targets is
+woken for it. With CTRL.PD_CLK_STOP set, power-down entry
 first precharges the rank, so every power-down is precharge power-down.
 
 The DRAM clock is shared by the ranks. ``dfi_dram_clk_disable`` is driven alike
@@ -845,16 +849,18 @@ high. A request that drops before its acknowledge ends the preparation.
        enters self-refresh with its refreshes still owed.
    * - any other
      - Every owed refresh is issued, and refreshes are pulled in until the
-       rank is ``P = min(PHYMSTR_MAX[type], 8)`` ahead, whatever PULLIN_MAX
-       says. A rank in power-down or self-refresh is woken first. A rank held
-       by the profiler gets no refresh.
+       rank is ``P = min(PHYMSTR_MAX[type], 8)`` ahead and has had a REF
+       since its latest refresh tick, whatever PULLIN_MAX says. A rank in
+       power-down or self-refresh is woken first. A rank held by the profiler
+       gets no refresh.
 
 Bit ``r`` of ``dfi_phymstr_cs_state`` names rank ``r``. Refresh ticks
 keep counting while the PHY owns the bus, and a mastership of at most
 ``PHYMSTR_MAX[type] x T_REFI`` ends with no rank owing more than one refresh
 beyond the ticks between its last pulled-in REF and the acknowledge. Across a
 mastership the refresh gap limit of the section above becomes
-``(P + 1) x T_REFI`` plus the acknowledge latency. The PHY's response limit
+``max(POSTPONE_MAX + 1, P + 1) x T_REFI`` plus the acknowledge latency, counted
+from the last REF before the acknowledge to the first REF after the release. The PHY's response limit
 (tphymstr_resp) must allow, before the acknowledge, the precharge of every rank
 and up to ``POSTPONE_MAX + P`` refreshes of each rank, each taking tRFC.
 

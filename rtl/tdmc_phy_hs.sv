@@ -113,7 +113,7 @@ module tdmc_phy_hs
           state_d = H_MSTR_PREP;
         end else if (mr_pending_q) begin
           state_d = H_MRW_CLOSE;
-        end else if (ctrl_pending_q && !quiesce) begin
+        end else if (ctrl_pending_q && ctrlupd_en && !quiesce) begin
           state_d = H_CTRL_WAIT;
         end
       end
@@ -149,7 +149,9 @@ module tdmc_phy_hs
         end
       end
       H_CTRL_WAIT: begin
-        if (bus_idle) begin
+        if (!ctrlupd_en) begin
+          state_d = H_IDLE;
+        end else if (bus_idle) begin
           state_d = H_CTRL_REQ;
         end
       end
@@ -191,7 +193,7 @@ module tdmc_phy_hs
       end
       if (zq_done && ctrlupd_en) begin
         ctrl_pending_q <= 1'b1;
-      end else if (state_q == H_CTRL_WAIT) begin
+      end else if ((state_q == H_CTRL_WAIT) || !ctrlupd_en) begin
         ctrl_pending_q <= 1'b0;
       end
     end

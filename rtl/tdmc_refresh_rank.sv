@@ -188,7 +188,8 @@ module tdmc_refresh_rank
         zq_count_q <= zq_count_q + 16'd1;
       end
 
-      if (ref_grant && forced_q) begin
+      // A joined REF that reaches the pins inside its own window counts as forced
+      if (ref_grant && (forced_q || window_open)) begin
         zq_gap_q <= ZQ_GAP_W'(ZQ_GAP - 1);
       end else if (zq_gap_q != '0) begin
         zq_gap_q <= zq_gap_q - ZQ_GAP_W'(1);
@@ -263,6 +264,7 @@ module tdmc_refresh_rank
   logic pd_want;
   logic ref_wake;
   logic pullin_drop;
+  logic pd_drop;
   logic mstr_ref_start;
   logic mstr_sre_start;
   logic credit_short;
@@ -273,7 +275,9 @@ module tdmc_refresh_rank
   assign join_start = ref_en && !hold && owed && partner_ref && !top_pending;
   assign pullin_start = ref_en && !hold && (debt_q > -pullin_s) && !pending &&
                         (idle_q >= IDLE_W'(PULLIN_IDLE));
-  assign zq_start = zq_due && (!top_pending || zq_force_go) && (zq_gap_q == '0) && !window_open;
+  // A forced ZQCS may run inside a forced-refresh window, because under a
+  // constant top-class stream the window stays open for most of every interval
+  assign zq_start = zq_due && (zq_gap_q == '0) && ((!top_pending && !window_open) || zq_force_go);
   assign sr_want      = sr_en && !hold && !offline && !pending && (debt_q <= 0) && !last_moment &&
                         (idle_q[IDLE_W-1:8] >= sr_idle);
   assign pd_want = pd_en && !pending && (idle_q >= IDLE_W'(pd_idle));
@@ -283,11 +287,18 @@ module tdmc_refresh_rank
   // arrives, because it would otherwise hold the rank for up to two tRFC.
   assign pullin_drop = (op_q == MNT_REF) && pending && !owed && !window_open && !mstr_active;
 
+  // A power-down entry not yet granted is given up when a request arrives
+  assign pd_drop = (op_q == MNT_PDE) && pending;
+
   // A PHY master request is prepared for by paying every owed refresh and,
   // for a rank that stays out of self-refresh, pulling in its credit
   assign credit_s = DEBT_W'(signed'({1'b0, mstr_credit}));
   assign credit_short = (debt_q > -credit_s);
-  assign mstr_ref_start = mstr_prep && ref_en && !hold && (mstr_sr ? owed : credit_short);
+  // A rank that stays out is also refreshed after its latest tick, so the
+  // gap across the mastership starts near zero. Its debt is then at least
+  // eight below the ticks, never past the pull-in limit of DDR4.
+  assign mstr_ref_start = mstr_prep && ref_en && !hold &&
+                          (mstr_sr ? owed : (credit_short || (gap_q != '0)));
   assign mstr_sre_start = mstr_prep && mstr_sr && !mstr_ref_start;
 
   // ==========================================================================
@@ -334,7 +345,7 @@ module tdmc_refresh_rank
         end
       end
       ST_CLOSE: begin
-        if ((hold && (op_q == MNT_REF)) || pullin_drop) begin
+        if ((hold && (op_q == MNT_REF)) || pullin_drop || pd_drop) begin
           state_d = ST_IDLE;
         end else if (closed) begin
           state_d = ST_ISSUE;
@@ -343,7 +354,7 @@ module tdmc_refresh_rank
       ST_ISSUE: begin
         // A REF not yet granted is given up when the profiler hold starts
         // or when a pulled-in REF meets traffic
-        if (((hold && (op_q == MNT_REF)) || pullin_drop) && !gnt) begin
+        if (((hold && (op_q == MNT_REF)) || pullin_drop || pd_drop) && !gnt) begin
           state_d = ST_IDLE;
         end else if (gnt) begin
           unique case (op_q)
@@ -357,7 +368,9 @@ module tdmc_refresh_rank
         end
       end
       ST_PD: begin
-        if (pending || ref_wake || zq_start || sr_want || !pd_en || mstr_prep) begin
+        // A change of PD_CLK_STOP takes effect by leaving and entering again
+        if (pending || ref_wake || zq_start || sr_want || !pd_en || mstr_prep ||
+            (pd_clk_stop != pd_stop_q)) begin
           state_d = ST_ISSUE;
           op_d    = MNT_PDX;
         end

@@ -88,8 +88,10 @@ module tdmc_sched_maint
   // sources drop req in that cycle. A refresh request withdrawn in its pick
   // cycle still receives the grant one cycle later. A refresh command waits
   // while initialization holds one of its ranks closed, because the PHY or
-  // an MR write owns that rank until close drops.
-  assign ref_held = |(maint_init.close & maint_ref.cmd.rank_mask & RANK_MASK);
+  // an MR write owns that rank until close drops. Power-down and
+  // self-refresh exits still go, so that an MR write can wake its rank.
+  assign ref_held = |(maint_init.close & maint_ref.cmd.rank_mask & RANK_MASK) &&
+                    (maint_ref.cmd.op != MNT_PDX) && (maint_ref.cmd.op != MNT_SRX);
 
   assign init_go = maint_init.req && !init_granted && cmd_ok(
       maint_init.cmd.rank_mask, maint_init.cmd.op, mnt_ok
@@ -148,7 +150,9 @@ module tdmc_sched_maint
   assign maint_init.closed      = closed;
   assign maint_ref.closed       = closed;
   assign maint_init.pending     = pending;
-  assign maint_ref.pending      = pending;
+  // A rank that initialization closes counts as wanted, so it leaves or
+  // stays out of power-down and self-refresh
+  assign maint_ref.pending      = pending | (maint_init.close & RANK_MASK);
   assign maint_init.top_pending = top_pending;
   assign maint_ref.top_pending  = top_pending;
   assign rank_pending           = pending;

@@ -21,7 +21,10 @@ bind tdmc_refresh_rank tdmc_maint_chk #(
     .close         (close),
     .issue_req     (issue_req),
     .issue_op      (issue_op),
-    .gnt           (gnt)
+    .gnt           (gnt),
+    .mstr_active   (mstr_active),
+    .mstr_sr       (mstr_sr),
+    .zq_force_go   (zq_force_go)
 );
 
 bind tdmc_init tdmc_init_chk u_init_chk (

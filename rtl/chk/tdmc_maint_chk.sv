@@ -23,7 +23,10 @@ module tdmc_maint_chk
     input logic                     close,
     input logic                     issue_req,
     input mnt_op_e                  issue_op,
-    input logic                     gnt
+    input logic                     gnt,
+    input logic                     mstr_active,
+    input logic                     mstr_sr,
+    input logic                     zq_force_go
 );
 
   logic signed [DEBT_W-1:0] postpone_s;
@@ -31,6 +34,22 @@ module tdmc_maint_chk
 
   assign postpone_s = DEBT_W'(signed'({1'b0, postpone_limit}));
   assign pullin_s   = DEBT_W'(signed'({1'b0, pullin_limit}));
+
+  // A PHY mastership pulls in past PULLIN_MAX and may stretch the gap until
+  // the first REF after it
+  localparam logic signed [DEBT_W-1:0] MSTR_PULL_MIN = DEBT_W'(-8);
+
+  logic mstr_since_ref;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      mstr_since_ref <= 1'b0;
+    end else if (mstr_active) begin
+      mstr_since_ref <= 1'b1;
+    end else if (gnt && issue_op == MNT_REF) begin
+      mstr_since_ref <= 1'b0;
+    end
+  end
 
   // ==========================================================================
   // Refresh interval bookkeeping
@@ -42,11 +61,12 @@ module tdmc_maint_chk
 
   a_gap_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !enable || !ref_en)
-    !hold |-> (gap <= postpone_limit))
+    !hold && !mstr_since_ref |-> (gap <= postpone_limit))
   else $error("refresh gap past the postponement limit");
 
   a_pullin_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || !enable || !ref_en) debt >= -pullin_s)
+  assert property (@(posedge clk) disable iff (!rst_n || !enable || !ref_en)
+    (debt >= -pullin_s) || (mstr_since_ref && (debt >= MSTR_PULL_MIN)))
   else $error("more refreshes pulled in than allowed");
 
   // ==========================================================================
@@ -54,12 +74,13 @@ module tdmc_maint_chk
   // ==========================================================================
   a_block_by_last_moment :
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-    window_open && last_moment && !block && !hold |=> block || !enable)
+    window_open && last_moment && !block && !hold && !mstr_active |=> block || !enable || mstr_active)
   else $error("forced refresh block not started at the last moment");
 
   a_block_deferred :
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-    !block && pending && top_pending && !last_moment |=> !block || !enable)
+    !block && pending && top_pending && !last_moment && !zq_force_go && !mstr_active |=>
+      !block || !enable || mstr_active)
   else $error("rank blocked while a top-class request waits");
 
   // ==========================================================================
@@ -68,11 +89,13 @@ module tdmc_maint_chk
   // Only a pulled-in REF that meets traffic may be given up besides the hold
   logic pullin_drop;
 
-  assign pullin_drop = (issue_op == MNT_REF) && pending && (debt <= 0) && !window_open;
+  assign pullin_drop = (issue_op == MNT_REF) && pending && (debt <= 0) && !window_open &&
+                       !mstr_active;
 
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-    issue_req && !gnt && !hold && !pullin_drop |=> issue_req && $stable(
+    issue_req && !gnt && !hold && !pullin_drop && !(issue_op == MNT_PDE && pending) |=>
+      issue_req && $stable(
       issue_op
   ))
   else $error("maintenance request dropped before its grant");
@@ -88,7 +111,7 @@ module tdmc_maint_chk
 
   a_sre_settled :
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-    issue_req && gnt && (issue_op == MNT_SRE) |-> (debt <= 0) && !hold)
+    issue_req && gnt && (issue_op == MNT_SRE) |-> ((debt <= 0) && !hold) || mstr_sr)
   else $error("self-refresh entry with refreshes owed or on a held rank");
 
   a_no_ref_in_hold :

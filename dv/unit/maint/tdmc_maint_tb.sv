@@ -262,8 +262,8 @@ module tdmc_maint_tb;
   function automatic bit mnt_legal(mnt_cmd_t m, bit from_ref);
     for (int r = 0; r < RANKS; r++) begin
       if (!m.rank_mask[r]) continue;
-      // Refresh commands wait while initialization closes the rank
-      if (from_ref && maint_init.close[r]) return 1'b0;
+      // Refresh commands other than exits wait while initialization closes the rank
+      if (from_ref && maint_init.close[r] && !(m.op inside {MNT_PDX, MNT_SRX})) return 1'b0;
       if (cyc - mnt_t[r] < T_MOD) return 1'b0;
       unique case (m.op)
         MNT_REF, MNT_SRE, MNT_ZQCS, MNT_ZQCL, MNT_MRS: begin
@@ -470,11 +470,13 @@ module tdmc_maint_tb;
     for (int r = 0; r < MAX_RANKS; r++) begin
       logic pend;
       pend                      = (r < RANKS) ? traffic[r] : 1'b0;
-      maint_ref.pending[r]      = pend;
+      maint_ref.pending[r]      = pend || maint_init.close[r];
       maint_init.pending[r]     = pend;
       maint_ref.top_pending[r]  = pend && ((r < RANKS) ? top[r] : 1'b0);
       maint_init.top_pending[r] = maint_ref.top_pending[r];
-      maint_ref.closed[r]       = (r < RANKS) ? (open_mask[r] == 0) : 1'b1;
+      // An ACT on the interface this cycle counts as open, as in the scheduler
+      maint_ref.closed[r]       = (r < RANKS) ? (open_mask[r] == 0 &&
+                                                 !(cmd.act.valid && cmd.act.rank == r)) : 1'b1;
       maint_init.closed[r]      = maint_ref.closed[r];
     end
   end
@@ -521,6 +523,8 @@ module tdmc_maint_tb;
     check_init();
     check_refresh();
     check_handshakes();
+    check_clock();
+    check_phymstr();
     stand_in_step();
   end
   `include "tdmc_maint_tb_test.svh"

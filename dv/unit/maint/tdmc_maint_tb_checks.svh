@@ -337,7 +337,9 @@
         `CHECK(cyc - last_step_t >= last_step_wait, "DFI init before tZQinit")
       end
       if (dfi_init_start) `CHECK(!init_done, "init_done with dfi_init_start high")
-      if (init_done) begin
+      // A start held behind a PHY handshake leaves init_done high until the
+      // handshake ends and DRAM reset is asserted
+      if (init_done && reset_low_t >= 0) begin
         `CHECK(init_step_idx == init_steps.size() && cke_high_t >= 0,
                "initialization finished with steps missing")
         init_watch = 1'b0;
@@ -375,6 +377,9 @@
   bit  prev_top[RANKS];
   bit  top_at_block[RANKS];
   int  last_zqcs[RANKS];
+  int  forced_zqs[RANKS];
+  int  late_lead[RANKS];
+  localparam int ZQ_SLIP = 48;
   int  zq_seen[RANKS];
   bit  zq_first[RANKS];
   int  idle_cycles[RANKS];
@@ -403,6 +408,9 @@
                maint_ref.closed, maint_ref.req, maint_ref.cmd.op, maint_ref.cmd.rank_mask,
                maint_ref.gnt, pin_ref[0], pin_ref[1], tb_debt[0], tb_debt[1], tb_gap[0], tb_gap[1],
                next_tick[0], next_tick[1], open_mask[0], open_mask[1]);
+      $display("[%0d]   stop_ok %b clk_dis %b clk_ready %b cke %b%b mstr %b%b ready %b",
+               cyc, clk_stop_ok, dfi_dram_clk_disable[0], clk_ready, pin_cke_on[0], pin_cke_on[1],
+               mstr_active, mstr_prep, mstr_ready);
     end
     postpone_eff = (cfg.refresh.postpone_max == 0) ? 1 :
                    (cfg.refresh.postpone_max > 8) ? 8 : int'(cfg.refresh.postpone_max);
@@ -423,6 +431,7 @@
         last_ref_at[r] = -100000;
         pair_wait[r] = -1;
         window_low_top[r] = 0;
+        late_lead[r] = -1;
         ready_t[r] = -1;
         wake_t[r] = -1;
         idle_cycles[r] = 0;
@@ -451,9 +460,14 @@
         tb_debt[r]--;
         tb_gap[r] = 0;
         `CHECK(!prof_hold[r] || cyc - hold_start[r] <= 2, "REF to a rank held by the profiler")
-        `CHECK(tb_debt[r] >= -int'(cfg.refresh.pullin_max), "more refreshes pulled in than allowed")
-        `CHECK(cyc - last_ref_pin[r] <= (postpone_eff + 1) * REFI_CYC + 2,
-               $sformatf("rank %0d REF gap %0d cycles", r, cyc - last_ref_pin[r]))
+        if (!mstr_since_ref[r]) begin
+          `CHECK(tb_debt[r] >= -int'(cfg.refresh.pullin_max), "more refreshes pulled in than allowed")
+          `CHECK(cyc - last_ref_pin[r] <= (postpone_eff + 1) * REFI_CYC + 2,
+                 $sformatf("rank %0d REF gap %0d cycles", r, cyc - last_ref_pin[r]))
+        end else begin
+          `CHECK(tb_debt[r] >= -8, "more than eight refreshes pulled in")
+        end
+        if (!dfi_phymstr_req) mstr_since_ref[r] = 1'b0;
         last_ref_pin[r] = cyc;
         if (ready_t[r] >= 0) begin
           `CHECK(cyc - ready_t[r] <= READY_SPAN, "REF not issued as soon as the rank was precharged")
@@ -468,7 +482,7 @@
         end else begin
           tb_debt[r]++;
           if (tb_gap[r] < 15) tb_gap[r]++;
-          `CHECK(tb_debt[r] <= postpone_eff && tb_gap[r] <= postpone_eff,
+          `CHECK(tb_debt[r] <= postpone_eff && (tb_gap[r] <= postpone_eff || mstr_since_ref[r]),
                  $sformatf("rank %0d refresh deadline missed (owed %0d)", r, tb_debt[r]))
         end
         next_tick[r] += REFI_CYC;
@@ -489,9 +503,13 @@
       // Self-refresh
       if (pin_sre[r]) begin
         sre_seen[r]++;
-        `CHECK(tb_debt[r] <= 0, "self-refresh entered with refreshes owed")
-        `CHECK(!prof_hold[r] && !cfg.misc.rank_offline[r], "self-refresh on a held or offline rank")
-        `CHECK(idle_cycles[r] >= int'(cfg.refresh.sr_idle) * 256, "self-refresh before the idle time")
+        if (dfi_phymstr_req && mstr_sel_tb && mstr_cs_tb[r]) begin
+          `CHECK(tb_debt[r] <= 0 || prof_hold[r], "self-refresh for the PHY with refreshes owed")
+        end else begin
+          `CHECK(tb_debt[r] <= 0, "self-refresh entered with refreshes owed")
+          `CHECK(!prof_hold[r] && !cfg.misc.rank_offline[r], "self-refresh on a held or offline rank")
+          `CHECK(idle_cycles[r] >= int'(cfg.refresh.sr_idle) * 256, "self-refresh before the idle time")
+        end
         rank_sref_tb[r] = 1'b1;
       end
       if (pin_srx[r]) begin
@@ -508,9 +526,11 @@
       end
 
       // A waiting rank in a low-power state is woken promptly
-      if (traffic[r] && !pin_cke_on[r]) begin
+      // A stopped clock adds tCKSRX, and a PHY master request holds the rank
+      if (traffic[r] && !pin_cke_on[r] && !dfi_phymstr_req && !dfi_phymstr_ack) begin
         if (wake_t[r] < 0) wake_t[r] = cyc;
-        `CHECK(cyc - wake_t[r] <= 12 + T_CKE + T_MOD, "rank not woken for a request")
+        `CHECK(cyc - wake_t[r] <= 12 + T_CKE + T_MOD + ceil4(int'(cfg.timing.t_cksrx)) + 2,
+               "rank not woken for a request")
       end else begin
         wake_t[r] = -1;
       end
@@ -524,7 +544,8 @@
       // ------------------------------------------------------------------------
       // Forced refresh window and the top-class rule
       // ------------------------------------------------------------------------
-      if (tb_window(r) && !maint_ref.top_pending[r] && !prof_hold[r] && !rank_sref_tb[r]) begin
+      if (tb_window(r) && !maint_ref.top_pending[r] && !prof_hold[r] && !rank_sref_tb[r] &&
+          !mstr_active) begin
         window_low_top[r]++;
         if (window_low_top[r] > 3) begin
           `CHECK(maint_ref.block[r], "forced refresh block not started with no top-class request")
@@ -532,14 +553,19 @@
       end else begin
         window_low_top[r] = 0;
       end
+      // A block ahead of a top-class request is either the forced REF at the
+      // last moment or a forced ZQCS, told apart by the command that follows
       if (maint_ref.block[r] && !prev_block[r]) begin
         top_at_block[r] = prev_top[r];
-        if (prev_top[r] && tb_window(r) && traffic[r]) begin
-          `CHECK(next_tick[r] - cyc <= LEAD_SPEC + 2,
-                 $sformatf("block started %0d cycles before the deadline with a top-class request",
-                           next_tick[r] - cyc))
-          late_blocks[r]++;
-        end
+        late_lead[r] = (prev_top[r] && tb_window(r) && traffic[r]) ? next_tick[r] - cyc : -1;
+      end
+      if (pin_zqcs[r]) late_lead[r] = -1;
+      if (pin_ref[r] && late_lead[r] >= 0) begin
+        `CHECK(late_lead[r] <= LEAD_SPEC + 2,
+               $sformatf("block started %0d cycles before the deadline with a top-class request",
+                         late_lead[r]))
+        late_blocks[r]++;
+        late_lead[r] = -1;
       end
       if (maint_ref.block[r] && maint_ref.close[r] && maint_ref.closed[r] &&
           mnt_legal('{valid: 1'b1, op: MNT_REF, rank_mask: MAX_RANKS'(1) << r, mr: 0, value: 0},
@@ -564,7 +590,22 @@
                  "first ZQCS before a whole interval after initialization")
         end
         zq_first[r] = 1'b0;
-        `CHECK(!top_at_block[r], "ZQCS started with a top-class request waiting")
+        // A ZQCS ahead of a top-class request is a forced one: its limit has
+        // run out, and it keeps clear of the REF before it and of a tick that
+        // may force the next REF, unless it was moved to the second half of
+        // the interval. The start reaches the pins up to ZQ_SLIP cycles late.
+        if (top_at_block[r]) begin
+          int to_tick;
+          to_tick = next_tick[r] - cyc;
+          forced_zqs[r]++;
+          `CHECK(cyc - last_zqcs[r] >= (int'(cfg.refresh.zq_interval) - 1) * 1024 +
+                 int'(cfg.refresh.zq_limit), "ZQCS ahead of a top-class request before its limit")
+          `CHECK(cyc - last_ref_at[r] >= int'(cfg.refresh.zq_guard) || to_tick <= REFI_CYC / 2 + 1,
+                 $sformatf("forced ZQCS %0d cycles after a REF", cyc - last_ref_at[r]))
+          if (tb_debt[r] + 1 >= postpone_eff)
+            `CHECK(to_tick >= int'(cfg.refresh.zq_guard) - ZQ_SLIP || to_tick <= REFI_CYC / 2 + 1,
+                   $sformatf("forced ZQCS %0d cycles before a tick that may force a REF", to_tick))
+        end
         `CHECK(cyc - last_forced_ref[r] >= ZQ_GAP, "ZQCS straight after a forced REF")
         last_zqcs[r] = cyc;
       end
@@ -651,4 +692,110 @@
     prev_ctrlupd_ack = dfi_ctrlupd_ack;
     prev_phyupd_req = dfi_phyupd_req;
     prev_phymstr_req = dfi_phymstr_req;
+  endtask
+
+  // ==========================================================================
+  // DRAM clock stop
+  // ==========================================================================
+  int  last_entry_pin = -100000;
+  int  restart_t = -100000;
+  bit  prev_clk_disable = 1'b0;
+  bit  stopped_since_entry[RANKS];
+  int  clk_stops = 0;
+  int  clk_stop_cycles = 0;
+  int  stopped_exits = 0;
+
+  task automatic check_clock();
+    bit disable_now;
+    disable_now = dfi_dram_clk_disable[0];
+    if (!rst_n || !prev_rst_n) begin
+      `CHECK(dfi_dram_clk_disable == '0, "clock stopped in reset")
+      prev_clk_disable = 1'b0;
+      last_entry_pin = -100000;
+      for (int r = 0; r < RANKS; r++) stopped_since_entry[r] = 1'b0;
+      return;
+    end
+    `CHECK(dfi_dram_clk_disable == '0 || dfi_dram_clk_disable == '1, "clock disable differs by phase")
+    if (!dfi_reset_n[0]) `CHECK(!disable_now, "clock stopped with DRAM reset asserted")
+
+    for (int r = 0; r < RANKS; r++) begin
+      if (pin_sre[r] || pin_pde[r]) begin
+        last_entry_pin = cyc;
+        stopped_since_entry[r] = 1'b0;
+      end
+      if (pin_pde[r] && cfg.refresh.pd_clk_stop)
+        `CHECK(open_mask[r] == 0, "power-down with clock stop entered with a bank open")
+    end
+
+    if (disable_now) begin
+      clk_stop_cycles++;
+      `CHECK(dfi_cs_n == '1, "command with the DRAM clock stopped")
+      for (int r = 0; r < rank_count(); r++) begin
+        `CHECK(rank_sref_tb[r] || (!pin_cke_on[r] && cfg.refresh.pd_clk_stop),
+               $sformatf("clock stopped with rank %0d out of self-refresh and power-down", r))
+        stopped_since_entry[r] = 1'b1;
+      end
+      if (!prev_clk_disable) begin
+        clk_stops++;
+        `CHECK(4 * cyc >= 4 * last_entry_pin + 3 + int'(cfg.timing.t_cksre),
+               $sformatf("clock stopped %0d nCK after SRE or PDE", 4 * (cyc - last_entry_pin) - 3))
+      end
+    end else if (prev_clk_disable) begin
+      restart_t = cyc;
+    end
+
+    for (int r = 0; r < RANKS; r++) begin
+      if ((pin_srx[r] || pin_pdx[r]) && stopped_since_entry[r]) begin
+        stopped_exits++;
+        `CHECK(4 * cyc + 3 >= 4 * restart_t + int'(cfg.timing.t_cksrx),
+               $sformatf("exit %0d nCK after the clock restarted", 4 * (cyc - restart_t) + 3))
+        stopped_since_entry[r] = 1'b0;
+      end
+    end
+    prev_clk_disable = disable_now;
+  endtask
+
+  // ==========================================================================
+  // PHY master preparation
+  // ==========================================================================
+  int mstr_credit_tb;
+  int mstr_acks_sr = 0;
+  int mstr_ack_cycle = -1;
+  bit mstr_since_ref[RANKS];
+  bit prev_mstr_req_q = 1'b0;
+  logic [MAX_RANKS-1:0] mstr_cs_tb;
+  bit mstr_sel_tb;
+
+  function automatic int phymstr_credit(int t);
+    int c;
+    c = int'(cfg.dfi.phymstr_max[t]);
+    return (c > 8) ? 8 : c;
+  endfunction
+
+  task automatic check_phymstr();
+    if (!rst_n || !prev_rst_n) return;
+    if (dfi_phymstr_req && !prev_mstr_req_q) begin
+      mstr_credit_tb = phymstr_credit(int'(dfi_phymstr_type));
+      mstr_cs_tb = dfi_phymstr_cs_state;
+      mstr_sel_tb = dfi_phymstr_state_sel;
+      for (int r = 0; r < RANKS; r++) mstr_since_ref[r] = 1'b1;
+    end
+    prev_mstr_req_q = dfi_phymstr_req;
+    if (prev_phymstr_ack && prev_phymstr_req)
+      `CHECK(dfi_phymstr_ack, "phymstr_ack dropped while requested")
+    if (dfi_phymstr_ack && !prev_phymstr_ack) begin
+      mstr_ack_cycle = cyc;
+      for (int r = 0; r < rank_count(); r++) begin
+        if (mstr_sel_tb && mstr_cs_tb[r]) begin
+          `CHECK(rank_sref_tb[r], $sformatf("rank %0d not in self-refresh at the PHY master grant", r))
+          mstr_acks_sr++;
+        end else begin
+          `CHECK(pin_cke_on[r] && open_mask[r] == 0, "rank not idle at the PHY master grant")
+          if (cfg.refresh.ref_en && !prof_hold[r])
+            `CHECK(tb_debt[r] <= 1 - mstr_credit_tb,
+                   $sformatf("rank %0d owes %0d at the PHY master grant, credit %0d", r, tb_debt[r],
+                             mstr_credit_tb))
+        end
+      end
+    end
   endtask

@@ -97,6 +97,46 @@
     end
   endtask
 
+  task automatic wait_for_sref(logic [1:0] ranks);
+    int guard;
+    guard = 0;
+    while ((rank_sref[1:0] & ranks) != ranks && guard < 8 * REFI_CYC) begin
+      @(posedge clk);
+      guard++;
+    end
+    `CHECK((rank_sref[1:0] & ranks) == ranks, "self-refresh not entered")
+  endtask
+
+  task automatic wait_for_ctrlupd(int total);
+    int guard;
+    guard = 0;
+    while ((ctrlupd_total < total || dfi_ctrlupd_req) && guard < 8000) begin
+      @(posedge clk);
+      guard++;
+    end
+    `CHECK(ctrlupd_total >= total && !dfi_ctrlupd_req, "controller update not completed")
+    wait_cycles(2);
+  endtask
+
+  // Hold a PHY master request for hold cycles after its grant
+  task automatic phymstr_hold(logic [1:0] kind, logic [1:0] cs, bit sel, int hold);
+    int guard;
+    wait_cycles($urandom_range(100, 10));
+    dfi_phymstr_type <= kind;
+    dfi_phymstr_cs_state <= cs;
+    dfi_phymstr_state_sel <= sel;
+    dfi_phymstr_req <= 1'b1;
+    guard = 0;
+    while (!dfi_phymstr_ack && guard < 6000) begin
+      @(posedge clk);
+      guard++;
+    end
+    `CHECK(dfi_phymstr_ack, $sformatf("PHY master type %0d sel %0d not acknowledged", kind, sel))
+    wait_cycles(hold);
+    dfi_phymstr_req <= 1'b0;
+    wait_cycles(2);
+  endtask
+
   task automatic apply_reset(int cycles);
     @(posedge clk);
     rst_n <= 1'b0;
@@ -290,6 +330,158 @@
     wait_cycles(3 * 1024);
     `CHECK(zq_seen[0] > base_forced[0], "no ZQCS within three intervals of initialization")
     cfg.refresh.zq_en <= 1'b0;
+
+    // Clock stop in self-refresh, then in precharge power-down
+    $display("[%0d] clock stop", cyc);
+    set_traffic(0, 0, 0, 0);
+    cfg.refresh.sr_en <= 1'b1;
+    cfg.refresh.sr_idle <= 16'd1;
+    base_forced[0] = clk_stops;
+    wait_for_sref(2'b11);
+    wait_cycles(200);
+    `CHECK(clk_stops > base_forced[0] && dfi_dram_clk_disable == '1,
+           "clock not stopped with both ranks in self-refresh")
+    base_forced[1] = stopped_exits;
+    set_traffic(1, 0, 0, 0);
+    wait_cycles(300);
+    `CHECK(!rank_sref[0] && rank_sref[1] && dfi_dram_clk_disable == '0,
+           "clock not restarted for a self-refresh exit")
+    `CHECK(stopped_exits > base_forced[1], "no exit after a clock stop")
+    set_traffic(1, 1, 0, 0);
+    wait_cycles(300);
+    cfg.refresh.sr_en <= 1'b0;
+    cfg.refresh.pd_en <= 1'b1;
+    cfg.refresh.pd_idle <= 12'd20;
+    cfg.refresh.pd_clk_stop <= 1'b1;
+    random_traffic(1500);
+    set_traffic(0, 0, 0, 0);
+    base_forced[0] = clk_stop_cycles;
+    wait_cycles(600);
+    `CHECK(clk_stop_cycles > base_forced[0] + 50,
+           $sformatf("clock stopped %0d of 600 idle cycles in power-down", clk_stop_cycles - base_forced[0]))
+    random_traffic(1500);
+    cfg.refresh.pd_clk_stop <= 1'b0;
+    set_traffic(1, 1, 0, 0);
+    wait_cycles(200);
+    base_forced[0] = clk_stop_cycles;
+    base_forced[1] = pde_seen[0];
+    set_traffic(0, 0, 0, 0);
+    wait_cycles(600);
+    `CHECK(pde_seen[0] > base_forced[1], "no power-down entry")
+    `CHECK(clk_stop_cycles == base_forced[0], "clock stopped in power-down without PD_CLK_STOP")
+    cfg.refresh.pd_en <= 1'b0;
+    random_traffic(600);
+
+    // Controller update: ignored, acknowledged, acknowledge held past MAX
+    $display("[%0d] controller update", cyc);
+    cfg.refresh.zq_en <= 1'b1;
+    cfg.refresh.zq_interval <= 16'd1;
+    cfg.dfi.ctrlupd_en <= 1'b1;
+    cfg.dfi.ctrlupd_min <= 8'd9;
+    cfg.dfi.ctrlupd_max <= 12'd60;
+    set_traffic(1, 1, 0, 0);
+    ctrlupd_ack_delay = -1;
+    base_forced[0] = ctrlupd_total;
+    wait_for_ctrlupd(base_forced[0] + 1);
+    `CHECK(last_ctrl_len == 9, $sformatf("ignored update held %0d cycles", last_ctrl_len))
+    ctrlupd_ack_delay = 3;
+    ctrlupd_ack_len = 12;
+    wait_for_ctrlupd(ctrlupd_total + 1);
+    `CHECK(last_ctrl_len == 16, $sformatf("acknowledged update held %0d cycles", last_ctrl_len))
+    ctrlupd_ack_len = 100000;
+    wait_for_ctrlupd(ctrlupd_total + 1);
+    `CHECK(last_ctrl_len == 60, $sformatf("update held %0d cycles against MAX 60", last_ctrl_len))
+    ctrlupd_ack_delay = 5;
+    ctrlupd_ack_len = 20;
+    cfg.dfi.ctrlupd_en <= 1'b0;
+    cfg.refresh.zq_en <= 1'b0;
+    wait_cycles(200);
+
+    // PHY master: credit pulled in for each type, then self-refresh by cs_state
+    $display("[%0d] PHY master", cyc);
+    for (int t = 0; t < 4; t++) begin
+      phymstr_hold(2'(t), 2'b00, 1'b0, phymstr_credit(t) * REFI_CYC - 40);
+      random_traffic(2 * REFI_CYC);
+    end
+    phymstr_hold(2'd1, 2'b10, 1'b1, REFI_CYC);
+    wait_cycles(200);
+    `CHECK(!rank_sref[1], "rank left in self-refresh after the PHY master request")
+    base_forced[0] = clk_stops;
+    phymstr_hold(2'd0, 2'b11, 1'b1, 300);
+    `CHECK(clk_stops > base_forced[0], "clock not stopped with both ranks in self-refresh for the PHY")
+    wait_cycles(300);
+    `CHECK(!rank_sref[0] && !rank_sref[1], "ranks left in self-refresh after the PHY master request")
+
+    // Run-time MR write to a rank in self-refresh wakes it
+    set_traffic(0, 0, 0, 0);
+    cfg.refresh.sr_en <= 1'b1;
+    cfg.refresh.sr_idle <= 16'd1;
+    wait_for_sref(2'b11);
+    @(posedge clk);
+    ccmd.mr_go <= 1'b1;
+    ccmd.mr_rank_mask <= 2'b10;
+    ccmd.mr_num <= 3'd2;
+    ccmd.mr_value <= 14'h0123;
+    @(posedge clk);
+    ccmd.mr_go <= 1'b0;
+    guard = 0;
+    while (!pin_mrs && guard < 1000) begin
+      @(posedge clk);
+      guard++;
+    end
+    `CHECK(pin_mrs && pin_mrs_ranks == 2'b10 && pin_mrs_value == 14'h0123,
+           "MR write to a rank in self-refresh not issued")
+    cfg.refresh.sr_en <= 1'b0;
+    random_traffic(REFI_CYC);
+
+    // Self-refresh for the PHY on a rank held by the profiler
+    $display("[%0d] PHY master on a held rank", cyc);
+    prof_hold[1] <= 1'b1;
+    phymstr_hold(2'd0, 2'b10, 1'b1, 200);
+    prof_hold[1] <= 1'b0;
+    random_traffic(REFI_CYC);
+
+    // Initialization started during PHY mastership waits for the request to drop
+    $display("[%0d] initialization during PHY mastership", cyc);
+    set_traffic(1, 1, 0, 0);
+    dfi_phymstr_type <= 2'd0;
+    dfi_phymstr_cs_state <= 2'b00;
+    dfi_phymstr_state_sel <= 1'b0;
+    dfi_phymstr_req <= 1'b1;
+    guard = 0;
+    while (!dfi_phymstr_ack && guard < 3000) begin
+      @(posedge clk);
+      guard++;
+    end
+    `CHECK(dfi_phymstr_ack, "PHY master request not acknowledged")
+    base_forced[0] = init_runs;
+    pulse_init_start();
+    wait_cycles(200);
+    `CHECK(dfi_phymstr_ack && init_done && dfi_reset_n[0], "initialization ran during PHY mastership")
+    dfi_phymstr_req <= 1'b0;
+    guard = 0;
+    while (init_runs == base_forced[0] && guard < 20000) begin
+      @(posedge clk);
+      guard++;
+    end
+    `CHECK(init_runs == base_forced[0] + 1, "held initialization did not run")
+    wait_cycles(2);
+
+    // ZQCS forced under a constant top-class stream
+    $display("[%0d] forced ZQCS", cyc);
+    cfg.refresh.zq_en <= 1'b1;
+    cfg.refresh.zq_interval <= 16'd1;
+    cfg.refresh.zq_limit <= 16'd700;
+    cfg.refresh.zq_guard <= 12'd100;
+    set_traffic(1, 1, 1, 1);
+    base_forced[0] = forced_zqs[0];
+    base_forced[1] = forced_zqs[1];
+    wait_cycles(8000);
+    `CHECK(forced_zqs[0] > base_forced[0] && forced_zqs[1] > base_forced[1],
+           "no ZQCS under a constant top-class stream")
+    cfg.refresh.zq_en <= 1'b0;
+    set_traffic(0, 0, 0, 0);
+    wait_cycles(400);
 
     // DFI init timeout
     phy_init_never = 1'b1;
