@@ -295,8 +295,8 @@ module tdmc_refresh_rank
   assign credit_s = DEBT_W'(signed'({1'b0, mstr_credit}));
   assign credit_short = (debt_q > -credit_s);
   // A rank that stays out is also refreshed after its latest tick, so the
-  // gap across the mastership starts near zero. Its debt is then at least
-  // eight below the ticks, never past the pull-in limit of DDR4.
+  // gap across the mastership starts near zero. A rank already eight ahead
+  // has had no tick since its last REF, so this never pulls in a ninth.
   assign mstr_ref_start = mstr_prep && ref_en && !hold &&
                           (mstr_sr ? owed : (credit_short || (gap_q != '0)));
   assign mstr_sre_start = mstr_prep && mstr_sr && !mstr_ref_start;

@@ -58,6 +58,7 @@ module tdmc_csr_tb;
   logic         [           15:0] scrub_passes;
   logic         [  MAX_RANKS-1:0] prof_hold;
   logic         [  MAX_RANKS-1:0] prof_rank_pending;
+  logic         [  MAX_RANKS-1:0] prof_rank_sref = '0;
   prof_status_t                   prof_engine_status;
   logic                           prof_engine_done;
 
@@ -123,6 +124,7 @@ module tdmc_csr_tb;
       .wdata       (prof_wdata.buffer),
       .rd_result   (rd_result.sink),
       .rank_pending(prof_rank_pending),
+      .rank_sref   (prof_rank_sref),
       .hold        (prof_hold),
       .status      (prof_engine_status),
       .done        (prof_engine_done),

@@ -61,8 +61,11 @@ typedef struct {
 
 // Runs one profile of rank 1 and checks every line, the hold and the counts.
 // A core reset can be applied at reset_at (cycle, -1 for none).
+// A rank enters self-refresh for sref_len cycles from hold cycle sref_at
+// (-1 for never): rank 1, the profiled one, or rank 0 when sref_other is set.
 task automatic prof_run(int row_start, int row_end, int col_w, bit bank_hash, int hold,
-                        int prescale, int reset_at, ref prof_stats_t stats);
+                        int prescale, int reset_at, ref prof_stats_t stats, input int sref_at = -1,
+                        input int sref_len = 0, input bit sref_other = 1'b0);
   geom_cfg_t                   geom;
   logic      [           31:0] seed;
   logic      [ RAW_LINE_W-1:0] stored       [logic            [LINE_ADDR_W-1:0]];
@@ -84,6 +87,8 @@ task automatic prof_run(int row_start, int row_end, int col_w, bit bank_hash, in
   int                          cycle;
   bit                          finished;
   bit                          was_reset;
+  int                          invalid_pulses;
+  bit                          exp_invalid;
 
   // Configuration, written before initialization
   seed = $urandom;
@@ -108,6 +113,8 @@ task automatic prof_run(int row_start, int row_end, int col_w, bit bank_hash, in
   apb_write('h340, 32'h11 | 32'(8 << 8) | 32'(prescale << 16));
   pending_hold = 40;
   hold_seen    = 0;
+  invalid_pulses = 0;
+  exp_invalid  = 1'b0;
   check_fill   = 1'b0;
   fetched      = 1'b0;
   finished     = 1'b0;
@@ -152,6 +159,12 @@ task automatic prof_run(int row_start, int row_end, int col_w, bit bank_hash, in
       `CHECK(!prof_req.valid, "profiler request during the hold")
       hold_seen++;
     end
+
+    // Self-refresh of the profiled rank in the hold invalidates the run once
+    if (prof_invalid) invalid_pulses++;
+    if (prof_rank_sref[1] && phase == 3) exp_invalid = 1'b1;
+    if (sref_at >= 0 && phase == 3 && hold_seen == sref_at) prof_rank_sref <= sref_other ? 2'b01 : 2'b10;
+    if (sref_at >= 0 && hold_seen == sref_at + sref_len) prof_rank_sref <= '0;
 
     if (prof_engine_done) begin
       `CHECK(phase == 5, "done pulse outside the done phase")
@@ -255,6 +268,10 @@ task automatic prof_run(int row_start, int row_end, int col_w, bit bank_hash, in
          $sformatf("refresh held %0d cycles, programmed %0d", hold_seen, hold * (1 << prescale)))
   `CHECK(prof_engine_status.done && !prof_engine_status.busy && prof_engine_status.phase == 5,
          "profiler status after the run")
+  `CHECK(prof_engine_status.invalid == exp_invalid && invalid_pulses == int'(exp_invalid),
+         $sformatf("run validity %0d with %0d invalid pulses, expected %0d",
+                   prof_engine_status.invalid, invalid_pulses, exp_invalid))
+  if (exp_invalid) `CHECK(int_status[INT_PROF_INVALID], "no PROF_INVALID interrupt")
   for (int n = 0; n < NUM_REGION_CNT; n++) begin
     `CHECK(
         prof_engine_status.flips_1to0[n] == 32'(exp_fell[n]) &&
@@ -290,6 +307,12 @@ task automatic test_profiler();
   prof_run(5, 7, 4, 1'b0, 50, 2, -1, stats);
   prof_run(100, 101, 5, 1'b1, 3, 4, -1, stats);
   prof_run(3, 3, 4, 1'b0, 0, 0, -1, stats);
+
+  // Self-refresh in the hold: of the profiled rank, then of the other rank
+  prof_run(5, 6, 4, 1'b0, 40, 2, -1, stats, 30, 50);
+  `CHECK(prof_engine_status.invalid, "run not marked invalid")
+  prof_run(5, 6, 4, 1'b0, 40, 2, -1, stats, 30, 50, 1'b1);
+  `CHECK(!prof_engine_status.invalid, "invalid mark kept into the next run")
 
   // Core reset in the middle of a profile
   prof_run(5, 9, 5, 1'b1, 10, 2, 400, stats);

@@ -44,6 +44,7 @@ typedef struct {
   int corrected;
   int writebacks;
   int passes;
+  int min_gap;
 } scrub_stats_t;
 
 // Runs the stand-ins for a number of cycles and checks every step of the
@@ -94,6 +95,7 @@ task automatic scrub_run(int cycles, int lines, int interval, int ready_pct, int
       `CHECK(cycle - last_raise >= interval, $sformatf(
                                                  "scrub requests %0d cycles apart, interval %0d",
                                                  cycle - last_raise, interval))
+      if (cycle - last_raise < stats.min_gap) stats.min_gap = cycle - last_raise;
       last_raise = cycle;
     end
     valid_q = scrub_req.valid && !scrub_req.ready;
@@ -246,6 +248,17 @@ task automatic test_scrub();
   apb_write('h300, 32'd0);
   scrub_run(1500, lines, 0, 50, 10, -1, stats);
   scrub_drain(lines, stats);
+
+  // Intervals 0 and 1 give requests in consecutive cycles while a slot is free
+  for (int interval = 0; interval < 2; interval++) begin
+    apb_write('h300, 32'(interval));
+    apb_write('h004, reset_word['h004] | 32'h40);
+    stats.min_gap = 1000;
+    scrub_run(400, lines, interval, 100, 0, -1, stats);
+    `CHECK(stats.min_gap == 1, $sformatf("SCRUB_INTERVAL %0d: requests at least %0d cycles apart",
+                                         interval, stats.min_gap))
+    scrub_drain(lines, stats);
+  end
 
   // Two ranks double the walk
   set_status(1'b0, '0);
