@@ -21,13 +21,16 @@ bind tdmc_refresh_rank tdmc_maint_chk #(
     .close         (close),
     .issue_req     (issue_req),
     .issue_op      (issue_op),
-    .gnt           (gnt)
+    .gnt           (gnt),
+    .mstr_active   (mstr_active),
+    .mstr_sr       (mstr_sr),
+    .zq_force_go   (zq_force_go)
 );
 
 bind tdmc_init tdmc_init_chk u_init_chk (
     .clk              (clk),
     .rst_n            (rst_n),
-    .start            (csr.cmd.init_start),
+    .start            (start_go),
     .bus_idle         (bus_idle),
     .rank_cfg         (rank_cfg),
     .closed           (maint.closed),
@@ -46,5 +49,6 @@ bind tdmc_init tdmc_init_chk u_init_chk (
     .dfi_phyupd_ack   (dfi_phyupd_ack),
     .dfi_ctrlupd_req  (dfi_ctrlupd_req),
     .dfi_ctrlupd_ack  (dfi_ctrlupd_ack),
+    .ctrlupd_min_met  (u_hs.ctrl_min_met),
     .ctrlupd_timeout  (u_hs.ctrl_timeout)
 );

@@ -84,6 +84,16 @@ module tdmc_maint_tb;
   logic                             dfi_init_start;
   logic                             dfi_init_complete;
   logic                             dfi_phymstr_req;
+  logic [            MAX_RANKS-1:0] dfi_phymstr_cs_state;
+  logic                             dfi_phymstr_state_sel;
+  logic [                      1:0] dfi_phymstr_type;
+  logic                             mstr_active;
+  logic                             mstr_prep;
+  logic [            MAX_RANKS-1:0] mstr_sr;
+  logic [                      1:0] mstr_type;
+  logic                             mstr_ready;
+  logic [            MAX_RANKS-1:0] clk_stop_ok;
+  logic                             clk_ready;
   logic                             dfi_phymstr_ack;
   logic                             dfi_phyupd_req;
   logic                             dfi_phyupd_ack;
@@ -124,8 +134,15 @@ module tdmc_maint_tb;
       .init_done (init_done),
       .prof_hold (prof_hold),
       .rank_sref (rank_sref),
-      .rank_pdown(rank_pdown),
-      .zq_done   (zq_done)
+      .rank_pdown (rank_pdown),
+      .zq_done    (zq_done),
+      .mstr_active(mstr_active),
+      .mstr_prep  (mstr_prep),
+      .mstr_sr    (mstr_sr),
+      .mstr_type  (mstr_type),
+      .mstr_ready (mstr_ready),
+      .clk_ready  (clk_ready),
+      .clk_stop_ok(clk_stop_ok)
   );
 
   tdmc_init #(
@@ -156,12 +173,17 @@ module tdmc_maint_tb;
       .admit_hold           (),
       .lp_suspend           (),
       .dbi_busy             (),
+      .mstr_active          (mstr_active),
+      .mstr_prep            (mstr_prep),
+      .mstr_sr              (mstr_sr),
+      .mstr_type            (mstr_type),
+      .mstr_ready           (mstr_ready),
       .dfi_init_start       (dfi_init_start),
       .dfi_init_complete    (dfi_init_complete),
       .dfi_phymstr_req      (dfi_phymstr_req),
-      .dfi_phymstr_cs_state ('0),
-      .dfi_phymstr_state_sel(1'b0),
-      .dfi_phymstr_type     (2'd0),
+      .dfi_phymstr_cs_state (dfi_phymstr_cs_state),
+      .dfi_phymstr_state_sel(dfi_phymstr_state_sel),
+      .dfi_phymstr_type     (dfi_phymstr_type),
       .dfi_phymstr_ack      (dfi_phymstr_ack),
       .dfi_phyupd_req       (dfi_phyupd_req),
       .dfi_phyupd_type      (2'd0),
@@ -178,6 +200,8 @@ module tdmc_maint_tb;
       .csr                 (csr_bus.unit),
       .cmd                 (cmd.sink),
       .dram_reset_n        (dram_reset_n),
+      .clk_stop_ok         (clk_stop_ok),
+      .clk_ready           (clk_ready),
       .wr_en               (wr_en),
       .wr_data             (wr_data),
       .wr_mask             (wr_mask),
@@ -210,6 +234,7 @@ module tdmc_maint_tb;
   int phy_init_delay = 20;
   bit phy_init_never = 1'b0;
   int ctrlupd_ack_delay = 5;
+  int ctrlupd_ack_len = 20;
 
   // ==========================================================================
   // Scheduler stand-in
@@ -249,8 +274,8 @@ module tdmc_maint_tb;
   function automatic bit mnt_legal(mnt_cmd_t m, bit from_ref);
     for (int r = 0; r < RANKS; r++) begin
       if (!m.rank_mask[r]) continue;
-      // Refresh commands wait while initialization closes the rank
-      if (from_ref && maint_init.close[r]) return 1'b0;
+      // Refresh commands other than exits wait while initialization closes the rank
+      if (from_ref && maint_init.close[r] && !(m.op inside {MNT_PDX, MNT_SRX})) return 1'b0;
       if (cyc - mnt_t[r] < T_MOD) return 1'b0;
       unique case (m.op)
         MNT_REF, MNT_SRE, MNT_ZQCS, MNT_ZQCL, MNT_MRS: begin
@@ -457,11 +482,13 @@ module tdmc_maint_tb;
     for (int r = 0; r < MAX_RANKS; r++) begin
       logic pend;
       pend                      = (r < RANKS) ? traffic[r] : 1'b0;
-      maint_ref.pending[r]      = pend;
+      maint_ref.pending[r]      = pend || maint_init.close[r];
       maint_init.pending[r]     = pend;
       maint_ref.top_pending[r]  = pend && ((r < RANKS) ? top[r] : 1'b0);
       maint_init.top_pending[r] = maint_ref.top_pending[r];
-      maint_ref.closed[r]       = (r < RANKS) ? (open_mask[r] == 0) : 1'b1;
+      // An ACT on the interface this cycle counts as open, as in the scheduler
+      maint_ref.closed[r]       = (r < RANKS) ? (open_mask[r] == 0 &&
+                                                 !(cmd.act.valid && cmd.act.rank == r)) : 1'b1;
       maint_init.closed[r]      = maint_ref.closed[r];
     end
   end
@@ -491,8 +518,12 @@ module tdmc_maint_tb;
       if (!dfi_init_start) init_start_t = cyc;
       dfi_init_complete <= dfi_init_start && !phy_init_never &&
                            (cyc - init_start_t >= phy_init_delay);
+      // The acknowledge falls after ctrlupd_ack_len cycles, as DFI requires
+      // before tctrlupd_max, or never rises when ctrlupd_ack_delay is negative
       if (!dfi_ctrlupd_req) ctrl_t = cyc;
-      dfi_ctrlupd_ack <= dfi_ctrlupd_req && (cyc - ctrl_t >= ctrlupd_ack_delay);
+      dfi_ctrlupd_ack <= dfi_ctrlupd_req && ctrlupd_ack_delay >= 0 &&
+                         (cyc - ctrl_t >= ctrlupd_ack_delay) &&
+                         (cyc - ctrl_t < ctrlupd_ack_delay + ctrlupd_ack_len);
     end
   end
 
@@ -504,6 +535,8 @@ module tdmc_maint_tb;
     check_init();
     check_refresh();
     check_handshakes();
+    check_clock();
+    check_phymstr();
     stand_in_step();
   end
   `include "tdmc_maint_tb_test.svh"
