@@ -63,8 +63,9 @@ class tdmc_test_zq_top_class extends tdmc_scenario;
   longint worst;
   int     samples;
 
-  // Keeps three top-class reads in flight to each rank, so a ZQCS that falls
-  // due is always deferred until its limit
+  // Keeps eight top-class reads in flight to each rank. A read leaves the
+  // queue at its CAS, long before its data returns, so fewer in flight leave
+  // gaps in which a due ZQCS is not deferred.
   task top_class_stream();
     tdmc_axi_txn flight[2][$];
     worst   = 0;
@@ -80,7 +81,7 @@ class tdmc_test_zq_top_class extends tdmc_scenario;
           end
           flight[r].delete(i);
         end
-        while (!stop_traffic && flight[r].size() < 3)
+        while (!stop_traffic && flight[r].size() < 8)
           flight[r].push_back(read(3, (longint'(r) << 34) + 64 * longint'(rng.below(1 << 16)), 1, 5, AXI_INCR,
                                    r));
       end
