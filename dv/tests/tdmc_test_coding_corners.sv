@@ -100,7 +100,7 @@ class tdmc_test_coding_corners extends tdmc_scenario;
 
   virtual function void configure();
     cfg.set_dbi(1'b1, 1'b1);
-    cfg.int_enable = 7'h07;
+    cfg.int_enable = 8'h07;
     for (int mode = 0; mode < 3; mode++) begin
       for (int anti = 0; anti < 2; anti++) begin
         longint base = FIRST_BASE + longint'(region_index(mode, 1'(anti))) * REGION_SIZE;
