@@ -46,6 +46,408 @@ package tdmc_scenario_pkg;
 
   endclass
 
+  // ==========================================================================
+  // Lines seen at the AXI ports
+  // ==========================================================================
+  class tdmc_line_counter extends tdmc_axi_callback;
+
+    localparam int PORTS = tdmc_pkg::NUM_PORTS;
+
+    longint accepted;
+    longint window_start;
+    longint window_end;
+    longint completed_lines [PORTS];
+
+    function new();
+      super.new();
+      clear();
+    endfunction
+
+    function void clear();
+      accepted     = 0;
+      window_start = 0;
+      window_end   = 0;
+      foreach (completed_lines[p]) completed_lines[p] = 0;
+    endfunction
+
+    static function longint lines_of(tdmc_axi_txn txn);
+      longint first = longint'(txn.beat_addr(0)) >> 6;
+      longint last  = longint'(txn.beat_addr(txn.beats() - 1)) >> 6;
+      if (txn.burst == AXI_INCR) return last - first + 1;
+      return longint'(txn.beats());
+    endfunction
+
+    // Lines whose transaction completes inside [start, finish)
+    function void open_window(longint start, longint finish);
+      window_start = start;
+      window_end   = finish;
+      foreach (completed_lines[p]) completed_lines[p] = 0;
+    endfunction
+
+    virtual function void addr_accepted(tdmc_axi_txn txn);
+      accepted += lines_of(txn);
+    endfunction
+
+    virtual function void completed(tdmc_axi_txn txn);
+      if (txn.aborted || txn.t_done < window_start || txn.t_done >= window_end) return;
+      completed_lines[txn.port] += lines_of(txn);
+    endfunction
+
+  endclass
+
+  // ==========================================================================
+  // CAS slots lost by cause
+  // ==========================================================================
+  typedef enum int {
+    SLOT_READ_TO_WRITE,
+    SLOT_WRITE_TO_READ,
+    SLOT_RANK_SWITCH,
+    SLOT_CCD_L,
+    SLOT_ROW_MISS,
+    SLOT_FAW_RRD,
+    SLOT_REFRESH_ZQ,
+    SLOT_NO_WORK,
+    SLOT_MODE_SWITCH,
+    SLOT_OTHER
+  } tdmc_slot_cause_e;
+
+  localparam int SLOT_CAUSES = 10;
+
+  // Every controller cycle of a window either carries a CAS or is charged to
+  // one cause, from the DRAM command trace and the programmed timing alone.
+  // The idle cycles of a gap up to the earliest CAS that the CAS-to-CAS
+  // constraints allowed go to the binding constraint. Later ones go to an
+  // empty controller, a refresh or ZQCS in progress, a change of direction,
+  // an ACT held by tFAW or tRRD, an ACT for the next CAS, or else to other.
+  class tdmc_slot_monitor extends tdmc_dram_observer;
+
+    localparam int     RANKS  = 2;
+    localparam int     GROUPS = 4;
+    localparam int     BANKS  = 16;
+    localparam longint NONE   = -(longint'(1) << 40);
+
+    tdmc_tb_env       env;
+    tdmc_ddr4_timing  timing;
+
+    // Programmed timing in nCK
+    longint           t_rp, t_rc, t_ras, t_rtp, t_wr, t_rrd_l, t_rrd_s, t_faw;
+    longint           t_ccd_l, t_ccd_s, t_rtrs, t_rtw, t_wtr_l, t_wtr_s, t_rfc, t_zqcs;
+    longint           al, wl, rl;
+    tdmc_line_counter lines;
+
+    // Command history in nCK
+    longint           last_cas_bg  [RANKS][GROUPS];
+    longint           last_wr_bg   [RANKS][GROUPS];
+    longint           last_rd      [RANKS];
+    longint           last_wr      [RANKS];
+    longint           act_times    [RANKS][$];
+    int               last_act_bg  [RANKS];
+    longint           bank_act     [RANKS][BANKS];
+    longint           bank_pre     [RANKS][BANKS];
+    bit               act_held     [RANKS][BANKS];
+    longint           rank_ready   [RANKS];
+    longint           close_start  [RANKS];
+    longint           maint_first  [$];
+    longint           maint_last   [$];
+
+    // Previous CAS, in cycles of four nCK
+    bit               have_cas;
+    bit               cas_pseudo;
+    longint           cas_cycle;
+    longint           cas_nck;
+    bit               cas_write;
+    longint           cas_count;
+    longint           bound_nck;
+    tdmc_slot_cause_e bound_cause;
+
+    // Window in testbench cycles; offset converts nCK cycles to them
+    longint           offset;
+    bit               window_open;
+    bit               reported;
+    longint           window_start;
+    longint           window_end;
+    longint           used;
+    longint           lost         [SLOT_CAUSES];
+    bit               no_work      [longint];
+
+    function new(tdmc_tb_env env);
+      super.new();
+      this.env = env;
+      lines    = new();
+      env.dram.observers.push_back(this);
+      foreach (env.axi[p]) env.axi[p].callbacks.push_back(lines);
+      reset();
+    endfunction
+
+    // Call after the timing is programmed and before traffic starts
+    function void reset();
+      timing  = env.dram.timing;
+      t_rp    = longint'(timing.t_rp);
+      t_rc    = longint'(timing.t_rc);
+      t_ras   = longint'(timing.t_ras);
+      t_rtp   = longint'(timing.t_rtp);
+      t_wr    = longint'(timing.t_wr);
+      t_rrd_l = longint'(timing.t_rrd_l);
+      t_rrd_s = longint'(timing.t_rrd_s);
+      t_faw   = longint'(timing.t_faw);
+      t_ccd_l = longint'(timing.t_ccd_l);
+      t_ccd_s = longint'(timing.t_ccd_s);
+      t_rtrs  = longint'(timing.t_rtrs);
+      t_rtw   = longint'(timing.t_rtw);
+      t_wtr_l = longint'(timing.t_wtr_l);
+      t_wtr_s = longint'(timing.t_wtr_s);
+      t_rfc   = longint'(timing.t_rfc);
+      t_zqcs  = longint'(timing.t_zqcs);
+      al      = longint'(timing.al);
+      wl      = longint'(timing.wl());
+      rl      = longint'(timing.rl());
+      foreach (last_rd[r]) begin
+        last_rd[r]     = NONE;
+        last_wr[r]     = NONE;
+        last_act_bg[r] = 0;
+        rank_ready[r]  = NONE;
+        close_start[r] = NONE;
+        act_times[r].delete();
+        for (int g = 0; g < GROUPS; g++) begin
+          last_cas_bg[r][g] = NONE;
+          last_wr_bg[r][g]  = NONE;
+        end
+        for (int b = 0; b < BANKS; b++) begin
+          bank_act[r][b] = NONE;
+          bank_pre[r][b] = NONE;
+          act_held[r][b] = 1'b0;
+        end
+      end
+      maint_first.delete();
+      maint_last.delete();
+      have_cas    = 1'b0;
+      cas_count   = 0;
+      window_open = 1'b0;
+      reported    = 1'b0;
+      used        = 0;
+      foreach (lost[c]) lost[c] = 0;
+      no_work.delete();
+      lines.clear();
+    endfunction
+
+    // ========================================================================
+    // Window
+    // ========================================================================
+    function bit in_window(longint cycle);
+      return window_open && !reported && cycle + offset >= window_start && cycle + offset < window_end;
+    endfunction
+
+    task start_window(longint length);
+      window_start = env.cycle();
+      window_end   = window_start + length;
+      window_open  = 1'b1;
+      reported     = 1'b0;
+      used         = 0;
+      foreach (lost[c]) lost[c] = 0;
+      no_work.delete();
+      lines.open_window(window_start, window_end);
+      if (!have_cas) begin
+        have_cas   = 1'b1;
+        cas_pseudo = 1'b1;
+        cas_cycle  = window_start - offset - 1;
+        cas_nck    = cas_cycle * 4 + 2;
+      end
+      fork
+        sample_work();
+      join_none
+    endtask
+
+    // Lines accepted at the ports but not yet seen as CAS. Only full-line
+    // traffic keeps this exact, because an RMW takes two CASs for one line.
+    local task sample_work();
+      while (env.cycle() < window_end) begin
+        if (lines.accepted - cas_count <= 0) no_work[env.cycle()] = 1'b1;
+        env.wait_cycles(1);
+      end
+    endtask
+
+    function longint window_cycles();
+      return window_end - window_start;
+    endfunction
+
+    // ========================================================================
+    // Trace
+    // ========================================================================
+    virtual function void command(tdmc_dram_cmd cmd);
+      longint nck = longint'(cmd.nck);
+      int     r   = cmd.rank;
+      int     b   = cmd.bg * 4 + cmd.ba;
+      if (r < 0 || r >= RANKS) return;
+      offset = env.cycle() - (nck >> 2);
+      case (cmd.kind)
+        DRAM_ACT: activate(r, cmd.bg, b, nck);
+        DRAM_PRE: begin
+          bank_pre[r][b] = nck;
+          if (close_start[r] == NONE) close_start[r] = nck;
+        end
+        DRAM_PREA: begin
+          for (int n = 0; n < BANKS; n++) if (bank_act[r][n] > bank_pre[r][n]) bank_pre[r][n] = nck;
+          if (close_start[r] == NONE) close_start[r] = nck;
+        end
+        DRAM_RD, DRAM_RDA, DRAM_WR, DRAM_WRA: column(cmd, nck);
+        DRAM_REF: maintenance(r, nck, t_rfc);
+        DRAM_ZQCS: maintenance(r, nck, t_zqcs);
+        default: ;
+      endcase
+    endfunction
+
+    // The rank is charged from its first precharge after its last CAS to the
+    // end of tRFC or tZQCS
+    local function void maintenance(int r, longint nck, longint busy);
+      longint close = (t_ras > wl + 4 + t_wr ? t_ras : wl + 4 + t_wr) + t_rp;
+      longint first = close_start[r] > nck - close ? close_start[r] : nck - t_rp;
+      maint_first.push_back(first >> 2);
+      maint_last.push_back((nck + busy + 3) >> 2);
+      rank_ready[r] = nck + busy;
+    endfunction
+
+    // An ACT is held by tRRD or tFAW when it went in the first cycle the
+    // rank allowed and the bank alone would have allowed it sooner
+    local function void activate(int r, int bg, int b, longint nck);
+      longint by_bank = bank_pre[r][b] + t_rp;
+      longint by_rank = NONE;
+      if (bank_act[r][b] + t_rc > by_bank) by_bank = bank_act[r][b] + t_rc;
+      if (rank_ready[r] > by_bank) by_bank = rank_ready[r];
+      if (act_times[r].size() != 0)
+        by_rank = act_times[r][$] + (last_act_bg[r] == bg ? t_rrd_l : t_rrd_s);
+      if (act_times[r].size() == 4 && act_times[r][0] + t_faw > by_rank)
+        by_rank = act_times[r][0] + t_faw;
+      act_held[r][b] = by_rank > by_bank && nck < by_rank + 4;
+      act_times[r].push_back(nck);
+      if (act_times[r].size() > 4) void'(act_times[r].pop_front());
+      last_act_bg[r] = bg;
+      bank_act[r][b] = nck;
+    endfunction
+
+    local function void column(tdmc_dram_cmd cmd, longint nck);
+      int               r     = cmd.rank;
+      int               bg    = cmd.bg;
+      int               b     = cmd.bg * 4 + cmd.ba;
+      bit               write = cmd.kind inside {DRAM_WR, DRAM_WRA};
+      longint           cycle = nck >> 2;
+
+      cas_count++;
+      if (have_cas) begin
+        earliest_cas(r, bg, write);
+        account_gap(cycle, bound_nck, bound_cause, !cas_pseudo && write != cas_write, r, b);
+      end
+      if (in_window(cycle)) used++;
+
+      // History
+      last_cas_bg[r][bg] = nck;
+      if (write) begin
+        last_wr_bg[r][bg] = nck;
+        last_wr[r]        = nck;
+      end else last_rd[r] = nck;
+      close_start[r] = NONE;
+      if (cmd.kind == DRAM_RDA) begin
+        bank_pre[r][b] = nck + al + t_rtp;
+        if (bank_pre[r][b] < bank_act[r][b] + t_ras) bank_pre[r][b] = bank_act[r][b] + t_ras;
+      end else if (cmd.kind == DRAM_WRA) bank_pre[r][b] = nck + wl + 4 + t_wr;
+      have_cas   = 1'b1;
+      cas_pseudo = 1'b0;
+      cas_cycle  = cycle;
+      cas_nck    = nck;
+      cas_write  = write;
+    endfunction
+
+    // Earliest nCK for a CAS from the CAS-to-CAS constraints, and the one that
+    // binds, in bound_nck and bound_cause
+    local function void earliest_cas(int r, int bg, bit write);
+      bound_nck   = cas_nck + 4;
+      bound_cause = SLOT_OTHER;
+      for (int g = 0; g < GROUPS; g++) begin
+        if (g == bg) bound(last_cas_bg[r][g] + t_ccd_l, SLOT_CCD_L);
+        else bound(last_cas_bg[r][g] + t_ccd_s, SLOT_OTHER);
+      end
+      for (int o = 0; o < RANKS; o++) begin
+        if (o != r) bound((write ? last_wr[o] : last_rd[o]) + 4 + t_rtrs, SLOT_RANK_SWITCH);
+        if (write) bound(last_rd[o] + t_rtw + (o != r ? t_rtrs : longint'(0)), SLOT_READ_TO_WRITE);
+        else if (o != r) begin
+          longint gap = wl + 4 + t_rtrs - rl;
+          bound(last_wr[o] + (gap > 4 ? gap : 4), SLOT_WRITE_TO_READ);
+        end
+      end
+      if (!write) begin
+        for (int g = 0; g < GROUPS; g++)
+          bound(last_wr_bg[r][g] + wl + 4 + (g == bg ? t_wtr_l : t_wtr_s),
+                SLOT_WRITE_TO_READ);
+      end
+    endfunction
+
+    local function void bound(longint value, tdmc_slot_cause_e cause);
+      if (value > bound_nck) begin
+        bound_nck   = value;
+        bound_cause = cause;
+      end
+    endfunction
+
+    static function string cause_name(tdmc_slot_cause_e cause);
+      case (cause)
+        SLOT_READ_TO_WRITE: return "read-to-write turnaround";
+        SLOT_WRITE_TO_READ: return "write-to-read turnaround";
+        SLOT_RANK_SWITCH:   return "rank switch";
+        SLOT_CCD_L:         return "same bank group (tCCD_L)";
+        SLOT_ROW_MISS:      return "row miss, no other CAS";
+        SLOT_FAW_RRD:       return "tFAW and tRRD";
+        SLOT_REFRESH_ZQ:    return "refresh and ZQ";
+        SLOT_NO_WORK:       return "no queued work";
+        SLOT_MODE_SWITCH:   return "mode-switch wait";
+        default:            return "other";
+      endcase
+    endfunction
+
+    // Charge the idle cycles between the previous CAS and this one
+    local function void account_gap(longint cycle, longint earliest, tdmc_slot_cause_e binding,
+                                    bit turn, int r, int b);
+      longint first_free = (earliest - 2 + 3) >> 2;
+      while (maint_last.size() != 0 && maint_last[0] < cas_cycle) begin
+        void'(maint_first.pop_front());
+        void'(maint_last.pop_front());
+      end
+      for (longint k = cas_cycle + 1; k < cycle; k++) begin
+        if (!in_window(k)) continue;
+        if (k < first_free && binding != SLOT_OTHER) lost[binding]++;
+        else lost[excess_cause(k, turn, r, b)]++;
+      end
+    endfunction
+
+    local function tdmc_slot_cause_e excess_cause(longint k, bit turn, int r, int b);
+      if (no_work.exists(k + offset)) return SLOT_NO_WORK;
+      foreach (maint_first[i]) if (k >= maint_first[i] && k <= maint_last[i]) return SLOT_REFRESH_ZQ;
+      if (turn) return SLOT_MODE_SWITCH;
+      if (r >= 0 && bank_act[r][b] > cas_nck) return act_held[r][b] ? SLOT_FAW_RRD : SLOT_ROW_MISS;
+      return SLOT_OTHER;
+    endfunction
+
+    // ========================================================================
+    // Report
+    // ========================================================================
+    // The open gap at the end of the window is charged without a next CAS.
+    // Returns 0 when the causes do not add up to the window.
+    function bit report(string label);
+      longint total = window_end - window_start;
+      longint idle  = 0;
+      if (!window_open) return 1'b0;
+      if (!reported && have_cas) account_gap(window_end - offset, cas_nck + 4, SLOT_OTHER, 1'b0, -1, 0);
+      reported = 1'b1;
+      foreach (lost[c]) idle += lost[c];
+      $display("CAS slots %s: %0d cycles, %0d used (%0.1f%%), %0d lost", label, total, used,
+               100.0 * real'(used) / real'(total), idle);
+      for (int c = 0; c < SLOT_CAUSES; c++)
+        $display("  %-28s %8d  %5.1f%%", cause_name(tdmc_slot_cause_e'(c)), lost[c],
+                 100.0 * real'(lost[c]) / real'(total));
+      if (used + idle != total) $display("  %0d cycles not accounted", total - used - idle);
+      return used + idle == total;
+    endfunction
+
+  endclass
+
   virtual class tdmc_scenario extends tdmc_test_base;
 
     tdmc_fw        fw;
@@ -238,6 +640,91 @@ package tdmc_scenario_pkg;
       end
     endtask
 
+    // Requests of one line at offer/256 lines a cycle over lines
+    // [first_line, first_line + lines), until stop_traffic is set. A backlog
+    // of up to 64 lines is kept while the port is at its outstanding limit.
+    task offer_paced(int port, int offer, int read_percent, longint first_line, longint lines,
+                     bit [3:0] qos = 4'd0);
+      int credit = 0;
+      while (!stop_traffic) begin
+        if (credit < 64 * 256) credit += offer;
+        if (credit >= 256 && env.axi[port].outstanding() < 32) begin
+          longint      addr = (first_line + longint'(rng.below(32'(lines)))) * 64;
+          tdmc_axi_txn txn;
+          credit -= 256;
+          if (rng.percent(read_percent)) txn = env.axi[port].new_read(36'(addr), 1, 5, AXI_INCR,
+                                                                        int'(rng.below(16)));
+          else begin
+            txn = env.axi[port].new_write(36'(addr), 1, 5, AXI_INCR, int'(rng.below(16)));
+            fill_random(txn);
+          end
+          txn.qos = qos;
+          env.axi[port].issue(txn);
+        end
+        env.wait_cycles(1);
+      end
+    endtask
+
+    // Full-line row misses to random rows of bank group 0 on rank 0, as fast
+    // as the port takes them
+    task flood_bank_group(int port, int read_percent = 50);
+      while (!stop_traffic) begin
+        if (env.axi[port].outstanding() < 32) begin
+          longint addr = addr_at(0, 0, int'(rng.below(4)), int'(rng.below(1 << 17)), int'(rng.below(128)));
+          if (rng.percent(read_percent)) void'(read(port, addr, 1, 5, AXI_INCR, int'(rng.below(16))));
+          else void'(write(port, addr, 1, 5, AXI_INCR, int'(rng.below(16))));
+        end else env.wait_cycles(1);
+      end
+    endtask
+
+    function tdmc_axi_txn read_line_qos(int port, longint addr, bit [3:0] qos);
+      tdmc_axi_txn txn = env.axi[port].new_read(36'(addr & ~longint'(63)), 1, 5, AXI_INCR, 0);
+      txn.qos = qos;
+      env.axi[port].issue(txn);
+      return txn;
+    endfunction
+
+    function tdmc_axi_txn write_line_qos(int port, longint addr, bit [3:0] qos);
+      tdmc_axi_txn txn = env.axi[port].new_write(36'(addr & ~longint'(63)), 1, 5, AXI_INCR, 0);
+      fill_random(txn);
+      txn.qos = qos;
+      env.axi[port].issue(txn);
+      return txn;
+    endfunction
+
+    // Read latency as the latency bound counts it: AR handshake to last R beat
+    static function longint read_latency(tdmc_axi_txn txn);
+      return txn.t_done - txn.t_addr_done;
+    endfunction
+
+    // Unloaded read latency of a port: the mean over single reads of random
+    // lines with random gaps. Refresh must be off (CTRL.REF_EN clear), so
+    // that no read waits for maintenance.
+    task unloaded_mean(int port, bit [3:0] qos, int samples, output real mean);
+      longint total = 0;
+      int     count = 0;
+      for (int n = 0; n < samples; n++) begin
+        tdmc_axi_txn txn = read_line_qos(port, longint'(rng.below(32'(cfg.capacity_lines()))) * 64, qos);
+        wait_txn(txn);
+        if (txn.done && !txn.aborted) begin
+          total += read_latency(txn);
+          count++;
+        end
+        env.wait_cycles(int'(rng.range(20, 200)));
+      end
+      mean = count != 0 ? real'(total) / real'(count) : 0.0;
+    endtask
+
+    // Twice the unloaded latency plus one tRFC, in cycles
+    function real latency_bound(real unloaded);
+      return 2.0 * unloaded + real'(ceil4(cfg.timing.t_rfc));
+    endfunction
+
+    task enable_refresh();
+      cfg.ref_en = 1'b1;
+      write_reg(REG_CTRL, fw.ctrl_value());
+    endtask
+
     // Unloaded read latency of a port, AR valid to first R beat. The least of
     // eight reads is taken, so a refresh that happens to fall on one of them
     // does not count as load.
@@ -287,6 +774,25 @@ package tdmc_scenario_pkg;
     endfunction
 
     // ========================================================================
+    // Target timing sets
+    // ========================================================================
+    // DDR4-3200 22-22-22 at 8 Gb or 16 Gb, two ranks, read and write DBI on
+    task bring_up_ddr4_3200(bit gb16, output bit done);
+      cfg.set_dbi(1'b1, 1'b1);
+      cfg.set_ddr4_3200(gb16);
+      fw.program_all();
+      fw.run_init(400000, done);
+      check(done, "initialization did not complete");
+    endtask
+
+    // Timing registers can only change before initialization, so the core is
+    // reset between the two timing sets
+    task next_timing_set();
+      env.core_reset(20);
+      model.core_reset();
+    endtask
+
+    // ========================================================================
     // Registers
     // ========================================================================
     task read_reg(int addr, output bit [31:0] data);
@@ -334,13 +840,15 @@ package tdmc_scenario_pkg;
   // ==========================================================================
   virtual class tdmc_perf_scenario extends tdmc_scenario;
 
-    string label;
-    int    target;
+    string            label;
+    int               target;
+    tdmc_slot_monitor slots;
 
     function new(tdmc_tb_env env, string label, int target);
       super.new(env);
       this.label  = label;
       this.target = target;
+      slots       = new(env);
     endfunction
 
     pure virtual task traffic(int port);
@@ -359,24 +867,24 @@ package tdmc_scenario_pkg;
     task measure(bit gb16, output real result);
       bit     done;
       longint window;
-      cfg.set_dbi(1'b1, 1'b1);
-      cfg.set_ddr4_3200(gb16);
-      fw.program_all();
-      fw.run_init(400000, done);
-      check(done, "initialization did not complete");
+      bring_up_ddr4_3200(gb16, done);
       if (!done) return;
 
       // A window shorter than (POSTPONE_MAX + 1) x T_REFI could hold no
       // refresh at all, so it is made at least twice that long
       window = measure_window();
+      slots.reset();
       stop_traffic = 1'b0;
       start_traffic();
       env.wait_cycles(3000);
       env.dram.util_clear();
       model.clear_latency();
+      slots.start_window(window);
       env.wait_cycles(int'(window));
       result = env.dram.utilization();
       report_utilization(gb16 ? "16 Gb" : "8 Gb");
+      check(slots.report($sformatf("%s %s", label, gb16 ? "16 Gb" : "8 Gb")),
+            "lost CAS slots do not add up to the window");
       model.report_latency();
       stop_traffic = 1'b1;
       drain();
@@ -387,10 +895,7 @@ package tdmc_scenario_pkg;
       configure();
       measure(1'b0, measured[0]);
 
-      // Timing registers can only change before initialization, so the core is
-      // reset between the two timing sets
-      env.core_reset(20);
-      model.core_reset();
+      next_timing_set();
       measure(1'b1, measured[1]);
       $display("%s: 8 Gb %0.1f%%, 16 Gb %0.1f%%, target %0d%%", label, 100.0 * measured[0],
                100.0 * measured[1], target);

@@ -14,15 +14,17 @@ class tdmc_test_dr12_class_behind_write extends tdmc_scenario;
 
   virtual function void configure();
     cfg.def_class[3] = 3;
+    cfg.ref_en       = 1'b0;
   endfunction
 
   virtual task body();
-    longint unloaded;
+    real    unloaded;
+    real    bound;
     longint worst = 0;
-    longint bound;
 
-    unloaded_latency(3, 'h1_0000_0000 - 'h10_0000, unloaded);
-    bound = 2 * unloaded + (longint'(cfg.timing.t_rfc) + 3) / 4;
+    unloaded_mean(3, 4'd0, 40, unloaded);
+    bound = latency_bound(unloaded);
+    enable_refresh();
     stop_traffic = 1'b0;
     fork
       keep_busy(0, 32, 'h0, 1 << 16, 30, 97);
@@ -35,13 +37,13 @@ class tdmc_test_dr12_class_behind_write extends tdmc_scenario;
       void'(write(1, addr, 1));
       txn = read(3, addr, 1);
       wait_txn(txn);
-      if (txn.t_first_resp - txn.t_addr_valid > worst) worst = txn.t_first_resp - txn.t_addr_valid;
+      if (read_latency(txn) > worst) worst = read_latency(txn);
       env.wait_cycles(int'(rng.range(50, 300)));
     end
     stop_traffic = 1'b1;
-    $display("top-class read behind a write: worst %0d cycles, unloaded %0d, bound %0d", worst, unloaded,
+    $display("top-class read behind a write: worst %0d cycles, unloaded %0.1f, bound %0.1f", worst, unloaded,
              bound);
-    check(worst <= bound, $sformatf("top-class read latency %0d above bound %0d", worst, bound));
+    check(real'(worst) <= bound, $sformatf("top-class read latency %0d above bound %0.1f", worst, bound));
     drain();
   endtask
 

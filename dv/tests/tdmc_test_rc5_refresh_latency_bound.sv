@@ -15,16 +15,19 @@ class tdmc_test_rc5_refresh_latency_bound extends tdmc_scenario;
   virtual function void configure();
     cfg.def_class[3] = 3;
     cfg.postpone_max = 1;
+    cfg.ref_en       = 1'b0;
   endfunction
 
   virtual task body();
-    longint unloaded;
+    real    unloaded;
+    real    bound;
     longint worst = 0;
-    longint bound;
     int     samples = 0;
 
-    unloaded_latency(3, 'h5000_0000, unloaded);
-    bound = 2 * unloaded + (longint'(cfg.timing.t_rfc) + 3) / 4;
+    // Unloaded mean with refresh off, then the same port under forced refreshes
+    unloaded_mean(3, 4'd0, 40, unloaded);
+    bound = latency_bound(unloaded);
+    enable_refresh();
     stop_traffic = 1'b0;
     fork
       keep_busy(0, 32, 'h0, 1 << 16, 20, 2053);
@@ -36,14 +39,14 @@ class tdmc_test_rc5_refresh_latency_bound extends tdmc_scenario;
       wait_txn(txn);
       if (txn.done) begin
         samples++;
-        if (txn.t_first_resp - txn.t_addr_valid > worst) worst = txn.t_first_resp - txn.t_addr_valid;
+        if (read_latency(txn) > worst) worst = read_latency(txn);
       end
       env.wait_cycles(int'(rng.range(40, 160)));
     end
     stop_traffic = 1'b1;
-    $display("top-class reads under forced refresh: %0d samples, worst %0d cycles, unloaded %0d, bound %0d",
+    $display("top-class reads under forced refresh: %0d samples, worst %0d cycles, unloaded %0.1f, bound %0.1f",
              samples, worst, unloaded, bound);
-    check(worst <= bound, $sformatf("top-class read latency %0d above bound %0d", worst, bound));
+    check(real'(worst) <= bound, $sformatf("top-class read latency %0d above bound %0.1f", worst, bound));
     drain();
   endtask
 
