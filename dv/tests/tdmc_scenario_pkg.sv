@@ -118,7 +118,8 @@ package tdmc_scenario_pkg;
   // The idle cycles of a gap up to the earliest CAS that the CAS-to-CAS
   // constraints allowed go to the binding constraint. Later ones go to an
   // empty controller, a refresh or ZQCS in progress, a change of direction,
-  // an ACT held by tFAW or tRRD, an ACT for the next CAS, or else to other.
+  // an ACT held by tFAW or tRRD, the tRCD of the next CAS's own ACT, or else
+  // to other.
   class tdmc_slot_monitor extends tdmc_dram_observer;
 
     localparam int     RANKS  = 2;
@@ -130,7 +131,7 @@ package tdmc_scenario_pkg;
     tdmc_ddr4_timing  timing;
 
     // Programmed timing in nCK
-    longint           t_rp, t_rc, t_ras, t_rtp, t_wr, t_rrd_l, t_rrd_s, t_faw;
+    longint           t_rcd, t_rp, t_rc, t_ras, t_rtp, t_wr, t_rrd_l, t_rrd_s, t_faw;
     longint           t_ccd_l, t_ccd_s, t_rtrs, t_rtw, t_wtr_l, t_wtr_s, t_rfc, t_zqcs;
     longint           al, wl, rl;
     tdmc_line_counter lines;
@@ -182,6 +183,7 @@ package tdmc_scenario_pkg;
     // Call after the timing is programmed and before traffic starts
     function void reset();
       timing  = env.dram.timing;
+      t_rcd   = longint'(timing.t_rcd);
       t_rp    = longint'(timing.t_rp);
       t_rc    = longint'(timing.t_rc);
       t_ras   = longint'(timing.t_ras);
@@ -237,8 +239,10 @@ package tdmc_scenario_pkg;
       return window_open && !reported && cycle + offset >= window_start && cycle + offset < window_end;
     endfunction
 
+    // The window opens in the next cycle, because the CAS of this cycle may
+    // already have been traced
     task start_window(longint length);
-      window_start = env.cycle();
+      window_start = env.cycle() + 1;
       window_end   = window_start + length;
       window_open  = 1'b1;
       reported     = 1'b0;
@@ -264,6 +268,10 @@ package tdmc_scenario_pkg;
         if (lines.accepted - cas_count <= 0) no_work[env.cycle()] = 1'b1;
         env.wait_cycles(1);
       end
+    endtask
+
+    task finish_window();
+      while (env.cycle() <= window_end) env.wait_cycles(1);
     endtask
 
     function longint window_cycles();
@@ -421,7 +429,8 @@ package tdmc_scenario_pkg;
       if (no_work.exists(k + offset)) return SLOT_NO_WORK;
       foreach (maint_first[i]) if (k >= maint_first[i] && k <= maint_last[i]) return SLOT_REFRESH_ZQ;
       if (turn) return SLOT_MODE_SWITCH;
-      if (r >= 0 && bank_act[r][b] > cas_nck) return act_held[r][b] ? SLOT_FAW_RRD : SLOT_ROW_MISS;
+      if (r >= 0 && bank_act[r][b] + t_rcd - al > cas_nck + 4)
+        return act_held[r][b] ? SLOT_FAW_RRD : SLOT_ROW_MISS;
       return SLOT_OTHER;
     endfunction
 
@@ -881,6 +890,7 @@ package tdmc_scenario_pkg;
       model.clear_latency();
       slots.start_window(window);
       env.wait_cycles(int'(window));
+      slots.finish_window();
       result = env.dram.utilization();
       report_utilization(gb16 ? "16 Gb" : "8 Gb");
       check(slots.report($sformatf("%s %s", label, gb16 ? "16 Gb" : "8 Gb")),

@@ -78,6 +78,7 @@ class tdmc_test_perf_latency extends tdmc_scenario;
       end
       env.wait_cycles(int'(rng.range(0, 100)));
     end
+    slots.finish_window();
     check(slots.report($sformatf("perf_latency %s flood", label)), "lost CAS slots do not add up to the window");
     bound = latency_bound(unloaded[3]);
     $display("latency %s under flood: port 3 worst %0d cycles over %0d reads, bound %0.1f", label, worst,
@@ -110,6 +111,7 @@ class tdmc_test_perf_latency extends tdmc_scenario;
       end
       env.wait_cycles(int'(rng.range(20, 200)));
     end
+    slots.finish_window();
     check(slots.report($sformatf("perf_latency %s read after write", label)),
           "lost CAS slots do not add up to the window");
     bound = latency_bound(unloaded[0]);

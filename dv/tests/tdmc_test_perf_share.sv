@@ -56,7 +56,7 @@ class tdmc_test_perf_share extends tdmc_scenario;
     join_none
     env.wait_cycles(3000);
     slots.start_window(WINDOW);
-    env.wait_cycles(int'(WINDOW));
+    slots.finish_window();
     check(slots.report($sformatf("perf_share %s", label)), "lost CAS slots do not add up to the window");
 
     worst_share[gb16] = 1.0e9;
