@@ -638,11 +638,11 @@ tokens waits. Ports of equal standing take turns, and a port's two streams
 alternate. The scrubber is granted only when no other requester is.
 
 The guaranteed rates hold while another port floods the channel. With ports 1
-to 3 at RATE_GUAR 32 (0.125 lines a cycle each), each offering 36 with random
-full-line accesses over all banks at 70% reads, and port 0 at the reset rates
-sending full-line row misses into one bank group as fast as it is admitted,
-each of ports 1 to 3 completes at least 95% of its guaranteed rate, with
-refresh running at the timing sets of both device densities.
+to 3 at RATE_GUAR 32 (0.125 lines a cycle each), each offering 0.14 lines a
+cycle of random full-line accesses over all banks at 70% reads, and port 0 at
+the reset rates sending full-line row misses into one bank group as fast as it
+is admitted, each of ports 1 to 3 completes at least 95% of its guaranteed
+rate, with refresh running at the timing sets of both device densities.
 
 Each port holds at most QUOTA_MAX queue entries and is always granted an entry
 while it holds fewer than QUOTA_RES. Above its reservation it takes only entries
