@@ -131,9 +131,27 @@ package tdmc_scenario_pkg;
     tdmc_ddr4_timing  timing;
 
     // Programmed timing in nCK
-    longint           t_rcd, t_rp, t_rc, t_ras, t_rtp, t_wr, t_rrd_l, t_rrd_s, t_faw;
-    longint           t_ccd_l, t_ccd_s, t_rtrs, t_rtw, t_wtr_l, t_wtr_s, t_rfc, t_zqcs;
-    longint           al, wl, rl;
+    longint           t_rcd;
+    longint           t_rp;
+    longint           t_rc;
+    longint           t_ras;
+    longint           t_rtp;
+    longint           t_wr;
+    longint           t_rrd_l;
+    longint           t_rrd_s;
+    longint           t_faw;
+    longint           t_ccd_l;
+    longint           t_ccd_s;
+    longint           t_rtrs;
+    longint           t_rtw;
+    longint           t_wtr_l;
+    longint           t_wtr_s;
+    longint           t_rfc;
+    longint           t_zqcs;
+    longint           al;
+    longint           wl;
+    longint           rl;
+
     tdmc_line_counter lines;
 
     // Command history in nCK
