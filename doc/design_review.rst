@@ -19,8 +19,9 @@ Review table
 Each fault is listed below with its severity, its fix and the test or run
 that covers it. Rows R1 to R12 come from the first review, M1 to M4 from the
 message model, P1 to P7 and L1 to L4 from the pipeline model with the entry
-index chosen at the grant and at the insert, and S1 to S5 from the second
-reading.
+index chosen at the grant and at the insert, S1 to S5 from the second
+reading, and R13 to R17 from the review of rank batching, the ZQCS limit, the
+run-time DBI switch and the PHY master rules.
 
 .. list-table::
    :header-rows: 1
@@ -95,9 +96,8 @@ reading.
      - Only the profiler's requests are admitted to an offline rank, the
        scrubber skips it without logging, and an offline rank never enters
        self-refresh.
-     - Top-level test not yet written. ``make -f dv/unit/csr/unit.mk run``
-       runs the profiler against stand-ins that model neither the scrubber
-       nor self-refresh, so it does not cover this case.
+     - ``test_profiler`` (scrubber running, self-refresh idle time shorter
+       than the hold, counts checked against the rank model's flips)
    * - R7
      - A read to a rank leaving self-refresh waits only tXS, about 144
        cycles, and not tXSDLL of 1024 nCK. Entering self-refresh also
@@ -135,6 +135,64 @@ reading.
        while a top-class request targets the rank, and top-class requests go
        first after REF.
      - ``test_rc5_refresh_latency_bound`` at 8 Gb, 16 Gb not yet written
+   * - R13
+     - A top-class read is chained behind a write on rank 0. The write batch
+       ends at the minimum batch, the next batch reads rank 1 for about 25
+       CAS, and a forced refresh of rank 0 can follow. The read waits about
+       50 cycles plus tRFC beyond unloaded, against 30 plus tRFC.
+     - high
+     - An urgent, top-class or inheriting entry ends the rank batch once it
+       is legal, and the next batch starts on its rank and direction. Rank
+       batching is not in the scheduler yet (see the known issues), so the
+       case cannot arise in the current design, where the read costs one
+       turnaround through priority inheritance.
+     - ``test_perf_latency`` (read-after-write phase at 8 Gb and 16 Gb)
+   * - R14
+     - While streaming, every port is below its guaranteed rate while the
+       other direction runs, so each batch ends at the minimum batch. Port
+       0's slow row-miss flood cuts every batch. Batches of 8 give 77% at
+       16 Gb and batches of 16 give 84%.
+     - high
+     - A port below its rate may end a batch only after SCHED_BATCH.GUAR_FLOOR
+       CAS, and its deficit counts only cycles in which it has work in the
+       other direction. Not in the scheduler yet (see the known issues).
+     - ``test_perf_stream``, ``test_perf_share`` (both print the lost-slot
+       table)
+   * - R15
+     - Read DBI is enabled at run time while MR0 still holds CL 22, and the
+       read-to-write and rank-switch gaps were converted from CL once. Read
+       data and the next write's data collide on the bus for 2 nCK.
+     - high
+     - The base CL and the read DBI adder are held apart (TIM_LAT.CL and
+       RD_DBI_ADD). A change of a DBI enable holds admission, drains,
+       precharges and writes MR0 and MR5 to each rank, then switches the
+       encode and decode settings and every value derived from the read
+       latency in one cycle.
+     - ``test_dbi_switch`` (the rank and PHY models check the read latency
+       against MR0 and MR5), ``make -f dv/unit/dbi/unit.mk run``
+   * - R16
+     - A PHY master request with both ranks at eight postponed refreshes
+       holds the bus past the refresh deadline. A state_sel 1 request naming
+       the profiler's rank stops its clock or refreshes it in mid-hold
+       without notice.
+     - high
+     - Before the acknowledge every owed refresh is issued and enough are
+       pulled in for the longest mastership of the type (PHYMSTR_MAX). A
+       profiled rank taken into self-refresh marks the run invalid
+       (PROF_STATUS.INVALID, interrupt bit 7).
+     - ``test_phy_handshakes``, ``test_profiler``,
+       ``make -f dv/unit/maint/unit.mk run`` (PHY master credit and state_sel
+       1 checks)
+   * - R17
+     - A ZQCS forced at its limit just before a forced REF adds the block,
+       tRP and tZQCS to the REF's cost, about 57 cycles plus tRFC for a
+       top-class read against 30 plus tRFC.
+     - medium
+     - A due ZQCS is deferred for at most ZQ_LIMIT.LIMIT cycles, and a limit
+       that expires within ZQ_LIMIT.GUARD of a REF of the rank moves the
+       ZQCS to the middle of the refresh interval.
+     - ``test_zq_top_class``, ``make -f dv/unit/maint/unit.mk run`` (forced
+       ZQCS guard check)
    * - R11
      - Port 0's row-miss partial writes hold six of eight shared RMW slots
        through a whole write batch, and the other ports' partial writes
@@ -320,6 +378,64 @@ reading.
        starts when no top-class read waits for the rank, and REF is issued
        as soon as the rank's banks are precharged.
      - ``test_rc5_refresh_latency_bound`` at 8 Gb, 16 Gb not yet written
+   * - R13
+     - A top-class read is chained behind a write on rank 0. The write batch
+       ends at the minimum batch, the next batch reads rank 1 for about 25
+       CAS, and a forced refresh of rank 0 can follow. The read waits about
+       50 cycles plus tRFC beyond unloaded, against 30 plus tRFC.
+     - high
+     - An urgent, top-class or inheriting entry ends the rank batch once it
+       is legal, and the next batch starts on its rank and direction. Rank
+       batching is not in the scheduler yet (see the known issues), so the
+       case cannot arise in the current design, where the read costs one
+       turnaround through priority inheritance.
+     - ``test_perf_latency`` (read-after-write phase at 8 Gb and 16 Gb)
+   * - R14
+     - While streaming, every port is below its guaranteed rate while the
+       other direction runs, so each batch ends at the minimum batch. Port
+       0's slow row-miss flood cuts every batch. Batches of 8 give 77% at
+       16 Gb and batches of 16 give 84%.
+     - high
+     - A port below its rate may end a batch only after SCHED_BATCH.GUAR_FLOOR
+       CAS, and its deficit counts only cycles in which it has work in the
+       other direction. Not in the scheduler yet (see the known issues).
+     - ``test_perf_stream``, ``test_perf_share`` (both print the lost-slot
+       table)
+   * - R15
+     - Read DBI is enabled at run time while MR0 still holds CL 22, and the
+       read-to-write and rank-switch gaps were converted from CL once. Read
+       data and the next write's data collide on the bus for 2 nCK.
+     - high
+     - The base CL and the read DBI adder are held apart (TIM_LAT.CL and
+       RD_DBI_ADD). A change of a DBI enable holds admission, drains,
+       precharges and writes MR0 and MR5 to each rank, then switches the
+       encode and decode settings and every value derived from the read
+       latency in one cycle.
+     - ``test_dbi_switch`` (the rank and PHY models check the read latency
+       against MR0 and MR5), ``make -f dv/unit/dbi/unit.mk run``
+   * - R16
+     - A PHY master request with both ranks at eight postponed refreshes
+       holds the bus past the refresh deadline. A state_sel 1 request naming
+       the profiler's rank stops its clock or refreshes it in mid-hold
+       without notice.
+     - high
+     - Before the acknowledge every owed refresh is issued and enough are
+       pulled in for the longest mastership of the type (PHYMSTR_MAX). A
+       profiled rank taken into self-refresh marks the run invalid
+       (PROF_STATUS.INVALID, interrupt bit 7).
+     - ``test_phy_handshakes``, ``test_profiler``,
+       ``make -f dv/unit/maint/unit.mk run`` (PHY master credit and state_sel
+       1 checks)
+   * - R17
+     - A ZQCS forced at its limit just before a forced REF adds the block,
+       tRP and tZQCS to the REF's cost, about 57 cycles plus tRFC for a
+       top-class read against 30 plus tRFC.
+     - medium
+     - A due ZQCS is deferred for at most ZQ_LIMIT.LIMIT cycles, and a limit
+       that expires within ZQ_LIMIT.GUARD of a REF of the rank moves the
+       ZQCS to the middle of the refresh interval.
+     - ``test_zq_top_class``, ``make -f dv/unit/maint/unit.mk run`` (forced
+       ZQCS guard check)
 
 Same-line storm alignments
 ==========================
