@@ -813,6 +813,10 @@ row of a bank holds back lower-priority CASs to the open row until its PRE has
 issued, and one that needs the other rank holds back lower-priority CASs to
 the current rank.
 
+Batches are formed by direction only. The SCHED_BATCH fields are held for rank
+batching and the guaranteed-rate batch exit, which the scheduler does not yet
+perform, so they do not change the schedule.
+
 The age cap margin is ``(ENTRIES + 2 x MIN_BATCH) x slot + 2 x ceil(tRFC/4) +
 ceil(max(tXS, tXSDLL)/4) + 8`` cycles, where ``slot = ceil((max(tRAS, AL + CWL
 + 4 + tWR) + tRP + tRCD + tFAW + T_RTW + AL + CWL + 4 + tWTR_L)/4) + 4``. At

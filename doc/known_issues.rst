@@ -18,17 +18,34 @@ failure and does not fail CI. The reason given is what the failing run showed.
      - Reason
    * - ``test_perf_stream``
      - Utilization 68.3% at 8 Gb and 66.7% at 16 Gb against the 85% target
-       (seed 25, 64,000-cycle windows). Rows are opened for about 2.7 CAS each
-       and rank switches cost about 9% of the slots. Closing rows only when
-       another queued entry needs the bank was tried and gave 68.2% and 67.3%,
-       so it was not kept.
+       (seed 25, 64,000-cycle windows). The largest losses are row misses
+       with no other legal CAS (12.8%) and rank switches (8.0%). Rank
+       batching with a guaranteed-rate exit was built and tried twice. The
+       better attempt reached 73.5% and 71.9%, but it lowered
+       ``test_perf_random`` to 51.8% and made ``test_rc5_refresh_latency_bound``
+       fail (229 cycles against 204), so it was not kept.
    * - ``test_dr11_partial_share``
      - Port 1 gets 0.073 partial lines a cycle against 95% of its guaranteed
-       0.125 while port 0 floods partial row misses. By the quota rule port 1
-       holds 8 entries, and port 0's queued reads and slow writes keep each
-       read or write phase over 100 cycles, so each partial write takes longer
-       than the 67-cycle round trip the share needs. A fix needs a rule for
-       ending a phase while another port waits in the other direction.
+       0.125 while port 0 floods partial row misses. Each read or write phase
+       lasts over 100 cycles, so a partial write takes longer than the
+       67-cycle round trip the share needs. The rank-batching attempt above,
+       which may end a phase for a port below its rate, gave 0.18.
+   * - ``test_perf_share``
+     - The worst of ports 1 to 3 gets 86.4% (8 Gb) and 85.8% (16 Gb) of its
+       guaranteed 0.125 lines a cycle while port 0 floods row misses into one
+       bank group, against 95% (seed 32). The guaranteed-rate batch exit is
+       not in the scheduler.
+   * - ``test_phy_handshakes``
+     - A REF, ZQCS or the PREA ahead of them can reach the DFI while
+       ``dfi_ctrlupd_req`` waits for ``dfi_ctrlupd_ack`` to fall (seed 42,
+       DFI command in cycle 39356 during a controller update). Every PHY
+       master request before that point, of each type and state_sel, was
+       granted within its bound with no refresh deadline missed.
+   * - ``test_zq_top_class``
+     - The worst top-class read is 104 cycles against a bound of 88 in the
+       short timing set (seed 44). ZQCS is issued within its limit, but a
+       ZQCS that falls due is issued soon after, not held back by the
+       top-class stream until the limit.
 
 Missed targets
 ==============
@@ -43,18 +60,19 @@ measured it.
    * - Target
      - Status
    * - Streaming utilization 85%
-     - Missed after two attempts. Best figure 68.3% (8 Gb), measured by
-       ``test_perf_stream``.
+     - Missed after two attempts. 68.3% (8 Gb) and 66.7% (16 Gb),
+       ``test_perf_stream``. The best figure of an attempt not kept is 73.5%.
    * - Random utilization 55%
-     - Met: 62.2% (8 Gb) and 61.4% (16 Gb), measured by ``test_perf_random``.
+     - Met: 62.2% (8 Gb) and 60.7% (16 Gb), ``test_perf_random``.
    * - 95% of the guaranteed share under a port-0 flood
-     - Missed for partial writes (``test_dr11_partial_share``). No test yet
-       measures it for full-line traffic.
+     - Missed: 86.4% (8 Gb) and 85.8% (16 Gb) for full lines,
+       ``test_perf_share``, and 0.073 of 0.119 lines a cycle for partial
+       writes, ``test_dr11_partial_share``.
    * - Latency-class bound
-     - Not established. ``test_rc5_refresh_latency_bound`` saw a worst
-       top-class read of 215 cycles, but its unloaded reference of 130 cycles
-       includes waits behind refreshes that an idle rank pulls in, so the
-       bound it checks (400 cycles) is looser than the requirement means.
+     - Met: worst 185 cycles against 202 (8 Gb) and 254 against 282 (16 Gb)
+       under the flood, 167 and 247 for a read of a line just written on rank
+       0, ``test_perf_latency``. ``test_zq_top_class`` misses it in the short
+       timing set, see above.
 
 Features not built or limited
 =============================
@@ -68,20 +86,28 @@ requirements ask.
 
    * - Item
      - Limit
-   * - ``dfi_dram_clk_disable``
-     - Held low. Stopping the DRAM clock in self-refresh needs an early wake
-       signal from the refresh unit to the DFI unit, which meets tCKSRX.
-   * - PHY master in self-refresh
-     - A PHY master request with ``dfi_phymstr_state_sel`` 1 is served like
-       one with 0, and ``dfi_phymstr_cs_state`` and ``dfi_phymstr_type`` are
-       not used.
-   * - ZQCS deferral
-     - ZQCS can be put off for as long as a top-class request keeps waiting for
-       the rank. Paired refresh windows are not steered to a read/write
-       turnaround.
-   * - Controller update
-     - Gives up after 1023 cycles without ``dfi_ctrlupd_ack``. An
-       initialization started during PHY mastership drops the acknowledge.
+   * - Rank batching
+     - The scheduler batches by direction only. SCHED_BATCH.RANK_BATCH and
+       GUAR_FLOOR are held but have no effect (review rows R13 and R14).
+   * - Paired refresh windows
+     - Refreshes of both ranks are issued in one window, but the window is
+       not steered to a read/write turnaround.
+   * - PHY master refresh gap
+     - With PHYMSTR_MAX at 8, the gap between refreshes across a mastership,
+       (P + 1) x T_REFI plus the acknowledge latency, can exceed the nine
+       T_REFI that DDR4 allows. tphymstr_resp has no register and is not
+       checked.
+   * - DBI switch and refresh
+     - The DBI switch holds refresh commands during its precharge and MR
+       writes, so a forced REF that falls due then is late by up to that
+       length. Found by reasoning and not measured.
+   * - Per-byte inversion
+     - The mode corrects nothing and, with read DBI on, detects only flips
+       toward the strong value. ``make residual`` measures 0.22 to 0.37
+       silently corrupted lines per line read at a flip rate of 2e-3.
+   * - Pulled-in refresh
+     - A read to an idle rank can wait up to one tRFC behind a refresh the rank
+       pulled in.
    * - Age cap
      - The margin in the specification is derived by reasoning and checked by
        a simulation assertion. ``make formal-prove`` leaves the age-cap proof
@@ -92,31 +118,23 @@ requirements ask.
        undecided at 1500 seconds (``make formal-prove``). At two banks in one
        bank group and one rank, the bank-group and rank-switch paths are not
        exercised by the proof.
-   * - Pulled-in refresh
-     - A read to an idle rank can wait up to one tRFC behind a refresh the rank
-       pulled in, which raises the latency of isolated reads to about 130
-       cycles.
    * - Clock target
-     - No unit has been synthesized or timed on ASAP7, so 400 MHz is not
-       confirmed. ``make synth`` and ``make pnr`` do not exist yet.
-   * - Read return latency
-     - The port takes four cycles from the read result to RVALID, against the
-       two cycles the architecture budgets.
-   * - Scrubber rate
-     - The scrubber issues at most one request every two cycles, even with
-       SCRUB_INTERVAL 0 or 1.
-   * - Retention profiler
-     - Tested at unit level only, against stand-ins for admission, the data
-       paths and the queue status. No top-level test runs it.
-   * - DBI enables
-     - CTRL.WR_DBI_EN and CTRL.RD_DBI_EN are read at the encode and decode
-       stages, so they must only change with no traffic.
-   * - Exclusive reservations
-     - Replacing the oldest reservation when all four are in use is built but
-       not exercised by any test.
-   * - Coverage, synthesis, layout
-     - ``make coverage``, ``make synth`` and ``make pnr`` are not yet targets.
-       ``make formal`` runs outside CI.
-   * - Test build time
-     - Each unit testbench takes one to three minutes to build on a loaded
-       machine, against the one minute aimed at.
+     - ``make synth`` times the netlist before placement, with ideal clocks
+       and no wire load. The worst path starts at the scheduler's registered
+       CAS, whose fanout of 231 placement will load. A unit with interface
+       ports cannot be synthesized alone, so ``make pnr`` does not exist yet.
+   * - Review rows without a full top-level run
+     - The 16 Gb runs of rows R10 and S5 are not written. In
+       ``test_excl_at_admission`` every trial saw the read admitted before the
+       other write, so its EXOKAY branch never ran (``test_exclusive`` and
+       ``test_excl_replace`` cover that outcome). In
+       ``test_same_line_storm`` the scrubber passes only the row-0 storm lines
+       within a run.
+   * - Coverage and layout
+     - ``make coverage`` and ``make pnr`` are not yet targets. ``make
+       formal``, ``make model``, ``make synth`` and ``make residual`` run
+       outside CI.
+   * - Simulation speed
+     - The top-level testbench is compiled at -O1 for a short build, which
+       costs about 12% simulation time on the long performance tests. Unit
+       watchdog limits were measured at the seeds CI runs only.

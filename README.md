@@ -33,7 +33,7 @@ BL8 burst.
 
 - Four AXI4 slave ports: INCR, WRAP and FIXED bursts of every size, 16 reads
   and 16 writes outstanding per port, per-ID read reordering, exclusive access
-  monitor.
+  monitor with four reservations a port, read data two cycles after decode.
 - Admission with per-port token buckets (guaranteed and maximum rate), latency
   classes from AxQOS, per-port queue quotas, one line a cycle.
 - Programmable address map with bank hashing, 16 regions with cell polarity and
@@ -41,10 +41,13 @@ BL8 burst.
 - Scheduler with two-stage pipelined selection, row-hit-first with an age cap,
   bank-group alternation, write-drain watermarks and read/write batching.
 - Timing engine for every DDR4 constraint, programmed in DRAM clocks.
-- Per-rank refresh with postponement and pull-in, ZQ calibration, power-down and
-  self-refresh, initialization with a firmware MR table, PHY handshakes.
+- Per-rank refresh with postponement and pull-in, ZQCS with a deferral limit,
+  power-down and self-refresh with DRAM clock stop, initialization with a
+  firmware MR table, PHY master (both state_sel kinds, refresh credit per
+  type), PHY update and controller update handshakes.
 - Write and read paths with Hsiao (72,64) SEC/DED, per-byte inversion and
-  64-bit inversion with SEC (72,65), write and read DBI, read-modify-write.
+  64-bit inversion with SEC (72,65), write and read DBI switchable at run time,
+  read-modify-write.
 - Error log, per-region counters, patrol scrubber and retention profiler.
 - APB4 register file across a clock-domain bridge, C header `sw/tdmc_regs.h`.
 
@@ -53,7 +56,8 @@ The specification is `doc/interface.rst`. Known issues are listed in
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang` and Python 3.
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, the OpenROAD
+flow for ASAP7, Python 3 and ccache.
 
 | Command | What it runs |
 | --- | --- |
@@ -63,26 +67,115 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang` and Python 3.
 | `make mutants-ci` | The deliberate test bugs of `dv/mutants/mutants.csv` for the units named in its header |
 | `make formal` | Coding proof, scheduler timing proof to depth 32, and the same rules as SVA in simulation |
 | `make model` | Murphi ordering models (rumur) |
+| `make synth` | OpenROAD flow synthesis of `tdmc_top` (or `SYNTH_TOP=<unit>`) and slow-corner timing |
+| `make residual` | Residual error rates per coding mode, polarity and data set |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test` and
-`make mutants-ci`. `make formal`, `make formal-prove` and `make model` run
-outside CI. `make test` ends with a line `N passed, M failed`, where M counts
-unexpected failures. Failing tests listed in `doc/known_issues.rst` are counted
-on the line above it.
+`make mutants-ci`. `make formal`, `make formal-prove`, `make model`,
+`make synth` and `make residual` run outside CI. `make test` ends with a line
+`N passed, M failed`, where M counts unexpected failures. Failing tests listed
+in `doc/known_issues.rst` are counted on the line above it.
 
 ## Measured results
 
-The figures below were measured by the top-level tests (`make test`) on the
-Verilator testbench, with DDR4-3200 22-22-22 timings, two ranks, read and write
-DBI on and refresh running. The requirement's target is given beside each.
+The performance figures below were measured by `make test` on the Verilator
+testbench, with DDR4-3200 22-22-22 timings, two ranks, read and write DBI on and
+refresh running. The requirement's target is given beside each.
 
 | Figure | Measured | Target | Test |
 | --- | --- | --- | --- |
 | Utilization, four ports streaming 2 KB bursts | 68.3% (8 Gb), 66.7% (16 Gb) | 85% | `test_perf_stream` |
-| Utilization, random 64-byte accesses, 70% reads | 62.2% (8 Gb), 61.4% (16 Gb) | 55% | `test_perf_random` |
+| Utilization, random 64-byte accesses, 70% reads | 62.2% (8 Gb), 60.7% (16 Gb) | 55% | `test_perf_random` |
+| Worst share of ports 1 to 3 under a port-0 row-miss flood | 86.4% (8 Gb), 85.8% (16 Gb) of guaranteed | 95% | `test_perf_share` |
 | Partial-write share of port 1 under a port-0 flood | 0.073 lines a cycle | 0.119 | `test_dr11_partial_share` |
-| Worst top-class read under forced refresh | 215 cycles | see known issues | `test_rc5_refresh_latency_bound` |
+| Worst top-class read under the flood | 185 cycles (8 Gb), 254 (16 Gb) | 202, 282 | `test_perf_latency` |
+| Unloaded top-class read, AR to last R beat, refresh off | 31.0 cycles mean | | `test_perf_latency` |
 
 The streaming and share targets are missed. `doc/known_issues.rst` lists them
-with every other failing test and every feature not yet built. No figure for
-clock frequency or area exists yet, because nothing has been synthesized.
+with every other failing test and every limit.
+
+The CAS slots lost in the measurement windows, by cause, are listed below as a
+share of all slots. The causes are derived in the testbench from the DRAM
+command trace and the programmed timings.
+
+| Cause | stream 8 Gb | stream 16 Gb | random 8 Gb | random 16 Gb |
+| --- | --- | --- | --- | --- |
+| Read-to-write turnaround | 0.9 | 0.9 | 0.9 | 0.8 |
+| Write-to-read turnaround | 0.4 | 0.4 | 1.1 | 1.0 |
+| Rank switch | 8.0 | 7.8 | 13.5 | 13.1 |
+| Same bank group (tCCD_L) | 0.6 | 0.6 | 1.6 | 1.6 |
+| Row miss, no other legal CAS | 12.8 | 12.8 | 9.6 | 9.2 |
+| tFAW and tRRD | 0.0 | 0.0 | 3.8 | 3.7 |
+| Refresh and ZQ | 4.4 | 6.5 | 4.1 | 6.4 |
+| No queued work | 0.0 | 0.0 | 0.0 | 0.0 |
+| Mode-switch wait | 1.5 | 1.4 | 3.3 | 3.4 |
+| Other | 3.0 | 2.9 | 0.0 | 0.0 |
+| Used | 68.3 | 66.7 | 62.2 | 60.7 |
+
+### Synthesis
+
+`make synth` synthesizes `tdmc_top` at full size (48 entries, two ranks, four
+ports) with the OpenROAD flow for ASAP7 from `syn/config.mk` and
+`syn/constraints.sdc`, and OpenSTA times the netlist at the slow corner. The
+port buffers map to `fakeregfile_32x46` macros. Timing is before placement,
+with ideal clocks and no wire load, on data pins only, and paths from the reset
+ports are left out because resets are not yet buffered.
+
+| Figure | Value | Command |
+| --- | --- | --- |
+| Worst setup slack, `clk` at 2,500 ps | +359.6 ps | `make synth` |
+| Worst setup slack, `pclk` at 10,000 ps | +6,754.7 ps | `make synth` |
+| Cells | 606,337 | `make synth` |
+| Area | 84,312.6 um2 (27% in flip-flops) | `make synth` |
+
+These figures were measured on the RTL before the run-time DBI switch, the DRAM
+clock stop, the PHY master preparation and the two-cycle read return were
+added. Those additions have not been synthesized. The 20 worst paths all run
+from the scheduler's registered CAS into the entries' state.
+
+The design is far above 40,000 cells, so `make pnr` will take it unit by unit,
+each synthesized alone with `make synth SYNTH_TOP=<unit>` from the same config
+and SDC. Only units with flat ports can be a top, so units with interface ports
+go in through their flat-port submodules.
+
+### Residual error rates
+
+`make residual` (seed 1, 1,024 lines a set) writes each data set to a region
+of each mode and polarity with write and read DBI on, leaks charge in the rank
+model and reads every line back. A cell holding charge flips with probability
+2e-3, and a cell without charge with 5e-5 times that, the share of 0-to-1
+errors in true cells given in section 4 (DRAM error model) of the reference
+document on DRAM retention errors and DBI coding. Anti cells mirror it. The
+data sets are 8-, 16- and 32-bit two's-complement samples, each near-normal
+(the sum of four uniforms) with a standard deviation of 8, 256 and 65,536 LSB,
+saturated to the type, and uniform random words. The weak fraction is taken
+over all 576 stored bits before the flips, and the other columns are per line
+read. Silent corruption is an OKAY response with data other than written,
+counted against the reference model.
+
+| Mode | Cells | Data | Weak fraction | Raw flips | Corrected | Uncorrectable | Silent corruption |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| SEC/DED | true | int8 | 0.4876 | 0.5791 | 0.3945 | 0.0283 | 0.0010 |
+| SEC/DED | true | int16 | 0.5009 | 0.5889 | 0.4268 | 0.0205 | 0.0000 |
+| SEC/DED | true | int32 | 0.5019 | 0.5752 | 0.4121 | 0.0225 | 0.0000 |
+| SEC/DED | true | random | 0.4995 | 0.5576 | 0.3945 | 0.0215 | 0.0000 |
+| SEC/DED | anti | int8 | 0.5134 | 0.5996 | 0.4443 | 0.0176 | 0.0000 |
+| SEC/DED | anti | int16 | 0.4995 | 0.5938 | 0.4512 | 0.0166 | 0.0010 |
+| SEC/DED | anti | int32 | 0.4988 | 0.5566 | 0.3945 | 0.0225 | 0.0000 |
+| SEC/DED | anti | random | 0.4993 | 0.6006 | 0.4326 | 0.0215 | 0.0010 |
+| Per-byte inversion | true | int8 | 0.2364 | 0.2793 | 0.0000 | 0.0000 | 0.2461 |
+| Per-byte inversion | true | int16 | 0.2281 | 0.2871 | 0.0000 | 0.0000 | 0.2490 |
+| Per-byte inversion | true | int32 | 0.2186 | 0.2529 | 0.0000 | 0.0000 | 0.2207 |
+| Per-byte inversion | true | random | 0.3628 | 0.4062 | 0.0000 | 0.0000 | 0.3408 |
+| Per-byte inversion | anti | int8 | 0.2385 | 0.2930 | 0.0000 | 0.0000 | 0.2607 |
+| Per-byte inversion | anti | int16 | 0.2428 | 0.2793 | 0.0000 | 0.0000 | 0.2461 |
+| Per-byte inversion | anti | int32 | 0.2337 | 0.2490 | 0.0000 | 0.0000 | 0.2256 |
+| Per-byte inversion | anti | random | 0.3934 | 0.4688 | 0.0000 | 0.0000 | 0.3662 |
+| 64-bit inversion with SEC | true | int8 | 0.4197 | 0.4492 | 0.3584 | 0.0039 | 0.0059 |
+| 64-bit inversion with SEC | true | int16 | 0.4079 | 0.4707 | 0.3711 | 0.0049 | 0.0156 |
+| 64-bit inversion with SEC | true | int32 | 0.3734 | 0.4287 | 0.3467 | 0.0039 | 0.0068 |
+| 64-bit inversion with SEC | true | random | 0.4555 | 0.5137 | 0.3965 | 0.0068 | 0.0088 |
+| 64-bit inversion with SEC | anti | int8 | 0.4206 | 0.4600 | 0.3594 | 0.0020 | 0.0078 |
+| 64-bit inversion with SEC | anti | int16 | 0.4092 | 0.5156 | 0.3945 | 0.0029 | 0.0088 |
+| 64-bit inversion with SEC | anti | int32 | 0.3761 | 0.4258 | 0.3555 | 0.0029 | 0.0078 |
+| 64-bit inversion with SEC | anti | random | 0.4562 | 0.5059 | 0.3936 | 0.0039 | 0.0117 |
