@@ -63,9 +63,13 @@ typedef struct {
 // A core reset can be applied at reset_at (cycle, -1 for none).
 // A rank enters self-refresh for sref_len cycles from hold cycle sref_at
 // (-1 for never): rank 1, the profiled one, or rank 0 when sref_other is set.
+// With reset_after_flip the reset instead follows the first compare line with
+// a 1-to-0 flip, and no further line is returned, so the count pipeline holds
+// a non-zero count when the reset arrives.
 task automatic prof_run(int row_start, int row_end, int col_w, bit bank_hash, int hold,
                         int prescale, int reset_at, ref prof_stats_t stats, input int sref_at = -1,
-                        input int sref_len = 0, input bit sref_other = 1'b0);
+                        input int sref_len = 0, input bit sref_other = 1'b0,
+                        input bit reset_after_flip = 1'b0);
   geom_cfg_t                   geom;
   logic      [           31:0] seed;
   logic      [ RAW_LINE_W-1:0] stored       [logic            [LINE_ADDR_W-1:0]];
@@ -217,7 +221,7 @@ task automatic prof_run(int row_start, int row_end, int col_w, bit bank_hash, in
       fetched = 1'b1;
     end
 
-    if (read_queue.size() > 0 && read_due[0] <= cycle) begin
+    if (read_queue.size() > 0 && read_due[0] <= cycle && !(reset_after_flip && reset_at >= 0)) begin
       logic [LINE_ADDR_W-1:0] addr;
       addr = read_queue.pop_front();
       void'(read_due.pop_front());
@@ -233,6 +237,7 @@ task automatic prof_run(int row_start, int row_end, int col_w, bit bank_hash, in
         flips = '0;
         repeat ($urandom_range(0, 4)) flips[$urandom_range(0, RAW_LINE_W-1)] = 1'b1;
         region = int'(32'(addr) % NUM_REGION_CNT);
+        if (reset_after_flip && reset_at < 0 && (flips & line) != '0) reset_at = cycle + 8;
         for (int b = 0; b < RAW_LINE_W; b++) begin
           if (flips[b] && line[b]) exp_fell[region]++;
           if (flips[b] && !line[b]) exp_rose[region]++;
@@ -314,8 +319,10 @@ task automatic test_profiler();
   prof_run(5, 6, 4, 1'b0, 40, 2, -1, stats, 30, 50, 1'b1);
   `CHECK(!prof_engine_status.invalid, "invalid mark kept into the next run")
 
-  // Core reset in the middle of a profile
+  // Core reset in the middle of a profile, and right after a counted flip
   prof_run(5, 9, 5, 1'b1, 10, 2, 400, stats);
+  settle();
+  prof_run(5, 6, 4, 1'b0, 10, 2, -1, stats, -1, 0, 1'b0, 1'b1);
   settle();
   prof_run(5, 6, 4, 1'b1, 20, 1, -1, stats);
   $display("  %0d lines, %0d fills, %0d compares, %0d dropped, %0d hold cycles", stats.lines,
