@@ -120,9 +120,10 @@ requirements ask.
        exercised by the proof.
    * - Clock target
      - ``make synth`` times the netlist before placement, with ideal clocks
-       and no wire load. The worst path starts at the scheduler's registered
-       CAS, whose fanout of 231 placement will load. A unit with interface
-       ports cannot be synthesized alone, so ``make pnr`` does not exist yet.
+       and no wire load, and finds a worst slack of +253.3 ps. The path from
+       the scheduler's registered CAS (+300.3 ps) drives a fanout of 231 that
+       placement will load. A unit with interface ports cannot be synthesized
+       alone, so ``make pnr`` does not exist yet.
    * - Review rows without a full top-level run
      - The 16 Gb runs of rows R10 and S5 are not written. In
        ``test_excl_at_admission`` every trial saw the read admitted before the

@@ -123,15 +123,14 @@ ports are left out because resets are not yet buffered.
 
 | Figure | Value | Command |
 | --- | --- | --- |
-| Worst setup slack, `clk` at 2,500 ps | +359.6 ps | `make synth` |
-| Worst setup slack, `pclk` at 10,000 ps | +6,754.7 ps | `make synth` |
-| Cells | 606,337 | `make synth` |
-| Area | 84,312.6 um2 (27% in flip-flops) | `make synth` |
+| Worst setup slack, `clk` at 2,500 ps | +253.3 ps | `make synth` |
+| Worst setup slack, `pclk` at 10,000 ps | +6,737.7 ps | `make synth` |
+| Cells | 616,691 | `make synth` |
+| Area | 85,426.8 um2 | `make synth` |
 
-These figures were measured on the RTL before the run-time DBI switch, the DRAM
-clock stop, the PHY master preparation and the two-cycle read return were
-added. Those additions have not been synthesized. The 20 worst paths all run
-from the scheduler's registered CAS into the entries' state.
+No path fails at the slow corner. The worst paths run from the read path's
+result into the port read buffer's sequencer (+253.3 ps) and from the
+scheduler's registered CAS into the entries' state (+300.3 ps, 39 cells).
 
 The design is far above 40,000 cells, so `make pnr` will take it unit by unit,
 each synthesized alone with `make synth SYNTH_TOP=<unit>` from the same config
