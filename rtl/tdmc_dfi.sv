@@ -189,11 +189,7 @@ module tdmc_dfi
   logic [    AGE_W-1:0] cksre_cycles_q;
   logic [    AGE_W-1:0] cksrx_cycles_q;
 
-  always_comb begin
-    for (int r = 0; r < MAX_RANKS; r++) begin
-      rank_cfg[r] = (r < RANKS) && ((r == 0) || csr.cfg.geom.two_ranks);
-    end
-  end
+  assign rank_cfg = configured_ranks(RANKS, csr.cfg.geom.two_ranks);
 
   assign entry_now = cmd.mnt.valid && (mnt_ranks != '0) &&
                      ((cmd.mnt.op == MNT_SRE) || (cmd.mnt.op == MNT_PDE));

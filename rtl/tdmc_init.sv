@@ -65,11 +65,7 @@ module tdmc_init
   // ==========================================================================
   logic [MAX_RANKS-1:0] rank_cfg;
 
-  always_comb begin
-    for (int r = 0; r < MAX_RANKS; r++) begin
-      rank_cfg[r] = (r < RANKS) && ((r == 0) || csr.cfg.geom.two_ranks);
-    end
-  end
+  assign rank_cfg = configured_ranks(RANKS, csr.cfg.geom.two_ranks);
 
   // ==========================================================================
   // Start hold

@@ -254,10 +254,7 @@ module tdmc_phy_hs
     block = '0;
     close = '0;
     unique case (state_q)
-      H_UPD_WAIT, H_UPD_ACK, H_CTRL_WAIT, H_CTRL_REQ, H_CTRL_END: begin
-        block = rank_cfg;
-      end
-      H_MSTR_PREP: begin
+      H_UPD_WAIT, H_UPD_ACK, H_MSTR_PREP, H_CTRL_WAIT, H_CTRL_REQ, H_CTRL_END: begin
         block = rank_cfg;
       end
       H_MSTR_WAIT, H_MSTR_ACK: begin

@@ -488,6 +488,15 @@ package tdmc_pkg;
   // ==========================================================================
   // Helpers
   // ==========================================================================
+  // Rank 0 always, rank 1 when built and GEOM.TWO_RANKS is set
+  function automatic logic [MAX_RANKS-1:0] configured_ranks(int unsigned ranks, logic two_ranks);
+    logic [MAX_RANKS-1:0] mask;
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      mask[r] = (r < ranks) && ((r == 0) || two_ranks);
+    end
+    return mask;
+  endfunction
+
   function automatic logic [FLAT_BANK_W-1:0] flat_bank(logic [RANK_W-1:0] rank, logic [BG_W-1:0] bg,
                                                        logic [BA_W-1:0] ba);
     return {rank, bg, ba};

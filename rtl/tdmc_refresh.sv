@@ -113,11 +113,7 @@ module tdmc_refresh
     end
   end
 
-  always_comb begin
-    for (int r = 0; r < MAX_RANKS; r++) begin
-      rank_cfg[r] = (r < RANKS) && ((r == 0) || csr.cfg.geom.two_ranks);
-    end
-  end
+  assign rank_cfg = configured_ranks(RANKS, csr.cfg.geom.two_ranks);
 
   // Refreshes pulled in ahead of a PHY mastership, one a T_REFI it may last
   logic [3:0] mstr_credit;
