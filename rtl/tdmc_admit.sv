@@ -9,9 +9,13 @@ module tdmc_admit
     input logic                  clk,
     input logic                  rst_n,
     input logic                  hold,
+    // verilator lint_off UNUSEDSIGNAL
+    // Admission does not yet prefer the heads of the current or next batch
+    input batch_hint_t           batch_hint,
+    // verilator lint_on UNUSEDSIGNAL
           tdmc_cfg_if.unit       csr,
-          tdmc_line_req_if.admit port_rd[NUM_PORTS],
-          tdmc_line_req_if.admit port_wr[NUM_PORTS],
+          tdmc_line_req_if.admit port_rd   [NUM_PORTS],
+          tdmc_line_req_if.admit port_wr   [NUM_PORTS],
           tdmc_line_req_if.admit scrub,
           tdmc_line_req_if.admit prof,
           tdmc_admit_if.admit    grant

@@ -133,6 +133,21 @@ package tdmc_pkg;
     PAGE_ADAPTIVE = 2'd2
   } page_policy_e;
 
+  // Why the scheduler's CAS batch ended, for coverage and the lost-slot trace
+  typedef enum logic [3:0] {
+    BATCH_END_NONE        = 4'd0,
+    BATCH_END_WM_HIGH     = 4'd1,
+    BATCH_END_NO_READ     = 4'd2,
+    BATCH_END_WR_URGENT   = 4'd3,
+    BATCH_END_WR_BLOCKING = 4'd4,
+    BATCH_END_WM_LOW      = 4'd5,
+    BATCH_END_WR_IDLE     = 4'd6,
+    BATCH_END_PRESSING    = 4'd7,
+    BATCH_END_LENGTH      = 4'd8,
+    BATCH_END_IDLE        = 4'd9,
+    BATCH_END_GUAR        = 4'd10
+  } batch_end_e;
+
   // ==========================================================================
   // Request, entry and command types
   // ==========================================================================
@@ -181,6 +196,14 @@ package tdmc_pkg;
     logic                   pred_valid;
     logic [ENTRY_W-1:0]     pred;
   } entry_t;
+
+  // Current and next CAS batch, from the scheduler to admission
+  typedef struct packed {
+    logic              cur_write;
+    logic [RANK_W-1:0] cur_rank;
+    logic              next_write;
+    logic [RANK_W-1:0] next_rank;
+  } batch_hint_t;
 
   typedef struct packed {
     logic              valid;

@@ -22,7 +22,8 @@ module tdmc_sched
            tdmc_maint_if.sched                    maint_init,
            tdmc_rd_result_if.sink                 rd_result,
     output logic                  [MAX_RANKS-1:0] rank_pending,
-    output logic                                  bus_idle
+    output logic                                  bus_idle,
+    output batch_hint_t                           batch_hint
 );
 
   localparam int unsigned DRAIN_W = 8;
@@ -35,33 +36,38 @@ module tdmc_sched
   // ==========================================================================
   // Entry state
   // ==========================================================================
-  entry_t [  ENTRIES-1:0]                  entry;
-  logic   [  ENTRIES-1:0]                  valid;
-  logic   [  ENTRIES-1:0]                  ready;
-  logic   [  ENTRIES-1:0]                  pred_wait;
-  logic   [  ENTRIES-1:0]                  waiting;
-  logic   [  ENTRIES-1:0]                  want_read;
-  logic   [  ENTRIES-1:0]                  want_write;
-  logic   [  ENTRIES-1:0]                  rmw_read;
-  logic   [  ENTRIES-1:0]                  urgent;
-  logic   [  ENTRIES-1:0][    CLASS_W-1:0] cls;
-  logic   [  ENTRIES-1:0]                  blocks_read;
-  logic   [  ENTRIES-1:0][FLAT_BANK_W-1:0] entry_bank;
-  logic   [  ENTRIES-1:0]                  row_open;
-  logic   [  ENTRIES-1:0]                  row_hit;
-  logic   [  ENTRIES-1:0]                  final_cas;
-  logic   [  ENTRIES-1:0]                  cancel;
-  logic   [  ENTRIES-1:0]                  cas_picked;
-  logic   [  ENTRIES-1:0]                  inherit_urgent;
-  logic   [  ENTRIES-1:0][    CLASS_W-1:0] inherit_cls;
-  logic   [  ENTRIES-1:0]                  inherit_read;
-  logic   [  ENTRIES-1:0][    ENTRIES-1:0] older;
+  entry_t     [  ENTRIES-1:0]                  entry;
+  logic       [  ENTRIES-1:0]                  valid;
+  logic       [  ENTRIES-1:0]                  ready;
+  logic       [  ENTRIES-1:0]                  pred_wait;
+  logic       [  ENTRIES-1:0]                  waiting;
+  logic       [  ENTRIES-1:0]                  want_read;
+  logic       [  ENTRIES-1:0]                  want_write;
+  logic       [  ENTRIES-1:0]                  rmw_read;
+  logic       [  ENTRIES-1:0]                  urgent;
+  logic       [  ENTRIES-1:0][    CLASS_W-1:0] cls;
+  logic       [  ENTRIES-1:0]                  blocks_read;
+  logic       [  ENTRIES-1:0][FLAT_BANK_W-1:0] entry_bank;
+  logic       [  ENTRIES-1:0]                  row_open;
+  logic       [  ENTRIES-1:0]                  row_hit;
+  logic       [  ENTRIES-1:0]                  final_cas;
+  logic       [  ENTRIES-1:0]                  cancel;
+  logic       [  ENTRIES-1:0]                  cas_picked;
+  logic       [  ENTRIES-1:0]                  inherit_urgent;
+  logic       [  ENTRIES-1:0][    CLASS_W-1:0] inherit_cls;
+  logic       [  ENTRIES-1:0]                  inherit_read;
+  logic       [  ENTRIES-1:0][    ENTRIES-1:0] older;
 
-  logic   [          1:0]                  retire_valid;
-  logic   [          1:0][    ENTRY_W-1:0] retire_idx;
-  logic                                    insert_pred_valid;
-  logic                                    mode_write;
-  logic   [MAX_RANKS-1:0]                  rank_block;
+  logic       [          1:0]                  retire_valid;
+  logic       [          1:0][    ENTRY_W-1:0] retire_idx;
+  logic                                        insert_pred_valid;
+  logic                                        mode_write;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the coverage points only
+  logic                                        batch_end_valid;
+  batch_end_e                                  batch_end_cause;
+  // verilator lint_on UNUSEDSIGNAL
+  logic       [MAX_RANKS-1:0]                  rank_block;
 
   always_comb begin
     insert_pred_valid = queue.insert_entry.pred_valid;
@@ -292,22 +298,24 @@ module tdmc_sched
   tdmc_sched_mode #(
       .ENTRIES(ENTRIES)
   ) u_mode (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .wm_high     (csr.cfg.sched.wm_high),
-      .wm_low      (csr.cfg.sched.wm_low),
-      .min_batch   (csr.cfg.sched.min_batch),
-      .wr_idle_exit(csr.cfg.sched.wr_idle_exit),
-      .port_qos    (csr.cfg.port_qos),
-      .prof_quota  (csr.cfg.misc.prof_quota),
-      .rd_issuable (rd_issuable),
-      .wr_issuable (wr_issuable),
-      .src         (entry_src),
-      .urgent      (urgent),
-      .top_class   (top_class),
-      .blocks_read (blocks_read),
-      .cas_issued  (cmd.cas.valid),
-      .mode_write  (mode_write)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .wm_high        (csr.cfg.sched.wm_high),
+      .wm_low         (csr.cfg.sched.wm_low),
+      .min_batch      (csr.cfg.sched.min_batch),
+      .wr_idle_exit   (csr.cfg.sched.wr_idle_exit),
+      .port_qos       (csr.cfg.port_qos),
+      .prof_quota     (csr.cfg.misc.prof_quota),
+      .rd_issuable    (rd_issuable),
+      .wr_issuable    (wr_issuable),
+      .src            (entry_src),
+      .urgent         (urgent),
+      .top_class      (top_class),
+      .blocks_read    (blocks_read),
+      .cas_issued     (cmd.cas.valid),
+      .mode_write     (mode_write),
+      .batch_end_valid(batch_end_valid),
+      .batch_end_cause(batch_end_cause)
   );
 
   // ==========================================================================
@@ -411,6 +419,28 @@ module tdmc_sched
   assign retire_idx[1]      = cancel_idx;
   assign queue.retire_valid = retire_valid;
   assign queue.retire_idx   = retire_idx;
+
+  // ==========================================================================
+  // Batch hint for admission
+  // ==========================================================================
+  // Batches are formed by direction only, so the next batch is the other
+  // direction on the rank of the last CAS.
+  logic [RANK_W-1:0] last_cas_rank;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_cas_rank <= '0;
+    end else if (cmd.cas.valid) begin
+      last_cas_rank <= cmd.cas.rank;
+    end
+  end
+
+  assign batch_hint = '{
+          cur_write: mode_write,
+          cur_rank: last_cas_rank,
+          next_write: !mode_write,
+          next_rank: last_cas_rank
+      };
 
   // ==========================================================================
   // Bus idle for PHY handshakes

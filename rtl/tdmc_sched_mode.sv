@@ -23,7 +23,9 @@ module tdmc_sched_mode
     input logic [ENTRIES-1:0]            blocks_read,
     input logic                          cas_issued,
 
-    output logic mode_write
+    output logic       mode_write,
+    output logic       batch_end_valid,
+    output batch_end_e batch_end_cause
 );
 
   localparam int unsigned CNT_W = 7;
@@ -40,6 +42,7 @@ module tdmc_sched_mode
   logic [        7:0]            wr_idle;
   logic                          to_write;
   logic                          to_read;
+  logic                          batch_done_pressing;
 
   // ==========================================================================
   // Issuable entries per source
@@ -118,8 +121,36 @@ module tdmc_sched_mode
     to_write = (wr_total != '0) && ((rd_total == '0) ||
         ((batch_done || !rd_pressing[1]) &&
          ((wr_total >= CNT_W'(wm_high)) || wr_urgent[1] || wr_blocking[1])));
-    to_read = low_mark || ((wr_total == '0) && (wr_idle >= wr_idle_exit)) ||
-        (batch_done && rd_pressing[1]);
+    batch_done_pressing = batch_done && rd_pressing[1];
+    to_read = low_mark || ((wr_total == '0) && (wr_idle >= wr_idle_exit)) || batch_done_pressing;
+  end
+
+  // Switch cause
+  always_comb begin
+    batch_end_valid = (!mode_write && to_write) || (mode_write && to_read);
+    batch_end_cause = BATCH_END_NONE;
+    if (!mode_write) begin
+      if (rd_total == '0) begin
+        batch_end_cause = BATCH_END_NO_READ;
+      end else if (wr_urgent[1]) begin
+        batch_end_cause = BATCH_END_WR_URGENT;
+      end else if (wr_blocking[1]) begin
+        batch_end_cause = BATCH_END_WR_BLOCKING;
+      end else begin
+        batch_end_cause = BATCH_END_WM_HIGH;
+      end
+    end else if (to_read) begin
+      if (batch_done_pressing) begin
+        batch_end_cause = BATCH_END_PRESSING;
+      end else if (wr_total == '0) begin
+        batch_end_cause = BATCH_END_WR_IDLE;
+      end else begin
+        batch_end_cause = BATCH_END_WM_LOW;
+      end
+    end
+    if (!batch_end_valid) begin
+      batch_end_cause = BATCH_END_NONE;
+    end
   end
 
   always_ff @(posedge clk) begin

@@ -156,6 +156,7 @@ module tdmc_top
   logic                                     init_done_pulse;
   logic                                     dram_reset_n;
   logic                                     bus_idle;
+  batch_hint_t                              batch_hint;
   logic                                     zq_done;
   logic         [            MAX_RANKS-1:0] rank_pending;
   logic         [            MAX_RANKS-1:0] prof_hold;
@@ -282,15 +283,16 @@ module tdmc_top
   tdmc_admit #(
       .ENTRIES(ENTRIES)
   ) u_admit (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .hold   (admit_hold),
-      .csr    (csr_bus.unit),
-      .port_rd(port_rd_req),
-      .port_wr(port_wr_req),
-      .scrub  (scrub_req.admit),
-      .prof   (prof_req.admit),
-      .grant  (grant.admit)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .hold      (admit_hold),
+      .batch_hint(batch_hint),
+      .csr       (csr_bus.unit),
+      .port_rd   (port_rd_req),
+      .port_wr   (port_wr_req),
+      .scrub     (scrub_req.admit),
+      .prof      (prof_req.admit),
+      .grant     (grant.admit)
   );
 
   // ==========================================================================
@@ -324,7 +326,8 @@ module tdmc_top
       .maint_init  (maint_init.sched),
       .rd_result   (rd_result.sink),
       .rank_pending(rank_pending),
-      .bus_idle    (bus_idle)
+      .bus_idle    (bus_idle),
+      .batch_hint  (batch_hint)
   );
 
   tdmc_timing #(

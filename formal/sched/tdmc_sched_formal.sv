@@ -134,6 +134,7 @@ module tdmc_sched_formal
 
   logic         [MAX_RANKS-1:0] rank_pending;
   logic                         bus_idle;
+  batch_hint_t batch_hint;
   cfg_t                         cfg;
   page_policy_e                 policy_q;
 
@@ -207,7 +208,8 @@ module tdmc_sched_formal
       .maint_init  (maint_init),
       .rd_result   (rd_result),
       .rank_pending(rank_pending),
-      .bus_idle    (bus_idle)
+      .bus_idle    (bus_idle),
+      .batch_hint  (batch_hint)
   );
 
   tdmc_timing #(

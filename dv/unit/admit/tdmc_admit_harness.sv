@@ -7,9 +7,10 @@ module tdmc_admit_harness
     parameter int unsigned ENTRIES = NUM_ENTRIES,
     parameter int unsigned NUM_REQ = 2 * NUM_PORTS + 2
 ) (
-    input logic clk,
-    input logic rst_n,
-    input cfg_t cfg,
+    input logic        clk,
+    input logic        rst_n,
+    input cfg_t        cfg,
+    input batch_hint_t batch_hint,
 
     input  logic      [NUM_REQ-1:0]                  req_valid,
     input  line_req_t [NUM_REQ-1:0]                  req_line,
@@ -101,14 +102,16 @@ module tdmc_admit_harness
   tdmc_admit #(
       .ENTRIES(ENTRIES)
   ) u_admit (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .csr    (csr_bus.unit),
-      .port_rd(port_rd_req),
-      .port_wr(port_wr_req),
-      .scrub  (scrub_req.admit),
-      .prof   (prof_req.admit),
-      .grant  (grant.admit)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .hold      (1'b0),
+      .batch_hint(batch_hint),
+      .csr       (csr_bus.unit),
+      .port_rd   (port_rd_req),
+      .port_wr   (port_wr_req),
+      .scrub     (scrub_req.admit),
+      .prof      (prof_req.admit),
+      .grant     (grant.admit)
   );
 
   tdmc_addr_map #(

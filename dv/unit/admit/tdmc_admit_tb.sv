@@ -38,12 +38,17 @@ module tdmc_admit_tb;
   logic      [        1:0]                  retire_valid;
   logic      [        1:0][    ENTRY_W-1:0] retire_idx;
 
+  batch_hint_t batch_hint;
+
+  assign batch_hint = '0;
+
   tdmc_admit_harness #(
       .ENTRIES(ENTRIES)
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
       .cfg            (cfg),
+      .batch_hint     (batch_hint),
       .req_valid      (req_valid),
       .req_line       (req_line),
       .req_excl_ok    (req_excl_ok),

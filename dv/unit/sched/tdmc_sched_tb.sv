@@ -30,6 +30,7 @@ module tdmc_sched_tb
 
   logic [MAX_RANKS-1:0] rank_pending;
   logic                 bus_idle;
+  batch_hint_t batch_hint;
 
   tdmc_sched #(
       .ENTRIES(ENTRIES),
@@ -46,7 +47,8 @@ module tdmc_sched_tb
       .maint_init  (maint_init.sched),
       .rd_result   (rd_result.sink),
       .rank_pending(rank_pending),
-      .bus_idle    (bus_idle)
+      .bus_idle    (bus_idle),
+      .batch_hint  (batch_hint)
   );
 
   tdmc_timing #(
