@@ -3,6 +3,7 @@ rtl/chk/tdmc_csr_chk.sv
 rtl/chk/tdmc_datapath_chk.sv
 rtl/chk/tdmc_dbi_switch_chk.sv
 rtl/chk/tdmc_dfi_chk.sv
+rtl/chk/tdmc_dfi_upd_chk.sv
 rtl/chk/tdmc_hazard_chk.sv
 rtl/chk/tdmc_init_chk.sv
 rtl/chk/tdmc_maint_chk.sv

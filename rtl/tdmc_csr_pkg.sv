@@ -39,6 +39,7 @@ package tdmc_csr_pkg;
   localparam logic [APB_ADDR_W-1:0] A_DFI_UPD = 12'h0C8;
   localparam logic [APB_ADDR_W-1:0] A_DFI_CTRLUPD = 12'h0CC;
   localparam logic [APB_ADDR_W-1:0] A_PHYMSTR_MAX = 12'h0D0;
+  localparam logic [APB_ADDR_W-1:0] A_PHYMSTR_RESP = 12'h0D4;
   localparam logic [APB_ADDR_W-1:0] A_SCHED_WM = 12'h100;
   localparam logic [APB_ADDR_W-1:0] A_SCHED_AGE = 12'h104;
   localparam logic [APB_ADDR_W-1:0] A_QOS_MAP = 12'h108;
@@ -109,6 +110,7 @@ package tdmc_csr_pkg;
     R_DFI_UPD,
     R_DFI_CTRLUPD,
     R_PHYMSTR_MAX,
+    R_PHYMSTR_RESP,
     R_SCHED_WM,
     R_SCHED_AGE,
     R_QOS_MAP,
@@ -253,7 +255,8 @@ package tdmc_csr_pkg;
     value.dfi.phymstr_max[0]   = 4'd1;
     value.dfi.phymstr_max[1]   = 4'd2;
     value.dfi.phymstr_max[2]   = 4'd4;
-    value.dfi.phymstr_max[3]   = 4'd8;
+    value.dfi.phymstr_max[3]   = 4'd7;
+    value.dfi.phymstr_resp     = 16'd2048;
 
     value.misc.scrub_interval  = 20'd4096;
     value.misc.prof_seed       = 32'h1;

@@ -177,7 +177,14 @@ module tdmc_csr_regs
         rd_word[7:0]  = cfg_q.dfi.ctrlupd_min;
         rd_word[19:8] = cfg_q.dfi.ctrlupd_max;
       end
-      R_PHYMSTR_MAX: rd_word[15:0] = cfg_q.dfi.phymstr_max;
+      R_PHYMSTR_MAX: begin
+        rd_word[15:0] = cfg_q.dfi.phymstr_max;
+        rd_word[16]   = cfg_q.dfi.phymstr_clamped;
+      end
+      R_PHYMSTR_RESP: begin
+        rd_word[15:0] = cfg_q.dfi.phymstr_resp;
+        rd_word[31]   = ctrl_status.phymstr_late;
+      end
       R_SCHED_WM: begin
         rd_word[5:0]   = cfg_q.sched.wm_high;
         rd_word[13:8]  = cfg_q.sched.wm_low;
@@ -421,7 +428,18 @@ module tdmc_csr_regs
           cfg_d.dfi.ctrlupd_min = wr_word[7:0];
           cfg_d.dfi.ctrlupd_max = wr_word[19:8];
         end
-        R_PHYMSTR_MAX:    cfg_d.dfi.phymstr_max = wr_word[15:0];
+        R_PHYMSTR_MAX: begin
+          // The pull-in covers seven T_REFI, so a longer mastership is clamped
+          cfg_d.dfi.phymstr_clamped = 1'b0;
+          for (int t = 0; t < 4; t++) begin
+            cfg_d.dfi.phymstr_max[t] = wr_word[4*t+:4];
+            if (wr_word[4*t+:4] > PHYMSTR_LIMIT) begin
+              cfg_d.dfi.phymstr_max[t]  = PHYMSTR_LIMIT;
+              cfg_d.dfi.phymstr_clamped = 1'b1;
+            end
+          end
+        end
+        R_PHYMSTR_RESP:   cfg_d.dfi.phymstr_resp = wr_word[15:0];
         R_SCHED_WM: begin
           cfg_d.sched.wm_high      = wr_word[5:0];
           cfg_d.sched.wm_low       = wr_word[13:8];

@@ -25,6 +25,7 @@ module tdmc_dbi_switch
     input logic [MAX_RANKS-1:0] rank_sref,
     input logic [MAX_RANKS-1:0] rank_pdown,
     input logic [MAX_RANKS-1:0] closed,
+    input logic [MAX_RANKS-1:0] ref_forced,
 
     // Run-time MR path
     input  logic                  mr_busy,
@@ -65,6 +66,7 @@ module tdmc_dbi_switch
     S_MR_LOOKUP,
     S_MR_GO,
     S_MR_WAIT,
+    S_YIELD,
     S_SETTLE
   } state_e;
 
@@ -118,6 +120,9 @@ module tdmc_dbi_switch
   logic                    next_rank_valid;
   logic   [    RANK_W-1:0] next_rank;
   logic   [    RANK_W-1:0] first_rank;
+  logic                    yield;
+  logic                    resume_q;
+  logic                    resume_d;
 
   assign differ = (wr_dbi_prog != wr_dbi_active) || (rd_dbi_prog != rd_dbi_active);
   assign start = init_done && differ;
@@ -125,6 +130,9 @@ module tdmc_dbi_switch
   assign drained = (count_q >= COUNT_W'(DRAIN_SETTLE)) && ((rank_pending & rank_cfg) == '0) &&
                    bus_idle && rd_idle;
   assign ranks_ready = ((rank_cfg & (rank_low_power | ~closed)) == '0);
+
+  // A forced refresh goes between the steps, never behind them
+  assign yield = ((ref_forced & rank_cfg) != '0);
 
   always_comb begin
     first_rank      = '0;
@@ -149,6 +157,7 @@ module tdmc_dbi_switch
     rank_d      = rank_q;
     mr_d        = mr_q;
     count_clear = 1'b0;
+    resume_d    = resume_q;
     unique case (state_q)
       S_IDLE: begin
         if (start) begin
@@ -165,18 +174,39 @@ module tdmc_dbi_switch
       S_CLOSE: begin
         // A power command granted just before the close shows up in the rank
         // state two cycles later, so the ranks must stay ready a few cycles
-        if (!ranks_ready) begin
+        if (yield) begin
+          state_d = S_YIELD;
+        end else if (!ranks_ready) begin
           count_clear = 1'b1;
         end else if (count_q >= COUNT_W'(STABLE)) begin
           state_d = S_MR_LOOKUP;
-          rank_d  = first_rank;
-          mr_d    = MR_CL;
+          if (!resume_q) begin
+            rank_d = first_rank;
+            mr_d   = MR_CL;
+          end
         end
       end
-      S_MR_LOOKUP: state_d = S_MR_GO;
+      S_MR_LOOKUP: begin
+        if (yield) begin
+          state_d  = S_YIELD;
+          resume_d = 1'b1;
+        end else begin
+          state_d = S_MR_GO;
+        end
+      end
       S_MR_GO: begin
         if (mr_go) begin
           state_d = S_MR_WAIT;
+        end else if (yield) begin
+          state_d  = S_YIELD;
+          resume_d = 1'b1;
+        end
+      end
+      S_YIELD: begin
+        // The rank's own close precharges it for the REF
+        if (!yield) begin
+          state_d     = S_CLOSE;
+          count_clear = 1'b1;
         end
       end
       S_MR_WAIT: begin
@@ -191,6 +221,7 @@ module tdmc_dbi_switch
           end else begin
             state_d     = S_SETTLE;
             count_clear = 1'b1;
+            resume_d    = 1'b0;
           end
         end
       end
@@ -205,18 +236,21 @@ module tdmc_dbi_switch
 
     // A new initialization abandons the switch
     if (!init_done) begin
-      state_d = S_IDLE;
+      state_d  = S_IDLE;
+      resume_d = 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q <= S_IDLE;
-      rank_q  <= '0;
-      mr_q    <= MR_CL;
-      count_q <= '0;
+      state_q  <= S_IDLE;
+      rank_q   <= '0;
+      mr_q     <= MR_CL;
+      count_q  <= '0;
+      resume_q <= 1'b0;
     end else begin
-      state_q <= state_d;
+      state_q  <= state_d;
+      resume_q <= resume_d;
       rank_q  <= rank_d;
       mr_q    <= mr_d;
       if (count_clear) begin
@@ -283,7 +317,7 @@ module tdmc_dbi_switch
     value_q <= value;
   end
 
-  assign mr_go        = (state_q == S_MR_GO) && init_done && !mr_busy && !mr_fw_go;
+  assign mr_go        = (state_q == S_MR_GO) && init_done && !mr_busy && !mr_fw_go && !yield;
   assign mr_rank_mask = MAX_RANKS'(1) << rank_q;
   assign mr_num       = mr_q;
   assign mr_value     = value_q;

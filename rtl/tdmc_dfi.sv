@@ -12,6 +12,10 @@ module tdmc_dfi
           tdmc_cmd_if.sink cmd,
     input logic            dram_reset_n,
 
+    // Controller update request, merged with the command stream
+    input  logic ctrlupd_req,
+    output logic dfi_ctrlupd_req,
+
     // DRAM clock stop
     input  logic [MAX_RANKS-1:0] clk_stop_ok,
     output logic                 clk_ready,
@@ -283,6 +287,7 @@ module tdmc_dfi
       dfi_wrdata_cs_n      <= '1;
       dfi_rddata_en        <= '0;
       dfi_rddata_cs_n      <= '1;
+      dfi_ctrlupd_req      <= 1'b0;
       cke_level_q          <= '0;
       odt_window_q         <= '0;
     end else begin
@@ -299,6 +304,7 @@ module tdmc_dfi
       dfi_wrdata_cs_n      <= wr_cs_n;
       dfi_rddata_en        <= rd_en;
       dfi_rddata_cs_n      <= rd_cs_n;
+      dfi_ctrlupd_req      <= ctrlupd_req;
       cke_level_q          <= cke_level_d;
       odt_window_q         <= odt_window_d;
       for (int p = 0; p < DFI_PHASES; p++) begin

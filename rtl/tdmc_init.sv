@@ -19,6 +19,12 @@ module tdmc_init
     output logic                init_error,
     output logic                mr_busy,
     output logic                phymstr_active,
+    output logic                phymstr_late,
+
+    // Refresh state
+    input logic                 upd_defer,
+    input logic                 upd_stop,
+    input logic [MAX_RANKS-1:0] ref_forced,
 
     // DBI switch
     input  logic                 wr_dbi_prog,
@@ -56,7 +62,7 @@ module tdmc_init
     /* verilator lint_on UNUSEDSIGNAL */
     output logic       dfi_phyupd_ack,
 
-    output logic dfi_ctrlupd_req,
+    output logic ctrlupd_req,
     input  logic dfi_ctrlupd_ack
 );
 
@@ -147,6 +153,7 @@ module tdmc_init
       .rank_sref    (rank_sref),
       .rank_pdown   (rank_pdown),
       .closed       (maint.closed),
+      .ref_forced   (ref_forced),
       .mr_busy      (mr_busy),
       .mr_fw_go     (csr.cmd.mr_go),
       .mr_go        (switch_mr_go),
@@ -177,6 +184,7 @@ module tdmc_init
   mnt_cmd_t                 hs_cmd;
   logic     [MAX_RANKS-1:0] hs_block;
   logic     [MAX_RANKS-1:0] hs_close;
+  logic                     hs_hold;
 
   tdmc_phy_hs u_hs (
       .clk                  (clk),
@@ -188,6 +196,9 @@ module tdmc_init
       .ctrlupd_en           (csr.cfg.dfi.ctrlupd_en),
       .ctrlupd_min          (csr.cfg.dfi.ctrlupd_min),
       .ctrlupd_max          (csr.cfg.dfi.ctrlupd_max),
+      .phymstr_resp         (csr.cfg.dfi.phymstr_resp),
+      .upd_defer            (upd_defer),
+      .upd_stop             (upd_stop),
       .mr_go                (mr_go),
       .mr_rank_mask         (mr_rank_mask),
       .mr_num               (mr_num),
@@ -201,12 +212,14 @@ module tdmc_init
       .req_cmd              (hs_cmd),
       .block                (hs_block),
       .close                (hs_close),
+      .hold                 (hs_hold),
       .mstr_active          (mstr_active),
       .mstr_prep            (mstr_prep),
       .mstr_sr              (mstr_sr),
       .mstr_type            (mstr_type),
       .mstr_ready           (mstr_ready),
       .busy                 (hs_busy),
+      .mstr_late            (phymstr_late),
       .dfi_phymstr_req      (dfi_phymstr_req),
       .dfi_phymstr_cs_state (dfi_phymstr_cs_state),
       .dfi_phymstr_state_sel(dfi_phymstr_state_sel),
@@ -214,7 +227,7 @@ module tdmc_init
       .dfi_phymstr_ack      (dfi_phymstr_ack),
       .dfi_phyupd_req       (dfi_phyupd_req),
       .dfi_phyupd_ack       (dfi_phyupd_ack),
-      .dfi_ctrlupd_req      (dfi_ctrlupd_req),
+      .ctrlupd_req          (ctrlupd_req),
       .dfi_ctrlupd_ack      (dfi_ctrlupd_ack),
       .phymstr_active       (phymstr_active)
   );
@@ -225,6 +238,7 @@ module tdmc_init
   always_comb begin
     maint.block = seq_block | hs_block;
     maint.close = seq_close | hs_close | switch_close;
+    maint.hold  = hs_hold;
     maint.req   = seq_req | hs_req;
     maint.cmd   = seq_req ? seq_cmd : hs_cmd;
   end

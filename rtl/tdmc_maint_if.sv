@@ -7,6 +7,7 @@ interface tdmc_maint_if;
   // Source to scheduler
   logic     [MAX_RANKS-1:0] block;
   logic     [MAX_RANKS-1:0] close;
+  logic                     hold;
   logic                     req;
   mnt_cmd_t                 cmd;
 
@@ -19,6 +20,7 @@ interface tdmc_maint_if;
   modport source(
       output block,
       output close,
+      output hold,
       output req,
       output cmd,
       input gnt,
@@ -30,6 +32,7 @@ interface tdmc_maint_if;
   modport sched(
       input block,
       input close,
+      input hold,
       input req,
       input cmd,
       output gnt,

@@ -13,6 +13,11 @@ module tdmc_phy_hs
     input logic                 ctrlupd_en,
     input logic [          7:0] ctrlupd_min,
     input logic [         11:0] ctrlupd_max,
+    input logic [         15:0] phymstr_resp,
+
+    // Refresh state that bounds a controller update
+    input logic upd_defer,
+    input logic upd_stop,
 
     // Run-time MR write
     input  logic                  mr_go,
@@ -29,6 +34,7 @@ module tdmc_phy_hs
     output mnt_cmd_t                 req_cmd,
     output logic     [MAX_RANKS-1:0] block,
     output logic     [MAX_RANKS-1:0] close,
+    output logic                     hold,
 
     // PHY mastership toward the refresh unit
     output logic                 mstr_active,
@@ -37,6 +43,7 @@ module tdmc_phy_hs
     output logic [          1:0] mstr_type,
     input  logic                 mstr_ready,
     output logic                 busy,
+    output logic                 mstr_late,
 
     input  logic                 dfi_phymstr_req,
     input  logic [MAX_RANKS-1:0] dfi_phymstr_cs_state,
@@ -45,7 +52,7 @@ module tdmc_phy_hs
     output logic                 dfi_phymstr_ack,
     input  logic                 dfi_phyupd_req,
     output logic                 dfi_phyupd_ack,
-    output logic                 dfi_ctrlupd_req,
+    output logic                 ctrlupd_req,
     input  logic                 dfi_ctrlupd_ack,
     output logic                 phymstr_active
 );
@@ -54,6 +61,12 @@ module tdmc_phy_hs
   // States
   // ==========================================================================
   localparam int unsigned CTRL_W = 12;
+  localparam int unsigned RESP_W = 16;
+
+  // Cycles from the start of a hold until no command picked before it can
+  // still reach the DFI: the pick register and the DFI output register
+  localparam int unsigned DRAIN = 2;
+  localparam int unsigned DRAIN_W = 2;
 
   typedef enum logic [3:0] {
     H_IDLE,
@@ -63,6 +76,7 @@ module tdmc_phy_hs
     H_MSTR_WAIT,
     H_MSTR_ACK,
     H_CTRL_WAIT,
+    H_CTRL_HOLD,
     H_CTRL_REQ,
     H_CTRL_END,
     H_MRW_CLOSE,
@@ -86,6 +100,10 @@ module tdmc_phy_hs
   logic   [ MAX_RANKS-1:0] mstr_cs_q;
   logic                    mstr_sel_q;
   logic   [           1:0] mstr_type_q;
+  logic   [   DRAIN_W-1:0] drain_q;
+  logic                    drained;
+  logic                    ctrl_requesting;
+  logic   [    RESP_W-1:0] resp_count_q;
 
   assign all_closed = &(closed | ~rank_cfg);
   assign mr_closed  = &(closed | ~mr_ranks_q);
@@ -98,6 +116,7 @@ module tdmc_phy_hs
 
   assign ctrl_min_met = (ctrl_count_q + CTRL_W'(1) >= ctrl_min);
   assign ctrl_timeout = (ctrl_count_q + CTRL_W'(1) >= ctrl_max);
+  assign drained = (drain_q >= DRAIN_W'(DRAIN));
 
   // ==========================================================================
   // Handshake sequencing
@@ -120,7 +139,7 @@ module tdmc_phy_hs
       H_UPD_WAIT: begin
         if (!dfi_phyupd_req) begin
           state_d = H_IDLE;
-        end else if (bus_idle) begin
+        end else if (bus_idle && drained) begin
           state_d = H_UPD_ACK;
         end
       end
@@ -149,14 +168,20 @@ module tdmc_phy_hs
         end
       end
       H_CTRL_WAIT: begin
+        // An open forced-refresh window is served before the update starts
         if (!ctrlupd_en) begin
           state_d = H_IDLE;
-        end else if (bus_idle) begin
+        end else if (bus_idle && !upd_defer) begin
+          state_d = H_CTRL_HOLD;
+        end
+      end
+      H_CTRL_HOLD: begin
+        if (drained) begin
           state_d = H_CTRL_REQ;
         end
       end
       H_CTRL_REQ: begin
-        if ((ctrl_min_met && !dfi_ctrlupd_ack) || ctrl_timeout) begin
+        if ((ctrl_min_met && (!dfi_ctrlupd_ack || upd_stop)) || ctrl_timeout) begin
           state_d = H_CTRL_END;
         end
       end
@@ -184,16 +209,22 @@ module tdmc_phy_hs
       state_q        <= H_IDLE;
       ctrl_count_q   <= '0;
       ctrl_pending_q <= 1'b0;
+      drain_q        <= '0;
     end else begin
       state_q <= state_d;
-      if (state_q == H_CTRL_REQ) begin
+      if (ctrl_requesting) begin
         ctrl_count_q <= ctrl_count_q + CTRL_W'(1);
       end else begin
         ctrl_count_q <= '0;
       end
+      if (!hold) begin
+        drain_q <= '0;
+      end else if (!drained) begin
+        drain_q <= drain_q + DRAIN_W'(1);
+      end
       if (zq_done && ctrlupd_en) begin
         ctrl_pending_q <= 1'b1;
-      end else if ((state_q == H_CTRL_WAIT) || !ctrlupd_en) begin
+      end else if (((state_q == H_IDLE) && (state_d == H_CTRL_WAIT)) || !ctrlupd_en) begin
         ctrl_pending_q <= 1'b0;
       end
     end
@@ -209,6 +240,34 @@ module tdmc_phy_hs
       mstr_cs_q   <= dfi_phymstr_cs_state;
       mstr_sel_q  <= dfi_phymstr_state_sel;
       mstr_type_q <= dfi_phymstr_type;
+    end
+  end
+
+  // ==========================================================================
+  // PHY master response time
+  // ==========================================================================
+  // Counts from the request to the acknowledge. A preparation that runs past
+  // PHYMSTR_RESP is flagged once and still completes.
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      resp_count_q <= '0;
+    end else if ((state_q == H_MSTR_PREP) || (state_q == H_MSTR_WAIT)) begin
+      if (resp_count_q != '1) begin
+        resp_count_q <= resp_count_q + RESP_W'(1);
+      end
+    end else begin
+      resp_count_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mstr_late <= 1'b0;
+    end else if ((state_q == H_IDLE) && (state_d == H_MSTR_PREP)) begin
+      mstr_late <= 1'b0;
+    end else if (((state_q == H_MSTR_PREP) || (state_q == H_MSTR_WAIT)) &&
+                 (resp_count_q + RESP_W'(1) == phymstr_resp)) begin
+      mstr_late <= 1'b1;
     end
   end
 
@@ -254,7 +313,7 @@ module tdmc_phy_hs
     block = '0;
     close = '0;
     unique case (state_q)
-      H_UPD_WAIT, H_UPD_ACK, H_MSTR_PREP, H_CTRL_WAIT, H_CTRL_REQ, H_CTRL_END: begin
+      H_UPD_WAIT, H_UPD_ACK, H_MSTR_PREP, H_CTRL_WAIT, H_CTRL_HOLD, H_CTRL_REQ, H_CTRL_END: begin
         block = rank_cfg;
       end
       H_MSTR_WAIT, H_MSTR_ACK: begin
@@ -269,9 +328,15 @@ module tdmc_phy_hs
     endcase
   end
 
+  // Every command is held from the hold state until the acknowledge falls
+  assign hold = (state_q == H_UPD_WAIT) || (state_q == H_UPD_ACK) || (state_q == H_CTRL_HOLD) ||
+                (state_q == H_CTRL_REQ) || (state_q == H_CTRL_END);
+
   assign dfi_phyupd_ack = (state_q == H_UPD_ACK);
   assign dfi_phymstr_ack = (state_q == H_MSTR_ACK);
-  assign dfi_ctrlupd_req = (state_q == H_CTRL_REQ);
+  // The DFI unit registers the request with the commands
+  assign ctrl_requesting = (state_q == H_CTRL_REQ);
+  assign ctrlupd_req     = enable && (state_d == H_CTRL_REQ);
   assign phymstr_active = (state_q == H_MSTR_ACK);
 
   assign mstr_prep = (state_q == H_MSTR_PREP);

@@ -52,6 +52,9 @@ package tdmc_pkg;
   localparam int unsigned CLASS_W = 2;
   localparam int unsigned CLASS_TOP = 3;
 
+  // Longest PHY mastership in T_REFI that the refresh pull-in covers
+  localparam logic [3:0] PHYMSTR_LIMIT = 4'd7;
+
   localparam int unsigned BEATS = 8;
   localparam int unsigned BEAT_W = 72;
   localparam int unsigned BEAT_DATA_W = 64;
@@ -370,6 +373,8 @@ package tdmc_pkg;
     logic [7:0]                          ctrlupd_min;
     logic [11:0]                         ctrlupd_max;
     logic [3:0][3:0]                     phymstr_max;
+    logic                                phymstr_clamped;
+    logic [15:0]                         phymstr_resp;
   } dfi_cfg_t;
 
   typedef struct packed {
@@ -427,6 +432,7 @@ package tdmc_pkg;
     logic [MAX_RANKS-1:0] rank_sref;
     logic [MAX_RANKS-1:0] rank_pdown;
     logic                 phymstr_active;
+    logic                 phymstr_late;
     logic                 dbi_busy;
   } ctrl_status_t;
 

@@ -32,7 +32,21 @@ module tdmc_refresh
 
     // DRAM clock stop
     input  logic                 clk_ready,
-    output logic [MAX_RANKS-1:0] clk_stop_ok
+    output logic [MAX_RANKS-1:0] clk_stop_ok,
+
+    // Queue insert and open rows, for a top-class row change
+    input logic                                 insert_valid,
+    // Only the operation, class and address of an entry are looked at
+    /* verilator lint_off UNUSEDSIGNAL */
+    input entry_t                               insert_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [NUM_BANKS-1:0]                 bank_open,
+    input logic [NUM_BANKS-1:0][ROW_W-1:0]      bank_open_row,
+
+    // Controller update and DBI switch
+    output logic                 upd_defer,
+    output logic                 upd_stop,
+    output logic [MAX_RANKS-1:0] ref_forced
 );
 
   // ==========================================================================
@@ -44,6 +58,7 @@ module tdmc_refresh
   localparam int unsigned NCK_SUM_W = 13;
   localparam int unsigned KILO_W = 10;
   localparam int unsigned POSTPONE_HW = 8;
+  localparam int unsigned BANK_IDX_W = RANK_W + BG_W + BA_W;
 
   // Covers the block reaching the scheduler, the PREA pick and the REF
   // request. Two tRFC are counted because a REF of the other rank may hold
@@ -120,8 +135,8 @@ module tdmc_refresh
 
   always_comb begin
     mstr_credit = csr.cfg.dfi.phymstr_max[mstr_type];
-    if (mstr_credit > 4'(POSTPONE_HW)) begin
-      mstr_credit = 4'(POSTPONE_HW);
+    if (mstr_credit > PHYMSTR_LIMIT) begin
+      mstr_credit = PHYMSTR_LIMIT;
     end
   end
 
@@ -155,11 +170,32 @@ module tdmc_refresh
   logic    [MAX_RANKS-1:0] rank_in_ref;
   logic    [MAX_RANKS-1:0] rank_zq;
   logic    [MAX_RANKS-1:0] rank_ready;
+  logic    [MAX_RANKS-1:0] rank_upd_defer;
+  logic    [MAX_RANKS-1:0] rank_upd_stop;
+  logic    [MAX_RANKS-1:0] top_conflict_q;
 
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
       rank_traffic[r] = (cmd.act.valid && (int'(cmd.act.rank) == r)) ||
                         (cmd.cas.valid && (int'(cmd.cas.rank) == r));
+    end
+  end
+
+  // A top-class read entering the queue for a bank open to another row
+  logic [BANK_IDX_W-1:0] insert_bank;
+
+  assign insert_bank = {insert_entry.addr.rank, insert_entry.addr.bg, insert_entry.addr.ba};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      top_conflict_q <= '0;
+    end else begin
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        top_conflict_q[r] <= insert_valid && (insert_entry.op == OP_READ) &&
+                             (insert_entry.cls == CLASS_W'(CLASS_TOP)) &&
+                             (int'(insert_entry.addr.rank) == r) && bank_open[insert_bank] &&
+                             (bank_open_row[insert_bank] != insert_entry.addr.row);
+      end
     end
   end
 
@@ -195,6 +231,7 @@ module tdmc_refresh
           .hold          (prof_hold[r]),
           .offline       (csr.cfg.misc.rank_offline[r]),
           .partner_ref   (|(rank_in_ref & ~(MAX_RANKS'(1) << r))),
+          .top_conflict  (top_conflict_q[r]),
           .mstr_active   (mstr_active),
           .mstr_prep     (mstr_prep),
           .mstr_sr       (mstr_sr[r]),
@@ -210,7 +247,9 @@ module tdmc_refresh
           .in_forced_ref (rank_in_ref[r]),
           .sref          (rank_sref[r]),
           .pdown         (rank_pdown[r]),
-          .zq_issued     (rank_zq[r])
+          .zq_issued     (rank_zq[r]),
+          .upd_defer     (rank_upd_defer[r]),
+          .upd_stop      (rank_upd_stop[r])
       );
     end else begin : g_unused
       assign rank_req[r]    = 1'b0;
@@ -222,6 +261,8 @@ module tdmc_refresh
       assign rank_pdown[r]  = 1'b0;
       assign rank_zq[r]     = 1'b0;
       assign rank_ready[r]  = 1'b1;
+      assign rank_upd_defer[r] = 1'b0;
+      assign rank_upd_stop[r]  = 1'b0;
       assign clk_stop_ok[r] = 1'b1;
     end
   end
@@ -300,12 +341,17 @@ module tdmc_refresh
   always_comb begin
     maint.block         = rank_block;
     maint.close         = rank_close;
+    maint.hold          = 1'b0;
     maint.req           = req_q && !maint.gnt;
     maint.cmd           = '0;
     maint.cmd.valid     = maint.req;
     maint.cmd.op        = op_q;
     maint.cmd.rank_mask = MAX_RANKS'(1) << owner_q;
   end
+
+  assign upd_defer  = |rank_upd_defer;
+  assign upd_stop   = |rank_upd_stop;
+  assign ref_forced = rank_in_ref;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

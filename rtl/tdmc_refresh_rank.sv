@@ -38,6 +38,7 @@ module tdmc_refresh_rank
     input logic hold,
     input logic offline,
     input logic partner_ref,
+    input logic top_conflict,
 
     // PHY mastership
     input  logic       mstr_active,
@@ -60,16 +61,18 @@ module tdmc_refresh_rank
     output logic in_forced_ref,
     output logic sref,
     output logic pdown,
-    output logic zq_issued
+    output logic zq_issued,
+    output logic upd_defer,
+    output logic upd_stop
 );
 
   // ==========================================================================
   // Constants
   // ==========================================================================
   localparam int unsigned PULLIN_IDLE = 32;
-  localparam int unsigned ZQ_GAP = 256;
-  localparam int unsigned ZQ_GAP_W = 9;
-  localparam int unsigned GUARD_W = 12;
+
+  // Cycles the PHY may take to drop dfi_ctrlupd_ack once the request drops
+  localparam int unsigned UPD_MARGIN = 16;
   localparam logic signed [DEBT_W-1:0] DEBT_MAX = {1'b0, {(DEBT_W - 1) {1'b1}}};
   localparam logic signed [DEBT_W-1:0] DEBT_MIN = {1'b1, {(DEBT_W - 1) {1'b0}}};
 
@@ -89,8 +92,6 @@ module tdmc_refresh_rank
   logic signed [  DEBT_W-1:0] debt_q;
   logic        [         3:0] gap_q;
   logic        [  IDLE_W-1:0] idle_q;
-  logic        [        15:0] zq_count_q;
-  logic        [ZQ_GAP_W-1:0] zq_gap_q;
   logic                       forced_q;
   logic                       forced_d;
   logic                       hold_missed_q;
@@ -98,6 +99,7 @@ module tdmc_refresh_rank
   logic                       pd_stop_d;
   logic                       mstr_entry_q;
   logic                       mstr_entry_d;
+  logic                       ref_first_q;
 
   // ==========================================================================
   // Refresh interval and owed count
@@ -161,96 +163,81 @@ module tdmc_refresh_rank
   end
 
   // ==========================================================================
-  // Idle and ZQ timers
+  // Idle timer
   // ==========================================================================
-  logic               zq_due;
-  logic [       15:0] zq_wait_q;
-  logic               zq_moved_q;
-  logic [GUARD_W-1:0] since_ref_q;
-
-  assign zq_due = zq_en && (zq_interval != '0) && (zq_count_q >= zq_interval);
-
   always_ff @(posedge clk) begin
     if (!rst_n || !enable) begin
-      idle_q     <= '0;
-      zq_count_q <= '0;
-      zq_gap_q   <= '0;
-    end else begin
-      if (pending || traffic) begin
-        idle_q <= '0;
-      end else if (idle_q != '1) begin
-        idle_q <= idle_q + IDLE_W'(1);
-      end
-
-      if (zq_issued) begin
-        zq_count_q <= '0;
-      end else if (kilo_tick && zq_count_q != '1) begin
-        zq_count_q <= zq_count_q + 16'd1;
-      end
-
-      // A joined REF that reaches the pins inside its own window counts as forced
-      if (ref_grant && (forced_q || window_open)) begin
-        zq_gap_q <= ZQ_GAP_W'(ZQ_GAP - 1);
-      end else if (zq_gap_q != '0) begin
-        zq_gap_q <= zq_gap_q - ZQ_GAP_W'(1);
-      end
+      idle_q <= '0;
+    end else if (pending || traffic) begin
+      idle_q <= '0;
+    end else if (idle_q != '1) begin
+      idle_q <= idle_q + IDLE_W'(1);
     end
   end
 
   // ==========================================================================
-  // ZQCS deferral limit
+  // ZQ calibration
   // ==========================================================================
-  logic        [REFI_W-1:0] refi_half;
+  logic                     zq_start;
+  logic                     zq_force_go;
   logic signed [DEBT_W-1:0] postpone_less;
   logic                     ref_soon;
-  logic                     near_ref;
-  logic                     zq_forced;
-  logic                     zq_force_go;
+  logic                     forced_grant;
 
-  assign refi_half = refi_cycles >> 1;
   assign postpone_less = postpone_s - DEBT_W'(1);
 
   // The next tick may open the forced-refresh window
   assign ref_soon = ref_en && ((debt_q >= postpone_less) || (gap_q >= postpone_limit - 4'd1));
-  assign near_ref = (since_ref_q < zq_guard) || (ref_soon && (refi_count_q < REFI_W'(zq_guard)));
-  assign zq_forced = zq_due && (zq_wait_q >= zq_limit);
 
-  // A limit that expires near a REF waits for the middle of an interval,
-  // so that a top-class read never pays for a ZQCS and a forced REF together
-  always_comb begin
-    if (zq_moved_q) begin
-      zq_force_go = zq_forced && ((refi_count_q == refi_half) ||
-                                  ((refi_count_q < refi_half) && !near_ref));
-    end else begin
-      zq_force_go = zq_forced && !near_ref;
-    end
-  end
+  // A joined REF that reaches the pins inside its own window counts as forced
+  assign forced_grant = ref_grant && (forced_q || window_open);
 
+  tdmc_refresh_zq #(
+      .REFI_W(REFI_W)
+  ) u_zq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enable      (enable),
+      .zq_en       (zq_en),
+      .zq_interval (zq_interval),
+      .zq_limit    (zq_limit),
+      .zq_guard    (zq_guard),
+      .refi_cycles (refi_cycles),
+      .kilo_tick   (kilo_tick),
+      .refi_count  (refi_count_q),
+      .ref_soon    (ref_soon),
+      .ref_grant   (ref_grant),
+      .forced_grant(forced_grant),
+      .window_open (window_open),
+      .top_pending (top_pending),
+      .zq_issued   (zq_issued),
+      .zq_start    (zq_start),
+      .zq_force_go (zq_force_go)
+  );
+
+  // ==========================================================================
+  // Refresh ahead of a top-class row change
+  // ==========================================================================
+  // A top-class read that needs a row change inside the window lets the REF
+  // go first, so it pays the precharge once
   always_ff @(posedge clk) begin
     if (!rst_n || !enable) begin
-      zq_wait_q   <= '0;
-      zq_moved_q  <= 1'b0;
-      since_ref_q <= '1;
-    end else begin
-      if (!zq_due || zq_issued) begin
-        zq_wait_q  <= '0;
-        zq_moved_q <= 1'b0;
-      end else begin
-        if (zq_wait_q != '1) begin
-          zq_wait_q <= zq_wait_q + 16'd1;
-        end
-        if (zq_forced && near_ref) begin
-          zq_moved_q <= 1'b1;
-        end
-      end
-
-      if (ref_grant) begin
-        since_ref_q <= '0;
-      end else if (since_ref_q != '1) begin
-        since_ref_q <= since_ref_q + GUARD_W'(1);
-      end
+      ref_first_q <= 1'b0;
+    end else if (!window_open || ref_grant || hold) begin
+      ref_first_q <= 1'b0;
+    end else if (top_conflict) begin
+      ref_first_q <= 1'b1;
     end
   end
+
+  // ==========================================================================
+  // Controller update bounds
+  // ==========================================================================
+  // An update starts only with the window closed and gives way at the last
+  // moment, less the cycles the PHY takes to drop its acknowledge
+  assign upd_defer = enable && window_open && !hold;
+  assign upd_stop  = enable && window_open && !hold &&
+                     ((REFI_W'(lead_cycles) + REFI_W'(UPD_MARGIN)) >= refi_count_q);
 
   // ==========================================================================
   // Start conditions
@@ -259,7 +246,6 @@ module tdmc_refresh_rank
   logic due_start;
   logic join_start;
   logic pullin_start;
-  logic zq_start;
   logic sr_want;
   logic pd_want;
   logic ref_wake;
@@ -270,14 +256,11 @@ module tdmc_refresh_rank
   logic credit_short;
   logic signed [DEBT_W-1:0] credit_s;
 
-  assign force_start = window_open && !hold && (!top_pending || last_moment);
+  assign force_start = window_open && !hold && (!top_pending || last_moment || ref_first_q);
   assign due_start = ref_en && !hold && owed && !pending;
   assign join_start = ref_en && !hold && owed && partner_ref && !top_pending;
   assign pullin_start = ref_en && !hold && (debt_q > -pullin_s) && !pending &&
                         (idle_q >= IDLE_W'(PULLIN_IDLE));
-  // A forced ZQCS may run inside a forced-refresh window, because under a
-  // constant top-class stream the window stays open for most of every interval
-  assign zq_start = zq_due && (zq_gap_q == '0) && ((!top_pending && !window_open) || zq_force_go);
   assign sr_want      = sr_en && !hold && !offline && !pending && (debt_q <= 0) && !last_moment &&
                         (idle_q[IDLE_W-1:8] >= sr_idle);
   assign pd_want = pd_en && !pending && (idle_q >= IDLE_W'(pd_idle));
@@ -304,57 +287,49 @@ module tdmc_refresh_rank
   // ==========================================================================
   // Rank state
   // ==========================================================================
-  always_comb begin
-    state_d      = state_q;
-    op_d         = op_q;
-    forced_d     = forced_q;
-    pd_stop_d    = pd_stop_q;
-    mstr_entry_d = mstr_entry_q;
+  // Each state leaves on its own terms. The command to issue, the PHY master
+  // entry and the clock-stop choice are decided in the blocks that follow.
+  logic start_mstr;
+  logic start_own;
+  logic give_up;
+  logic wake;
+
+  assign start_mstr = mstr_ref_start || mstr_sre_start;
+  assign start_own = force_start || due_start || join_start || zq_start || sr_want ||
+                     pullin_start || pd_want;
+
+  // A REF not yet granted is given up when the profiler hold starts or when
+  // a pulled-in REF meets traffic, and a power-down entry when a request comes
+  assign give_up = (hold && (op_q == MNT_REF)) || pullin_drop || pd_drop;
+
+  // A change of PD_CLK_STOP takes effect by leaving and entering again
+  assign wake = pending || ref_wake || zq_start || sr_want || !pd_en || mstr_prep ||
+                (pd_clk_stop != pd_stop_q);
+
+  always_comb begin : next_state
+    state_d = state_q;
     unique case (state_q)
       ST_IDLE: begin
         // Nothing but the preparation starts while the PHY is master
-        if (mstr_active) begin
-          if (mstr_ref_start) begin
-            state_d  = ST_CLOSE;
-            op_d     = MNT_REF;
-            forced_d = 1'b0;
-          end else if (mstr_sre_start) begin
-            state_d      = ST_CLOSE;
-            op_d         = MNT_SRE;
-            mstr_entry_d = 1'b1;
-          end
-        end else if (force_start || due_start || join_start) begin
-          state_d  = ST_CLOSE;
-          op_d     = MNT_REF;
-          forced_d = force_start && !due_start;
-        end else if (zq_start) begin
-          state_d = ST_CLOSE;
-          op_d    = MNT_ZQCS;
-        end else if (sr_want) begin
-          state_d = ST_CLOSE;
-          op_d    = MNT_SRE;
-        end else if (pullin_start) begin
-          state_d  = ST_CLOSE;
-          op_d     = MNT_REF;
-          forced_d = 1'b0;
-        end else if (pd_want) begin
+        if (mstr_active ? start_mstr : start_own) begin
           // Clock stop needs precharge power-down, so the rank is closed first
-          state_d   = pd_clk_stop ? ST_CLOSE : ST_ISSUE;
-          op_d      = MNT_PDE;
-          pd_stop_d = pd_clk_stop;
+          if (!mstr_active && !force_start && !due_start && !join_start && !zq_start &&
+              !sr_want && !pullin_start && !pd_clk_stop) begin
+            state_d = ST_ISSUE;
+          end else begin
+            state_d = ST_CLOSE;
+          end
         end
       end
       ST_CLOSE: begin
-        if ((hold && (op_q == MNT_REF)) || pullin_drop || pd_drop) begin
+        if (give_up) begin
           state_d = ST_IDLE;
         end else if (closed) begin
           state_d = ST_ISSUE;
         end
       end
       ST_ISSUE: begin
-        // A REF not yet granted is given up when the profiler hold starts
-        // or when a pulled-in REF meets traffic
-        if (((hold && (op_q == MNT_REF)) || pullin_drop || pd_drop) && !gnt) begin
+        if (give_up && !gnt) begin
           state_d = ST_IDLE;
         end else if (gnt) begin
           unique case (op_q)
@@ -362,31 +337,72 @@ module tdmc_refresh_rank
             MNT_SRE: state_d = ST_SR;
             default: state_d = ST_IDLE;
           endcase
-          if (op_q == MNT_SRX) begin
-            mstr_entry_d = 1'b0;
-          end
         end
       end
       ST_PD: begin
-        // A change of PD_CLK_STOP takes effect by leaving and entering again
-        if (pending || ref_wake || zq_start || sr_want || !pd_en || mstr_prep ||
-            (pd_clk_stop != pd_stop_q)) begin
+        if (wake) begin
           state_d = ST_ISSUE;
-          op_d    = MNT_PDX;
         end
       end
       ST_SR: begin
         // A rank taken into self-refresh for the PHY stays there until the
         // request drops, whatever its own timers or the profiler say
-        if (mstr_active && mstr_sr) begin
-          state_d = ST_SR;
-        end else if (pending || !sr_en || hold || offline || mstr_entry_q || mstr_prep) begin
+        if (!(mstr_active && mstr_sr) &&
+            (pending || !sr_en || hold || offline || mstr_entry_q || mstr_prep)) begin
           state_d = ST_ISSUE;
-          op_d    = MNT_SRX;
         end
       end
       default: state_d = ST_IDLE;
     endcase
+  end
+
+  // ==========================================================================
+  // Command choice
+  // ==========================================================================
+  always_comb begin : next_op
+    op_d      = op_q;
+    forced_d  = forced_q;
+    pd_stop_d = pd_stop_q;
+    if ((state_q == ST_IDLE) && mstr_active) begin
+      if (mstr_ref_start) begin
+        op_d     = MNT_REF;
+        forced_d = 1'b0;
+      end else if (mstr_sre_start) begin
+        op_d = MNT_SRE;
+      end
+    end else if (state_q == ST_IDLE) begin
+      if (force_start || due_start || join_start) begin
+        op_d     = MNT_REF;
+        forced_d = force_start && !due_start;
+      end else if (zq_start) begin
+        op_d = MNT_ZQCS;
+      end else if (sr_want) begin
+        op_d = MNT_SRE;
+      end else if (pullin_start) begin
+        op_d     = MNT_REF;
+        forced_d = 1'b0;
+      end else if (pd_want) begin
+        op_d      = MNT_PDE;
+        pd_stop_d = pd_clk_stop;
+      end
+    end else if ((state_q == ST_PD) && wake) begin
+      op_d = MNT_PDX;
+    end else if ((state_q == ST_SR) && (state_d == ST_ISSUE)) begin
+      op_d = MNT_SRX;
+    end
+  end
+
+  // ==========================================================================
+  // PHY master entry
+  // ==========================================================================
+  // Set when the rank enters self-refresh for the PHY and cleared by its SRX
+  always_comb begin : next_mstr_entry
+    mstr_entry_d = mstr_entry_q;
+    if ((state_q == ST_IDLE) && mstr_active && !mstr_ref_start && mstr_sre_start) begin
+      mstr_entry_d = 1'b1;
+    end else if ((state_q == ST_ISSUE) && gnt && (op_q == MNT_SRX)) begin
+      mstr_entry_d = 1'b0;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -408,20 +424,24 @@ module tdmc_refresh_rank
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  // SRX and PDX wait until the clock has run for tCKSRX
-  assign issue_req = (state_q == ST_ISSUE) &&
-                     (clk_ready || ((op_q != MNT_SRX) && (op_q != MNT_PDX)));
-  assign issue_op = op_q;
-  assign block = (state_q != ST_IDLE);
-  assign close      = ((state_q == ST_CLOSE) || (state_q == ST_ISSUE)) &&
-                      ((op_q == MNT_REF) || (op_q == MNT_ZQCS) || (op_q == MNT_SRE) ||
-                       ((op_q == MNT_PDE) && pd_stop_q));
-  assign in_forced_ref = ((state_q == ST_CLOSE) || (state_q == ST_ISSUE)) && (op_q == MNT_REF) &&
-                         forced_q;
-  assign sref = (state_q == ST_SR) || ((state_q == ST_ISSUE) && (op_q == MNT_SRX));
-  assign pdown = (state_q == ST_PD) || ((state_q == ST_ISSUE) && (op_q == MNT_PDX));
-  assign zq_issued = gnt && (state_q == ST_ISSUE) && (op_q == MNT_ZQCS);
-  assign clk_stop_ok = (state_q == ST_SR) || ((state_q == ST_PD) && pd_stop_q);
-  assign mstr_ready = mstr_sr ? (state_q == ST_SR) : ((state_q == ST_IDLE) && !mstr_ref_start);
+  logic closing;
+
+  assign closing = (state_q == ST_CLOSE) || (state_q == ST_ISSUE);
+
+  always_comb begin : outputs
+    // SRX and PDX wait until the clock has run for tCKSRX
+    issue_req = (state_q == ST_ISSUE) &&
+                (clk_ready || ((op_q != MNT_SRX) && (op_q != MNT_PDX)));
+    issue_op = op_q;
+    block = (state_q != ST_IDLE);
+    close = closing && ((op_q == MNT_REF) || (op_q == MNT_ZQCS) || (op_q == MNT_SRE) ||
+                        ((op_q == MNT_PDE) && pd_stop_q));
+    in_forced_ref = closing && (op_q == MNT_REF) && forced_q;
+    sref = (state_q == ST_SR) || ((state_q == ST_ISSUE) && (op_q == MNT_SRX));
+    pdown = (state_q == ST_PD) || ((state_q == ST_ISSUE) && (op_q == MNT_PDX));
+    zq_issued = gnt && (state_q == ST_ISSUE) && (op_q == MNT_ZQCS);
+    clk_stop_ok = (state_q == ST_SR) || ((state_q == ST_PD) && pd_stop_q);
+    mstr_ready = mstr_sr ? (state_q == ST_SR) : ((state_q == ST_IDLE) && !mstr_ref_start);
+  end
 
 endmodule

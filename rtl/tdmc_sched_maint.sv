@@ -39,6 +39,7 @@ module tdmc_sched_maint
   logic                              init_go;
   logic                              ref_go;
   logic                              ref_held;
+  logic                              hold;
   logic [MAX_RANKS-1:0]              close_rank;
   logic [MAX_RANKS-1:0]              rank_open;
   logic [MAX_RANKS-1:0]              pending;
@@ -63,6 +64,8 @@ module tdmc_sched_maint
   // ==========================================================================
   // Block and close
   // ==========================================================================
+  // A hold stops every maintenance command and PREA, as during a DFI update
+  assign hold       = maint_init.hold || maint_ref.hold;
   assign close_rank = (maint_init.close | maint_ref.close) & RANK_MASK;
   assign rank_block = (maint_init.block | maint_ref.block | close_rank) & RANK_MASK;
 
@@ -74,7 +77,7 @@ module tdmc_sched_maint
     prea_sel  = 1'b0;
     prea_rank = '0;
     for (int r = RANKS - 1; r >= 0; r--) begin
-      if (close_rank[r] && rank_open[r] && prea_ok[r]) begin
+      if (close_rank[r] && rank_open[r] && prea_ok[r] && !hold) begin
         prea_sel  = 1'b1;
         prea_rank = RANK_W'(r);
       end
@@ -93,10 +96,10 @@ module tdmc_sched_maint
   assign ref_held = |(maint_init.close & maint_ref.cmd.rank_mask & RANK_MASK) &&
                     (maint_ref.cmd.op != MNT_PDX) && (maint_ref.cmd.op != MNT_SRX);
 
-  assign init_go = maint_init.req && !init_granted && cmd_ok(
+  assign init_go = maint_init.req && !init_granted && !hold && cmd_ok(
       maint_init.cmd.rank_mask, maint_init.cmd.op, mnt_ok
   );
-  assign ref_go = maint_ref.req && !ref_granted && !ref_held && !init_go && cmd_ok(
+  assign ref_go = maint_ref.req && !ref_granted && !ref_held && !hold && !init_go && cmd_ok(
       maint_ref.cmd.rank_mask, maint_ref.cmd.op, mnt_ok
   );
 

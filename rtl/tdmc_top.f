@@ -56,6 +56,7 @@ rtl/tdmc_profiler.sv
 rtl/tdmc_qos_bucket.sv
 rtl/tdmc_ram_1r1w.sv
 rtl/tdmc_refresh.sv
+rtl/tdmc_refresh_zq.sv
 rtl/tdmc_refresh_rank.sv
 rtl/tdmc_region_lut.sv
 rtl/tdmc_rpath.sv

@@ -151,6 +151,11 @@ module tdmc_top
   logic                                     init_error;
   logic                                     mr_busy;
   logic                                     phymstr_active;
+  logic                                     phymstr_late;
+  logic                                     upd_defer;
+  logic                                     upd_stop;
+  logic                                     ctrlupd_req;
+  logic                 [    MAX_RANKS-1:0] ref_forced;
   logic         [          LINE_ADDR_W-1:0] scrub_pos;
   logic         [                     15:0] scrub_passes;
   logic                                     init_done_pulse;
@@ -363,7 +368,14 @@ module tdmc_top
       .mstr_type  (mstr_type),
       .mstr_ready (mstr_ready),
       .clk_ready  (clk_ready),
-      .clk_stop_ok(clk_stop_ok)
+      .clk_stop_ok(clk_stop_ok),
+      .insert_valid(queue.insert_valid),
+      .insert_entry(queue.insert_entry),
+      .bank_open   (bank.open),
+      .bank_open_row(bank.open_row),
+      .upd_defer   (upd_defer),
+      .upd_stop    (upd_stop),
+      .ref_forced  (ref_forced)
   );
 
   // ==========================================================================
@@ -385,6 +397,10 @@ module tdmc_top
       .init_error           (init_error),
       .mr_busy              (mr_busy),
       .phymstr_active       (phymstr_active),
+      .phymstr_late         (phymstr_late),
+      .upd_defer            (upd_defer),
+      .upd_stop             (upd_stop),
+      .ref_forced           (ref_forced),
       .wr_dbi_prog          (wr_dbi_prog),
       .rd_dbi_prog          (rd_dbi_prog),
       .cl_base              (cl_base),
@@ -412,7 +428,7 @@ module tdmc_top
       .dfi_phyupd_req       (dfi_phyupd_req),
       .dfi_phyupd_type      (dfi_phyupd_type),
       .dfi_phyupd_ack       (dfi_phyupd_ack),
-      .dfi_ctrlupd_req      (dfi_ctrlupd_req),
+      .ctrlupd_req          (ctrlupd_req),
       .dfi_ctrlupd_ack      (dfi_ctrlupd_ack)
   );
 
@@ -425,6 +441,7 @@ module tdmc_top
     ctrl_status.rank_sref      = rank_sref;
     ctrl_status.rank_pdown     = rank_pdown;
     ctrl_status.phymstr_active = phymstr_active;
+    ctrl_status.phymstr_late   = phymstr_late;
     ctrl_status.dbi_busy       = dbi_busy;
   end
 
@@ -471,6 +488,8 @@ module tdmc_top
       .csr                 (csr_bus.unit),
       .cmd                 (cmd.sink),
       .dram_reset_n        (dram_reset_n),
+      .ctrlupd_req         (ctrlupd_req),
+      .dfi_ctrlupd_req     (dfi_ctrlupd_req),
       .clk_stop_ok         (clk_stop_ok),
       .clk_ready           (clk_ready),
       .wr_en               (wr_phase_en),

@@ -254,10 +254,12 @@ module tdmc_sched_formal
     maint_init.cmd.rank_mask = 2'b01;
     maint_init.block         = '0;
     maint_init.close         = '0;
+    maint_init.hold          = 1'b0;
     maint_ref.req            = ref_req;
     maint_ref.cmd            = '0;
     maint_ref.cmd.op         = ref_op;
     maint_ref.cmd.rank_mask  = 2'b01;
+    maint_ref.hold           = 1'b0;
     maint_ref.block          = {1'b0, ref_block};
     maint_ref.close          = {1'b0, ref_close};
   end

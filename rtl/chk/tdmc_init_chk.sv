@@ -26,7 +26,8 @@ module tdmc_init_chk
     input logic                     dfi_ctrlupd_req,
     input logic                     dfi_ctrlupd_ack,
     input logic                     ctrlupd_min_met,
-    input logic                     ctrlupd_timeout
+    input logic                     ctrlupd_timeout,
+    input logic                     ctrlupd_stop
 );
 
   // ==========================================================================
@@ -109,7 +110,7 @@ module tdmc_init_chk
 
   a_ctrlupd_ack_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dfi_ctrlupd_req && dfi_ctrlupd_ack && !ctrlupd_timeout |=> dfi_ctrlupd_req)
+    dfi_ctrlupd_req && dfi_ctrlupd_ack && !ctrlupd_timeout && !ctrlupd_stop |=> dfi_ctrlupd_req)
   else $error("ctrlupd_req dropped while acknowledged");
 
   a_ctrlupd_max :

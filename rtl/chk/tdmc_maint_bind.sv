@@ -24,7 +24,8 @@ bind tdmc_refresh_rank tdmc_maint_chk #(
     .gnt           (gnt),
     .mstr_active   (mstr_active),
     .mstr_sr       (mstr_sr),
-    .zq_force_go   (zq_force_go)
+    .zq_force_go   (zq_force_go),
+    .ref_first     (ref_first_q)
 );
 
 bind tdmc_init tdmc_init_chk u_init_chk (
@@ -47,8 +48,9 @@ bind tdmc_init tdmc_init_chk u_init_chk (
     .dfi_phymstr_ack  (dfi_phymstr_ack),
     .dfi_phyupd_req   (dfi_phyupd_req),
     .dfi_phyupd_ack   (dfi_phyupd_ack),
-    .dfi_ctrlupd_req  (dfi_ctrlupd_req),
+    .dfi_ctrlupd_req  (u_hs.ctrl_requesting),
     .dfi_ctrlupd_ack  (dfi_ctrlupd_ack),
     .ctrlupd_min_met  (u_hs.ctrl_min_met),
-    .ctrlupd_timeout  (u_hs.ctrl_timeout)
+    .ctrlupd_timeout  (u_hs.ctrl_timeout),
+    .ctrlupd_stop     (u_hs.upd_stop)
 );

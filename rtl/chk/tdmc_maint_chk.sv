@@ -26,7 +26,8 @@ module tdmc_maint_chk
     input logic                     gnt,
     input logic                     mstr_active,
     input logic                     mstr_sr,
-    input logic                     zq_force_go
+    input logic                     zq_force_go,
+    input logic                     ref_first
 );
 
   logic signed [DEBT_W-1:0] postpone_s;
@@ -79,7 +80,8 @@ module tdmc_maint_chk
 
   a_block_deferred :
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-    !block && pending && top_pending && !last_moment && !zq_force_go && !mstr_active |=>
+    !block && pending && top_pending && !last_moment && !zq_force_go && !ref_first &&
+      !mstr_active |=>
       !block || !enable || mstr_active)
   else $error("rank blocked while a top-class request waits");
 

@@ -41,6 +41,20 @@ endfunction
 // Contents of the read/write fields, as the testbench expects them
 logic [31:0] shadow[int];
 
+// PHYMSTR_MAX holds at most 7 in each type field and flags a clamped write
+// in bit 16
+function automatic logic [31:0] phymstr_clamp(logic [31:0] word);
+  logic [31:0] result;
+  result = word & 32'h0000_FFFF;
+  for (int t = 0; t < 4; t++) begin
+    if (word[4*t+:4] > 4'd7) begin
+      result[4*t+:4] = 4'd7;
+      result[16]     = 1'b1;
+    end
+  end
+  return result;
+endfunction
+
 task automatic check_cfg_fields(string what);
   foreach (fields[i]) begin
     field_t        f;
@@ -94,6 +108,7 @@ task automatic test_read_write();
       apb_write(addr, value, strb);
       shadow[addr] = (shadow[addr] & ~(strobe_mask(strb) & rw_mask[addr])) |
           (value & strobe_mask(strb) & rw_mask[addr]);
+      if (addr == 'h0D0) shadow[addr] = phymstr_clamp(shadow[addr]);
     end
     foreach (rw_mask[addr]) begin
       if (rw_mask[addr] == '0) continue;
@@ -124,6 +139,7 @@ task automatic test_status_fields();
     ctrl_status.init_error     <= 1'($urandom);
     ctrl_status.mr_busy        <= 1'($urandom);
     ctrl_status.phymstr_active <= 1'($urandom);
+    ctrl_status.phymstr_late   <= 1'($urandom);
     ctrl_status.rank_pdown     <= 2'($urandom);
     ctrl_status.rank_sref      <= 2'($urandom);
     prof_status.busy           <= 1'($urandom);

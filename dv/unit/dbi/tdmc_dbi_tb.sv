@@ -49,6 +49,7 @@ module tdmc_dbi_tb;
   logic      [               2:0] fw_num = 3'd3;
   logic      [    MR_VALUE_W-1:0] fw_value = 14'h0004;
   logic                           phymstr_req = 1'b0;
+  logic      [     MAX_RANKS-1:0] ref_forced = '0;
 
   logic                           sw_go;
   logic      [     MAX_RANKS-1:0] sw_mask;
@@ -89,6 +90,7 @@ module tdmc_dbi_tb;
       .rank_sref    (rank_sref),
       .rank_pdown   (rank_pdown),
       .closed       (closed),
+      .ref_forced   (ref_forced),
       .mr_busy      (mr_busy),
       .mr_fw_go     (fw_go),
       .mr_go        (sw_go),
@@ -113,6 +115,9 @@ module tdmc_dbi_tb;
       .ctrlupd_en     (1'b0),
       .ctrlupd_min    (8'd16),
       .ctrlupd_max    (12'd1023),
+      .phymstr_resp   (16'd0),
+      .upd_defer      (1'b0),
+      .upd_stop       (1'b0),
       .mr_go          (fw_go || sw_go),
       .mr_rank_mask   (sw_go ? sw_mask : fw_mask),
       .mr_num         (sw_go ? sw_num : fw_num),
@@ -126,6 +131,7 @@ module tdmc_dbi_tb;
       .req_cmd        (hs_cmd),
       .block          (hs_block),
       .close          (hs_close),
+      .hold           (),
       // Refresh stand-in: ranks are ready for mastership at once
       .mstr_active    (),
       .mstr_prep      (),
@@ -133,6 +139,7 @@ module tdmc_dbi_tb;
       .mstr_type      (),
       .mstr_ready     (1'b1),
       .busy           (),
+      .mstr_late      (),
       .dfi_phymstr_req(phymstr_req),
       .dfi_phymstr_cs_state('0),
       .dfi_phymstr_state_sel(1'b0),
@@ -140,7 +147,7 @@ module tdmc_dbi_tb;
       .dfi_phymstr_ack(phymstr_ack),
       .dfi_phyupd_req (1'b0),
       .dfi_phyupd_ack (phyupd_ack),
-      .dfi_ctrlupd_req(ctrlupd_req),
+      .ctrlupd_req    (ctrlupd_req),
       .dfi_ctrlupd_ack(1'b0),
       .phymstr_active (phymstr_active)
   );
@@ -177,6 +184,45 @@ module tdmc_dbi_tb;
       gnt <= 1'b1;
       for (int r = 0; r < MAX_RANKS; r++) begin
         if (hs_cmd.rank_mask[r]) mrs_log.push_back('{cycle, r, int'(hs_cmd.mr), hs_cmd.value});
+      end
+    end
+  end
+
+  // Refresh stand-in: a forced REF of a rank goes in the first cycle in
+  // which no close of the switch or the MR path covers the rank and no MR
+  // write to it waits, and the rank is busy for REF_BUSY cycles after it
+  localparam int REF_BUSY = 12;
+  // An MR write already handed to the MR path finishes first: its close,
+  // precharge, grant and the switch's next lookup
+  localparam int REF_WAIT_MAX = 10;
+
+  int ref_asked[MAX_RANKS] = '{0, 0};
+  int ref_taken[MAX_RANKS] = '{0, 0};
+  int ref_due_at[MAX_RANKS] = '{-1, -1};
+  int ref_done_at[MAX_RANKS] = '{-1, -1};
+  int ref_worst = 0;
+  int ref_count = 0;
+
+  always @(posedge clk) begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      if (ref_asked[r] != ref_taken[r] && !ref_forced[r]) begin
+        ref_taken[r]  = ref_asked[r];
+        ref_forced[r] <= 1'b1;
+      end
+      if (ref_forced[r] && ref_due_at[r] < 0) ref_due_at[r] = cycle;
+      if (ref_forced[r] && ref_done_at[r] < 0 && !sw_close[r] && !hs_close[r] &&
+          !(hs_req && hs_cmd.rank_mask[r])) begin
+        ref_done_at[r] = cycle;
+        ref_count++;
+        if (cycle - ref_due_at[r] > ref_worst) ref_worst = cycle - ref_due_at[r];
+      end
+      if (ref_forced[r] && gnt && hs_cmd.rank_mask[r] && ref_done_at[r] < 0 &&
+          cycle - ref_due_at[r] > REF_WAIT_MAX)
+        check(1'b0, $sformatf("MR write to rank %0d ahead of its forced refresh", r));
+      if (ref_done_at[r] >= 0 && cycle - ref_done_at[r] >= REF_BUSY) begin
+        ref_forced[r] <= 1'b0;
+        ref_due_at[r]  = -1;
+        ref_done_at[r] = -1;
       end
     end
   end
@@ -405,6 +451,29 @@ module tdmc_dbi_tb;
     check(busy && mrs_log.size() == 0, "MR write during PHY mastership");
     phymstr_req <= 1'b0;
     expect_switch("PHY mastership", 1'b0, 1'b0, 2);
+
+    // A forced refresh that falls due in any step goes between the steps
+    for (int step = 0; step < 5; step++) begin
+      automatic int refs_before = ref_count;
+      automatic int r = step % 2;
+      set_prog(step[0], 1'b1);
+      open_set <= 2'b11;
+      @(posedge clk);
+      open_set <= '0;
+      // Close, the first lookup and after each of the first three MR writes
+      while (!((step < 2 && sw_close != '0) || (step >= 2 && mrs_log.size() >= step - 1)) &&
+             busy)
+        @(posedge clk);
+      repeat (int'($urandom_range(3))) @(posedge clk);
+      ref_asked[r]++;
+      expect_switch($sformatf("forced refresh in step %0d", step), step[0], 1'b1, 2);
+      check(ref_count > refs_before, $sformatf("step %0d: forced refresh never went", step));
+      check(ref_worst <= REF_WAIT_MAX, $sformatf(
+            "step %0d: forced refresh waited %0d cycles, at most %0d", step, ref_worst, REF_WAIT_MAX));
+      while (ref_forced != '0) @(posedge clk);
+    end
+    $display("forced refresh during a switch: %0d refreshes, worst wait %0d cycles", ref_count,
+             ref_worst);
 
     // One rank
     rank_cfg <= 2'b01;

@@ -2,6 +2,7 @@ rtl/tdmc_pkg.sv
 rtl/tdmc_cfg_if.sv
 rtl/tdmc_cmd_if.sv
 rtl/tdmc_maint_if.sv
+rtl/tdmc_refresh_zq.sv
 rtl/tdmc_refresh_rank.sv
 rtl/tdmc_refresh.sv
 rtl/tdmc_init_seq.sv

@@ -42,6 +42,10 @@ module tdmc_maint_tb;
   // Lead before the tREFI deadline by which a forced refresh block must start
   localparam int LEAD_SPEC = (52 + 22 + 10 + 128 + 2 * 160) / 4 + 16;
 
+  // Cycles before the last moment of a forced refresh at which a controller
+  // update gives way, for the PHY to drop its acknowledge
+  localparam int UPD_MARGIN = 16;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #1.25 clk = ~clk;
@@ -99,6 +103,15 @@ module tdmc_maint_tb;
   logic                             dfi_phyupd_ack;
   logic                             dfi_ctrlupd_req;
   logic                             dfi_ctrlupd_ack;
+  logic                             ctrlupd_req;
+  logic                             phymstr_late;
+  logic                             upd_defer;
+  logic                             upd_stop;
+  logic [            MAX_RANKS-1:0] ref_forced;
+  logic                             insert_valid;
+  entry_t                           insert_entry;
+  logic [            NUM_BANKS-1:0] bank_open;
+  logic [NUM_BANKS-1:0][ROW_W-1:0]  bank_open_row;
 
   logic [           DFI_PHASES-1:0] wr_en;
   logic [DFI_PHASES*DFI_DATA_W-1:0] wr_data;
@@ -142,7 +155,14 @@ module tdmc_maint_tb;
       .mstr_type  (mstr_type),
       .mstr_ready (mstr_ready),
       .clk_ready  (clk_ready),
-      .clk_stop_ok(clk_stop_ok)
+      .clk_stop_ok(clk_stop_ok),
+      .insert_valid (insert_valid),
+      .insert_entry (insert_entry),
+      .bank_open    (bank_open),
+      .bank_open_row(bank_open_row),
+      .upd_defer    (upd_defer),
+      .upd_stop     (upd_stop),
+      .ref_forced   (ref_forced)
   );
 
   tdmc_init #(
@@ -161,6 +181,10 @@ module tdmc_maint_tb;
       .init_error           (init_error),
       .mr_busy              (mr_busy),
       .phymstr_active       (phymstr_active),
+      .phymstr_late         (phymstr_late),
+      .upd_defer            (upd_defer),
+      .upd_stop             (upd_stop),
+      .ref_forced           (ref_forced),
       .wr_dbi_prog          (csr_bus.cfg.misc.wr_dbi_en),
       .rd_dbi_prog          (csr_bus.cfg.misc.rd_dbi_en),
       .cl_base              (csr_bus.cfg.timing.cl),
@@ -188,7 +212,7 @@ module tdmc_maint_tb;
       .dfi_phyupd_req       (dfi_phyupd_req),
       .dfi_phyupd_type      (2'd0),
       .dfi_phyupd_ack       (dfi_phyupd_ack),
-      .dfi_ctrlupd_req      (dfi_ctrlupd_req),
+      .ctrlupd_req          (ctrlupd_req),
       .dfi_ctrlupd_ack      (dfi_ctrlupd_ack)
   );
 
@@ -200,6 +224,8 @@ module tdmc_maint_tb;
       .csr                 (csr_bus.unit),
       .cmd                 (cmd.sink),
       .dram_reset_n        (dram_reset_n),
+      .ctrlupd_req         (ctrlupd_req),
+      .dfi_ctrlupd_req     (dfi_ctrlupd_req),
       .clk_stop_ok         (clk_stop_ok),
       .clk_ready           (clk_ready),
       .wr_en               (wr_en),
@@ -240,6 +266,7 @@ module tdmc_maint_tb;
   // Scheduler stand-in
   // ==========================================================================
   bit [15:0] open_mask[RANKS];
+  logic [ROW_W-1:0] open_row[RANKS][16];
   int act_t[RANKS][16];
   int wr_t[RANKS][16];
   int rd_t[RANKS][16];
@@ -330,6 +357,7 @@ module tdmc_maint_tb;
       // Apply the commands of this cycle
       if (cmd.act.valid) begin
         open_mask[cmd.act.rank][{cmd.act.bg, cmd.act.ba}] = 1'b1;
+        open_row[cmd.act.rank][{cmd.act.bg, cmd.act.ba}] = cmd.act.row;
         act_t[cmd.act.rank][{cmd.act.bg, cmd.act.ba}] = cyc;
       end
       if (cmd.pre.valid) begin
@@ -428,7 +456,7 @@ module tdmc_maint_tb;
         end
       end
       for (int r = 0; r < RANKS; r++) begin
-        if (p.valid) break;
+        if (p.valid || maint_init.hold) break;
         if ((maint_ref.close[r] || maint_init.close[r]) && open_mask[r] != 0 && rank_pre_ok(
                 r
             ) && cke_on[r] && !(a.valid && a.rank == r) && !(c.valid && c.rank == r)) begin
@@ -452,7 +480,10 @@ module tdmc_maint_tb;
           end
         end
       end
-      if (maint_init.req && !gnt_init_q && mnt_legal(maint_init.cmd, 1'b0)) begin
+      // A hold from the handshake unit stops every maintenance command
+      if (maint_init.hold) begin
+        src = -1;
+      end else if (maint_init.req && !gnt_init_q && mnt_legal(maint_init.cmd, 1'b0)) begin
         m   = maint_init.cmd;
         src = 1;
       end else if (maint_ref.req && !gnt_ref_q && mnt_legal(maint_ref.cmd, 1'b1)) begin
@@ -494,6 +525,18 @@ module tdmc_maint_tb;
   end
 
   assign bus_idle = (cyc - cas_t >= BURST_IDLE) && !cmd.cas.valid;
+
+  // Open rows as the timing engine reports them
+  always_comb begin
+    bank_open     = '0;
+    bank_open_row = '0;
+    for (int r = 0; r < RANKS; r++) begin
+      for (int b = 0; b < 16; b++) begin
+        bank_open[r*16+b]     = open_mask[r][b];
+        bank_open_row[r*16+b] = open_row[r][b];
+      end
+    end
+  end
 
   // Random data-path phases, checked for a single register stage
   always @(posedge clk) begin

@@ -408,6 +408,8 @@
                maint_ref.closed, maint_ref.req, maint_ref.cmd.op, maint_ref.cmd.rank_mask,
                maint_ref.gnt, pin_ref[0], pin_ref[1], tb_debt[0], tb_debt[1], tb_gap[0], tb_gap[1],
                next_tick[0], next_tick[1], open_mask[0], open_mask[1]);
+      $display("[%0d]   hs %0d ctrlupd %b%b hold %b defer %b stop %b", cyc, u_init.u_hs.state_q,
+               dfi_ctrlupd_req, dfi_ctrlupd_ack, maint_init.hold, upd_defer, upd_stop);
       $display("[%0d]   stop_ok %b clk_dis %b clk_ready %b cke %b%b mstr %b%b ready %b",
                cyc, clk_stop_ok, dfi_dram_clk_disable[0], clk_ready, pin_cke_on[0], pin_cke_on[1],
                mstr_active, mstr_prep, mstr_ready);
@@ -553,6 +555,8 @@
       end else begin
         window_low_top[r] = 0;
       end
+      // The rank passes through idle for a cycle between two of its commands
+      if (maint_ref.gnt && maint_ref.cmd.rank_mask[r]) window_low_top[r] = 0;
       // A block ahead of a top-class request is either the forced REF at the
       // last moment or a forced ZQCS, told apart by the command that follows
       if (maint_ref.block[r] && !prev_block[r]) begin
@@ -572,7 +576,8 @@
                     1'b1) && !maint_init.req && !maint_ref.req && ready_t[r] < 0) begin
         ready_t[r] = cyc;
       end
-      if (!maint_ref.close[r] || maint_init.close[r]) ready_t[r] = -1;
+      // A DFI update holds every command, so the REF is timed from its end
+      if (!maint_ref.close[r] || maint_init.close[r] || maint_init.hold) ready_t[r] = -1;
       prev_block[r] = maint_ref.block[r];
       prev_top[r] = maint_ref.top_pending[r];
 
@@ -631,6 +636,7 @@
   int ctrl_len = 0;
   int last_ctrl_len = 0;
   int ctrl_acked = 0;
+  int ctrl_cut = 0;
 
   function automatic int ctrl_min_eff();
     return (cfg.dfi.ctrlupd_min == 0) ? 1 : int'(cfg.dfi.ctrlupd_min);
@@ -671,18 +677,51 @@
         `CHECK(cfg.dfi.ctrlupd_en && ctrlupd_total <= zq_total, "ctrlupd_req without a ZQCS")
       end
       if (dfi_ctrlupd_req && prev_ctrlupd_req) `CHECK(!pin_cas, "CAS during a controller update")
-      // The request ends after MIN' cycles with the acknowledge low, or at MAX'
+      // No command of any source from the request until the acknowledge falls
+      if (dfi_ctrlupd_req || dfi_ctrlupd_ack)
+        `CHECK(dfi_cs_n == '1, "command on the DFI during a controller update")
+      if (dfi_phyupd_ack) `CHECK(dfi_cs_n == '1, "command on the DFI during a PHY update")
+      // An update starts with no forced-refresh window open, one that opened
+      // at a tick during the hold cycles aside
+      if (dfi_ctrlupd_req && !prev_ctrlupd_req) begin
+        for (int r = 0; r < rank_count(); r++) begin
+          if (cfg.refresh.ref_en && !prof_hold[r])
+            `CHECK(!tb_window(r) || next_tick[r] - cyc >= REFI_CYC - 6,
+                   $sformatf("controller update started with rank %0d in its refresh window", r))
+        end
+      end
+      // The request ends after MIN' cycles with the acknowledge low, at MAX',
+      // or after MIN' cycles when a rank reaches the last moment of its window
       if (prev_ctrlupd_req) begin
         bit may_end;
+        bit stop_soon;
+        bit stop_now;
+        stop_soon = 1'b0;
+        stop_now  = 1'b0;
+        for (int r = 0; r < rank_count(); r++) begin
+          if (cfg.refresh.ref_en && !prof_hold[r] && tb_window(r)) begin
+            if (next_tick[r] - cyc <= LEAD_SPEC + UPD_MARGIN + 3) stop_soon = 1'b1;
+            if (next_tick[r] - cyc <= LEAD_SPEC + UPD_MARGIN - 2) stop_now = 1'b1;
+          end
+        end
         may_end = (ctrl_len >= ctrl_min_eff() && !prev_ctrlupd_ack) || ctrl_len >= ctrl_max_eff();
-        `CHECK(dfi_ctrlupd_req == !may_end,
-               $sformatf("ctrlupd_req after %0d cycles (ack %0d)", ctrl_len, prev_ctrlupd_ack))
+        if (ctrl_len >= ctrl_min_eff() && stop_soon && !may_end) begin
+          `CHECK(!dfi_ctrlupd_req || !stop_now,
+                 $sformatf("ctrlupd_req held %0d cycles into the last moment of a refresh", ctrl_len))
+          if (!dfi_ctrlupd_req) ctrl_cut++;
+        end else begin
+          `CHECK(dfi_ctrlupd_req == !may_end,
+                 $sformatf("ctrlupd_req after %0d cycles (ack %0d)", ctrl_len, prev_ctrlupd_ack))
+        end
         if (!dfi_ctrlupd_req) last_ctrl_len = ctrl_len;
       end
       if (dfi_ctrlupd_ack) `CHECK(dfi_ctrlupd_req || prev_ctrlupd_req, "ctrlupd_ack without a request")
       if (dfi_ctrlupd_ack && !prev_ctrlupd_ack) ctrl_acked++;
       ctrl_len = dfi_ctrlupd_req ? ctrl_len + 1 : 0;
-      if (cfg.dfi.ctrlupd_en && ctrlupd_total < zq_total && !dfi_ctrlupd_req) ctrl_wait++;
+      // An open refresh window delays the update until its REF
+      if (cfg.dfi.ctrlupd_en && ctrlupd_total < zq_total && !dfi_ctrlupd_req &&
+          !(tb_window(0) || (rank_count() > 1 && tb_window(1))))
+        ctrl_wait++;
       else ctrl_wait = 0;
       `CHECK(ctrl_wait < 200, "no controller update after a ZQCS")
     end

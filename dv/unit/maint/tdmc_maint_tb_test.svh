@@ -159,6 +159,8 @@
     cfg = base_cfg();
     ccmd = '0;
     prof_hold = '0;
+    insert_valid = 1'b0;
+    insert_entry = '0;
     dfi_phymstr_req = 1'b0;
     dfi_phymstr_cs_state = '0;
     dfi_phymstr_state_sel = 1'b0;
@@ -212,6 +214,19 @@
     random_traffic(5000);
     `CHECK(zq_seen[0] >= 2 && zq_seen[1] >= 2, "too few ZQCS")
     `CHECK(ctrlupd_total >= 2, "too few controller updates")
+
+    // An update the PHY acknowledges for longer than a refresh can wait gives
+    // way at the last moment of the forced window, and every REF stays in time
+    base_forced[0] = ctrl_cut;
+    cfg.dfi.ctrlupd_max <= 12'd4095;
+    ctrlupd_ack_len = 1 << 30;
+    set_traffic(1, 1, 1, 1);
+    wait_cycles(6 * 1024);
+    `CHECK(ctrl_cut > base_forced[0], "no controller update gave way to a forced refresh")
+    ctrlupd_ack_len = 20;
+    cfg.dfi.ctrlupd_max <= 12'd1023;
+    set_traffic(0, 0, 0, 0);
+    wait_cycles(2000);
 
     // Power-down and self-refresh
     cfg.refresh.zq_en <= 1'b0;

@@ -614,6 +614,8 @@ module tdmc_sched_tb
         maint_init.close   = '0;
         maint_init.cmd     = '0;
       end
+      maint_ref.hold  = 1'b0;
+      maint_init.hold = 1'b0;
     end
   end
 
