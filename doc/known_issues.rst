@@ -46,6 +46,18 @@ failure and does not fail CI. The reason given is what the failing run showed.
        short timing set (seed 44). ZQCS is issued within its limit, but a
        ZQCS that falls due is issued soon after, not held back by the
        top-class stream until the limit.
+   * - ``test_phymstr_refresh_gap``
+     - PHYMSTR_RESP (0x0D4) is not mapped and answers PSLVERR, so the
+       acknowledge limit cannot be checked. PHYMSTR_MAX keeps 0xF in every
+       field, and a mastership of 15 T_REFI with both ranks loaded leaves
+       47,604 nCK between REFs against the 28,080 nCK (nine T_REFI) that
+       DDR4 allows (seed 46). The acknowledge came 453 to 486 cycles after
+       the request.
+   * - ``test_perf_share_write``
+     - Ports 1 to 3 get 34.6% of their guaranteed 0.125 lines a cycle at
+       8 Gb and at 16 Gb while port 0 floods write row misses into one bank
+       group, against 95% (seed 50). Row misses with no other CAS lose
+       54.9% of the CAS slots.
 
 Missed targets
 ==============

@@ -475,6 +475,83 @@ package tdmc_scenario_pkg;
 
   endclass
 
+  // ==========================================================================
+  // Longest time between REFs of each rank
+  // ==========================================================================
+  // Gaps are in nCK and run from the start, or from an SRX, to each REF. Time
+  // in self-refresh does not count, because the device refreshes itself.
+  class tdmc_refresh_gap extends tdmc_dram_observer;
+
+    localparam int RANKS = tdmc_pkg::MAX_RANKS;
+
+    longint limit;
+    bit     armed     [RANKS];
+    bit     in_sref   [RANKS];
+    longint last_ref  [RANKS];
+    longint longest   [RANKS];
+    longint longest_at[RANKS];
+    string  errors    [$];
+
+    function new(tdmc_ddr4_rank_model dram);
+      super.new();
+      dram.observers.push_back(this);
+      foreach (armed[r]) begin
+        armed[r]      = 1'b0;
+        in_sref[r]    = 1'b0;
+        longest[r]    = 0;
+        longest_at[r] = -1;
+      end
+    endfunction
+
+    function void start(longint nck, longint gap_limit);
+      limit = gap_limit;
+      foreach (armed[r]) begin
+        armed[r]    = 1'b1;
+        in_sref[r]  = 1'b0;
+        last_ref[r] = nck;
+        longest[r]  = 0;
+      end
+    endfunction
+
+    // Gap that ends at nck, checked against the limit
+    function void close_gap(int r, longint nck, string what);
+      longint gap = nck - last_ref[r];
+      if (gap > longest[r]) begin
+        longest[r]    = gap;
+        longest_at[r] = nck;
+      end
+      if (gap > limit)
+        errors.push_back($sformatf("rank %0d %s at nCK %0d, %0d nCK after the previous REF, limit %0d", r, what,
+                                   nck, gap, limit));
+    endfunction
+
+    // The gap still open at nck, for the end of a run
+    function void finish(longint nck);
+      foreach (armed[r]) if (armed[r] && !in_sref[r]) close_gap(r, nck, "no REF by the end");
+    endfunction
+
+    virtual function void command(tdmc_dram_cmd cmd);
+      int r = cmd.rank;
+      if (r < 0 || r >= RANKS || !armed[r]) return;
+      case (cmd.kind)
+        DRAM_REF: begin
+          close_gap(r, longint'(cmd.nck), "REF");
+          last_ref[r] = longint'(cmd.nck);
+        end
+        DRAM_SRE: begin
+          close_gap(r, longint'(cmd.nck), "SRE");
+          in_sref[r] = 1'b1;
+        end
+        DRAM_SRX: begin
+          in_sref[r]  = 1'b0;
+          last_ref[r] = longint'(cmd.nck);
+        end
+        default: ;
+      endcase
+    endfunction
+
+  endclass
+
   virtual class tdmc_scenario extends tdmc_test_base;
 
     tdmc_fw        fw;
@@ -880,6 +957,10 @@ package tdmc_scenario_pkg;
 
     pure virtual task traffic(int port);
 
+    // Extra figures of a test, printed beside the lost-slot table
+    virtual function void window_report(string label);
+    endfunction
+
     task start_traffic();
       for (int p = 0; p < PORTS; p++) begin
         automatic int port = p;
@@ -913,6 +994,7 @@ package tdmc_scenario_pkg;
       report_utilization(gb16 ? "16 Gb" : "8 Gb");
       check(slots.report($sformatf("%s %s", label, gb16 ? "16 Gb" : "8 Gb")),
             "lost CAS slots do not add up to the window");
+      window_report($sformatf("%s %s", label, gb16 ? "16 Gb" : "8 Gb"));
       model.report_latency();
       stop_traffic = 1'b1;
       drain();
