@@ -256,7 +256,7 @@ package tdmc_csr_pkg;
     value.dfi.phymstr_max[1]   = 4'd2;
     value.dfi.phymstr_max[2]   = 4'd4;
     value.dfi.phymstr_max[3]   = 4'd7;
-    value.dfi.phymstr_resp     = 16'd2048;
+    value.dfi.phymstr_resp     = 16'd4608;
 
     value.misc.scrub_interval  = 20'd4096;
     value.misc.prof_seed       = 32'h1;

@@ -180,6 +180,7 @@ module tdmc_refresh_rank
   // ==========================================================================
   logic                     zq_start;
   logic                     zq_force_go;
+  logic                     zq_recent;
   logic signed [DEBT_W-1:0] postpone_less;
   logic                     ref_soon;
   logic                     forced_grant;
@@ -212,7 +213,8 @@ module tdmc_refresh_rank
       .top_pending (top_pending),
       .zq_issued   (zq_issued),
       .zq_start    (zq_start),
-      .zq_force_go (zq_force_go)
+      .zq_force_go (zq_force_go),
+      .zq_recent   (zq_recent)
   );
 
   // ==========================================================================
@@ -225,7 +227,7 @@ module tdmc_refresh_rank
       ref_first_q <= 1'b0;
     end else if (!window_open || ref_grant || hold) begin
       ref_first_q <= 1'b0;
-    end else if (top_conflict) begin
+    end else if (top_conflict && (state_q == ST_IDLE)) begin
       ref_first_q <= 1'b1;
     end
   end
@@ -256,7 +258,8 @@ module tdmc_refresh_rank
   logic credit_short;
   logic signed [DEBT_W-1:0] credit_s;
 
-  assign force_start = window_open && !hold && (!top_pending || last_moment || ref_first_q);
+  assign force_start = window_open && !hold &&
+                       (last_moment || (!zq_recent && (!top_pending || ref_first_q)));
   assign due_start = ref_en && !hold && owed && !pending;
   assign join_start = ref_en && !hold && owed && partner_ref && !top_pending;
   assign pullin_start = ref_en && !hold && (debt_q > -pullin_s) && !pending &&
@@ -292,6 +295,7 @@ module tdmc_refresh_rank
   logic start_mstr;
   logic start_own;
   logic give_up;
+  logic sre_drop;
   logic wake;
 
   assign start_mstr = mstr_ref_start || mstr_sre_start;
@@ -299,8 +303,11 @@ module tdmc_refresh_rank
                      pullin_start || pd_want;
 
   // A REF not yet granted is given up when the profiler hold starts or when
-  // a pulled-in REF meets traffic, and a power-down entry when a request comes
-  assign give_up = (hold && (op_q == MNT_REF)) || pullin_drop || pd_drop;
+  // a pulled-in REF meets traffic, and a power-down entry when a request
+  // comes. An SRE is given up when a tick makes a refresh owed before its
+  // grant, so the rank never enters self-refresh owing one.
+  assign sre_drop = (op_q == MNT_SRE) && ref_en && !hold && owed;
+  assign give_up = (hold && (op_q == MNT_REF)) || pullin_drop || pd_drop || sre_drop;
 
   // A change of PD_CLK_STOP takes effect by leaving and entering again
   assign wake = pending || ref_wake || zq_start || sr_want || !pd_en || mstr_prep ||

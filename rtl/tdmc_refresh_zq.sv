@@ -26,7 +26,8 @@ module tdmc_refresh_zq #(
     input logic              zq_issued,
 
     output logic zq_start,
-    output logic zq_force_go
+    output logic zq_force_go,
+    output logic zq_recent
 );
 
   // ==========================================================================
@@ -85,6 +86,7 @@ module tdmc_refresh_zq #(
   logic [       15:0] zq_wait_q;
   logic               zq_moved_q;
   logic [GUARD_W-1:0] since_ref_q;
+  logic [GUARD_W-1:0] since_zq_q;
   logic [ REFI_W-1:0] refi_half;
   logic               near_ref;
   logic               zq_forced;
@@ -109,6 +111,7 @@ module tdmc_refresh_zq #(
       zq_wait_q   <= '0;
       zq_moved_q  <= 1'b0;
       since_ref_q <= '1;
+      since_zq_q  <= '1;
     end else begin
       if (!zq_due || zq_issued) begin
         zq_wait_q  <= '0;
@@ -127,8 +130,18 @@ module tdmc_refresh_zq #(
       end else if (since_ref_q != '1) begin
         since_ref_q <= since_ref_q + GUARD_W'(1);
       end
+
+      if (zq_issued) begin
+        since_zq_q <= '0;
+      end else if (since_zq_q != '1) begin
+        since_zq_q <= since_zq_q + GUARD_W'(1);
+      end
     end
   end
+
+  // A forced REF that is not yet at its last moment keeps the guard span
+  // after a ZQCS, so that one top-class read never pays for both
+  assign zq_recent = (since_zq_q < zq_guard);
 
   // ==========================================================================
   // Start

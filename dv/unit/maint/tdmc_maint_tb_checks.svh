@@ -546,8 +546,9 @@
       // ------------------------------------------------------------------------
       // Forced refresh window and the top-class rule
       // ------------------------------------------------------------------------
+      // A forced REF keeps ZQ_LIMIT.GUARD cycles clear after a ZQCS of the rank
       if (tb_window(r) && !maint_ref.top_pending[r] && !prof_hold[r] && !rank_sref_tb[r] &&
-          !mstr_active) begin
+          !mstr_active && cyc - zq_t[r] > int'(cfg.refresh.zq_guard) + 1) begin
         window_low_top[r]++;
         if (window_low_top[r] > 3) begin
           `CHECK(maint_ref.block[r], "forced refresh block not started with no top-class request")
