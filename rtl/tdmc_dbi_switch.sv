@@ -231,7 +231,7 @@ module tdmc_dbi_switch
           count_clear = 1'b1;
         end
       end
-      default:     state_d = S_IDLE;
+      default: state_d = S_IDLE;
     endcase
 
     // A new initialization abandons the switch

@@ -336,7 +336,7 @@ module tdmc_phy_hs
   assign dfi_phymstr_ack = (state_q == H_MSTR_ACK);
   // The DFI unit registers the request with the commands
   assign ctrl_requesting = (state_q == H_CTRL_REQ);
-  assign ctrlupd_req     = enable && (state_d == H_CTRL_REQ);
+  assign ctrlupd_req = enable && (state_d == H_CTRL_REQ);
   assign phymstr_active = (state_q == H_MSTR_ACK);
 
   assign mstr_prep = (state_q == H_MSTR_PREP);

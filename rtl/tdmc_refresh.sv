@@ -35,13 +35,13 @@ module tdmc_refresh
     output logic [MAX_RANKS-1:0] clk_stop_ok,
 
     // Queue insert and open rows, for a top-class row change
-    input logic                                 insert_valid,
+    input logic                              insert_valid,
     // Only the operation, class and address of an entry are looked at
     /* verilator lint_off UNUSEDSIGNAL */
-    input entry_t                               insert_entry,
+    input entry_t                            insert_entry,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [NUM_BANKS-1:0]                 bank_open,
-    input logic [NUM_BANKS-1:0][ROW_W-1:0]      bank_open_row,
+    input logic   [NUM_BANKS-1:0]            bank_open,
+    input logic   [NUM_BANKS-1:0][ROW_W-1:0] bank_open_row,
 
     // Controller update and DBI switch
     output logic                 upd_defer,
@@ -252,18 +252,18 @@ module tdmc_refresh
           .upd_stop      (rank_upd_stop[r])
       );
     end else begin : g_unused
-      assign rank_req[r]    = 1'b0;
-      assign rank_op[r]     = MNT_NOP;
-      assign rank_block[r]  = 1'b0;
-      assign rank_close[r]  = 1'b0;
-      assign rank_in_ref[r] = 1'b0;
-      assign rank_sref[r]   = 1'b0;
-      assign rank_pdown[r]  = 1'b0;
-      assign rank_zq[r]     = 1'b0;
-      assign rank_ready[r]  = 1'b1;
+      assign rank_req[r]       = 1'b0;
+      assign rank_op[r]        = MNT_NOP;
+      assign rank_block[r]     = 1'b0;
+      assign rank_close[r]     = 1'b0;
+      assign rank_in_ref[r]    = 1'b0;
+      assign rank_sref[r]      = 1'b0;
+      assign rank_pdown[r]     = 1'b0;
+      assign rank_zq[r]        = 1'b0;
+      assign rank_ready[r]     = 1'b1;
       assign rank_upd_defer[r] = 1'b0;
       assign rank_upd_stop[r]  = 1'b0;
-      assign clk_stop_ok[r] = 1'b1;
+      assign clk_stop_ok[r]    = 1'b1;
     end
   end
 

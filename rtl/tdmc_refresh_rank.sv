@@ -84,34 +84,34 @@ module tdmc_refresh_rank
     ST_SR
   } state_e;
 
-  state_e                     state_q;
-  state_e                     state_d;
-  mnt_op_e                    op_q;
-  mnt_op_e                    op_d;
-  logic        [  REFI_W-1:0] refi_count_q;
-  logic signed [  DEBT_W-1:0] debt_q;
-  logic        [         3:0] gap_q;
-  logic        [  IDLE_W-1:0] idle_q;
-  logic                       forced_q;
-  logic                       forced_d;
-  logic                       hold_missed_q;
-  logic                       pd_stop_q;
-  logic                       pd_stop_d;
-  logic                       mstr_entry_q;
-  logic                       mstr_entry_d;
-  logic                       ref_first_q;
+  state_e                   state_q;
+  state_e                   state_d;
+  mnt_op_e                  op_q;
+  mnt_op_e                  op_d;
+  logic        [REFI_W-1:0] refi_count_q;
+  logic signed [DEBT_W-1:0] debt_q;
+  logic        [       3:0] gap_q;
+  logic        [IDLE_W-1:0] idle_q;
+  logic                     forced_q;
+  logic                     forced_d;
+  logic                     hold_missed_q;
+  logic                     pd_stop_q;
+  logic                     pd_stop_d;
+  logic                     mstr_entry_q;
+  logic                     mstr_entry_d;
+  logic                     ref_first_q;
 
   // ==========================================================================
   // Refresh interval and owed count
   // ==========================================================================
-  logic signed [  DEBT_W-1:0] postpone_s;
-  logic signed [  DEBT_W-1:0] pullin_s;
-  logic                       owed;
-  logic                       ref_grant;
-  logic                       sr_exit_grant;
-  logic                       tick;
-  logic                       window_open;
-  logic                       last_moment;
+  logic signed [DEBT_W-1:0] postpone_s;
+  logic signed [DEBT_W-1:0] pullin_s;
+  logic                     owed;
+  logic                     ref_grant;
+  logic                     sr_exit_grant;
+  logic                     tick;
+  logic                     window_open;
+  logic                     last_moment;
 
   assign postpone_s    = DEBT_W'(signed'({1'b0, postpone_limit}));
   assign pullin_s      = DEBT_W'(signed'({1'b0, pullin_limit}));
@@ -437,8 +437,7 @@ module tdmc_refresh_rank
 
   always_comb begin : outputs
     // SRX and PDX wait until the clock has run for tCKSRX
-    issue_req = (state_q == ST_ISSUE) &&
-                (clk_ready || ((op_q != MNT_SRX) && (op_q != MNT_PDX)));
+    issue_req = (state_q == ST_ISSUE) && (clk_ready || ((op_q != MNT_SRX) && (op_q != MNT_PDX)));
     issue_op = op_q;
     block = (state_q != ST_IDLE);
     close = closing && ((op_q == MNT_REF) || (op_q == MNT_ZQCS) || (op_q == MNT_SRE) ||

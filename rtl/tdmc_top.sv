@@ -155,7 +155,7 @@ module tdmc_top
   logic                                     upd_defer;
   logic                                     upd_stop;
   logic                                     ctrlupd_req;
-  logic                 [    MAX_RANKS-1:0] ref_forced;
+  logic         [            MAX_RANKS-1:0] ref_forced;
   logic         [          LINE_ADDR_W-1:0] scrub_pos;
   logic         [                     15:0] scrub_passes;
   logic                                     init_done_pulse;
@@ -352,30 +352,30 @@ module tdmc_top
   tdmc_refresh #(
       .RANKS(RANKS)
   ) u_refresh (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .csr        (csr_bus.unit),
-      .cmd        (cmd.sink),
-      .maint      (maint_ref.source),
-      .init_done  (init_done),
-      .prof_hold  (prof_hold),
-      .rank_sref  (rank_sref),
-      .rank_pdown (rank_pdown),
-      .zq_done    (zq_done),
-      .mstr_active(mstr_active),
-      .mstr_prep  (mstr_prep),
-      .mstr_sr    (mstr_sr),
-      .mstr_type  (mstr_type),
-      .mstr_ready (mstr_ready),
-      .clk_ready  (clk_ready),
-      .clk_stop_ok(clk_stop_ok),
-      .insert_valid(queue.insert_valid),
-      .insert_entry(queue.insert_entry),
-      .bank_open   (bank.open),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .csr          (csr_bus.unit),
+      .cmd          (cmd.sink),
+      .maint        (maint_ref.source),
+      .init_done    (init_done),
+      .prof_hold    (prof_hold),
+      .rank_sref    (rank_sref),
+      .rank_pdown   (rank_pdown),
+      .zq_done      (zq_done),
+      .mstr_active  (mstr_active),
+      .mstr_prep    (mstr_prep),
+      .mstr_sr      (mstr_sr),
+      .mstr_type    (mstr_type),
+      .mstr_ready   (mstr_ready),
+      .clk_ready    (clk_ready),
+      .clk_stop_ok  (clk_stop_ok),
+      .insert_valid (queue.insert_valid),
+      .insert_entry (queue.insert_entry),
+      .bank_open    (bank.open),
       .bank_open_row(bank.open_row),
-      .upd_defer   (upd_defer),
-      .upd_stop    (upd_stop),
-      .ref_forced  (ref_forced)
+      .upd_defer    (upd_defer),
+      .upd_stop     (upd_stop),
+      .ref_forced   (ref_forced)
   );
 
   // ==========================================================================
