@@ -730,12 +730,28 @@ initialization completes, with the first tick ``T_REFI/4 - 1`` cycles later,
 and restarts at self-refresh exit, which also clears the pulled-in credit. A
 rank's forced-refresh window opens when it owes POSTPONE_MAX refreshes (a value
 of 0 counts as 1), or when POSTPONE_MAX refresh ticks have passed since its last
-REF, one T_REFI before the limit. The rank is then blocked for
-new ACT and CAS as soon as no top-class request is waiting for it, or at the
-last moment that still lets the precharge and REF meet the limit, and REF is
-issued as soon as its banks are closed. A busy rank that owes a refresh and has
-no top-class request joins the other rank's window. While the profiler holds a
-rank, its refresh ticks are dropped and one refresh is owed on release.
+REF, one T_REFI before the limit. The rank is then blocked for new ACT and CAS
+at the first of the moments below, and REF is issued as soon as its banks are
+closed.
+
+* No top-class request waits for the rank, and no ZQCS of the rank has been
+  issued in the last ZQ_LIMIT.GUARD cycles.
+* A top-class read enters the queue for a bank of the rank that is open to
+  another row while the rank has no refresh, ZQ or power command in progress.
+  The REF then goes first, so the read pays the precharge and tRFC once
+  instead of a row change followed by a block at the limit.
+* The last moment, ``LEAD`` cycles before the tick that ends the window, with
+  ``LEAD = floor((C + tRP + tXP + tZQCS + 2 x tRFC) / 4) + 16`` and
+  ``C = max(tRAS, AL + CWL + 4 + tWR, AL + tRTP)``.
+
+The block lasts until the precharge is legal, which is the longest of tRAS
+after the last ACT, AL + CWL + 4 + tWR after the last write and AL + tRTP after
+the last read of the rank (C above, 13 cycles at DDR4-3200), never their sum.
+The last moment leaves room for C, the precharge, a REF of the other rank and a
+ZQCS or MR write already granted ahead of the REF. A busy rank that owes a
+refresh and has no top-class request joins the other rank's window. While the
+profiler holds a rank, its refresh ticks are dropped and one refresh is owed on
+release.
 
 ZQCS is issued per rank every ZQ_INTERVAL x 1024 cycles with the rank
 precharged. The interval is counted in
@@ -745,8 +761,11 @@ the previous by at least (ZQ_INTERVAL - 1) x 1024 cycles. It is issued no
 sooner than 256 cycles after a forced REF, and unless it is forced (below) it is
 skipped inside a forced-refresh window.
 
-A due ZQCS is deferred while a top-class request targets the rank, for at most
-ZQ_LIMIT.LIMIT cycles counted from the cycle it became due. It is then forced:
+A due ZQCS is deferred while a top-class request targets the rank, and until
+no top-class request has targeted the rank for 128 cycles, because a stream of
+top-class reads leaves short gaps in the queue while its data returns. It is
+deferred for at most ZQ_LIMIT.LIMIT cycles counted from the cycle it became
+due. It is then forced:
 the rank is blocked and precharged as for a forced refresh, whatever requests
 wait, and inside a forced-refresh window too. A REF that the window forces at
 once still goes first. Because ZQCS has no device deadline, a forced ZQCS is kept clear of the
@@ -756,7 +775,9 @@ ZQ_LIMIT.GUARD cycles before a tick at which the rank will owe POSTPONE_MAX
 refreshes. When the limit expires outside both spans the ZQCS starts at once.
 When it expires inside one, the ZQCS is moved to the middle of a refresh
 interval: it starts in the cycle ``floor(T_REFI/8)`` cycles before a tick, or
-later in that half of the interval at the first cycle outside both spans.
+later in that half of the interval at the first cycle outside both spans. For
+the ZQ_LIMIT.GUARD cycles after a ZQCS a forced REF of the rank waits for its
+last moment, so a top-class read does not pay for a ZQCS and a REF together.
 
 Power
 -----
@@ -865,8 +886,8 @@ cycle. The sequence has five steps.
    and tXS).
 2. The queue and both data paths drain: no queue entry is left, the data bus
    is idle and every read CAS has returned its data.
-3. Every configured rank is precharged, by PREA where a bank is open. Refresh,
-   ZQ and power commands to the rank wait until step 4 ends.
+3. Every configured rank is precharged, by PREA where a bank is open. ZQ and
+   power commands and refreshes that are not forced wait until step 4 ends.
 4. MR0 and then MR5 are written to rank 0, then to rank 1 when GEOM.TWO_RANKS
    is set, through the run-time MR path. An MRS follows the previous one by
    tMRD, and the first other command to the rank waits tMOD.
@@ -954,8 +975,15 @@ The special cases are listed below.
      - Every enable returns to its reset value (off) and the sequence ends.
        The DRAM must then be initialized again.
 
-Steps 3 and 4 hold the rank's refresh commands, so a forced refresh that falls
-due in them is late by up to their length.
+A forced refresh of a configured rank is never held by the switch. When one
+starts during step 3 or 4, the switch releases its close of every rank before
+its next MR write, the REF goes as in section 10.3 and the switch then repeats
+the stable precharge check of step 3 and goes on with the MR write it had
+reached. An MR write already handed to the MR path completes first, which
+delays the REF by at most that write, its precharge and tMOD, all within the
+last-moment lead. The switch leaves step 4 only once every MR write has been
+issued, so its MR0 and MR5 values and their order are those above in every
+case.
 
 PHY handshakes
 --------------
@@ -981,20 +1009,39 @@ high. A request that drops before its acknowledge ends the preparation.
        enters self-refresh with its refreshes still owed.
    * - any other
      - Every owed refresh is issued, and refreshes are pulled in until the
-       rank is ``P = min(PHYMSTR_MAX[type], 8)`` ahead and has had a REF
-       since its latest refresh tick, whatever PULLIN_MAX says. A rank in
-       power-down or self-refresh is woken first. A rank held by the profiler
-       gets no refresh.
+       rank is ``P = PHYMSTR_MAX[type]`` ahead and has had a REF since its
+       latest refresh tick, whatever PULLIN_MAX says. A rank in power-down or
+       self-refresh is woken first. A rank held by the profiler gets no
+       refresh.
 
-Bit ``r`` of ``dfi_phymstr_cs_state`` names rank ``r``. Refresh ticks
-keep counting while the PHY owns the bus, and a mastership of at most
-``PHYMSTR_MAX[type] x T_REFI`` ends with no rank owing more than one refresh
-beyond the ticks between its last pulled-in REF and the acknowledge. Across a
-mastership the refresh gap limit of the section above becomes
-``max(POSTPONE_MAX + 1, P + 1) x T_REFI`` plus the acknowledge latency, counted
-from the last REF before the acknowledge to the first REF after the release. The PHY's response limit
-(tphymstr_resp) must allow, before the acknowledge, the precharge of every rank
-and up to ``POSTPONE_MAX + P`` refreshes of each rank, each taking tRFC.
+Bit ``r`` of ``dfi_phymstr_cs_state`` names rank ``r``. Refresh ticks keep
+counting while the PHY owns the bus, and a mastership of at most
+``P x T_REFI`` ends with no rank owing more than one refresh beyond the ticks
+between its last pulled-in REF and the acknowledge.
+
+The pull-in covers at most seven T_REFI, so PHYMSTR_MAX holds at most 7 in
+each field. A larger value written is stored as 7 and sets
+PHYMSTR_MAX.CLAMPED, which the next write with every field at most 7 clears.
+The limit follows from the gap across a mastership. Counted from the last REF
+of a rank before the acknowledge to its first REF after the release, the gap
+is at most ``(P + 1) x T_REFI + L``, where ``L`` is the time from that REF to
+the acknowledge. DDR4 allows nine T_REFI between two REFs, so P = 8 would
+leave no room for L, while P = 7 leaves one T_REFI. L is at most the
+preparation of the other rank after the last REF of this one, about
+``(POSTPONE_MAX + P) x (ceil(tRFC/4) + 2)`` cycles: 2,130 cycles against a
+T_REFI of 3,120 cycles with 16 Gb devices at DDR4-3200 and the reset values.
+Where that product passes T_REFI/4 (a T_REFI of 3.9 us, for example),
+firmware must lower POSTPONE_MAX or PHYMSTR_MAX until it fits.
+
+PHYMSTR_RESP.RESP holds the PHY's response limit tphymstr_resp in cycles. The
+controller counts from the cycle it sees ``dfi_phymstr_req`` rise to the
+acknowledge. If the preparation runs past RESP cycles, PHYMSTR_RESP.LATE is
+set and the preparation still completes, so the acknowledge comes late and no
+refresh or precharge is skipped. LATE reads 1 until the next PHY master
+request, and a RESP of 0 turns the check off. RESP must allow the drain, the
+precharge of every rank and up to ``POSTPONE_MAX + P`` refreshes of each
+rank, each taking ``ceil(tRFC/4)`` cycles and two of arbitration. The reset
+value of 4,608 cycles covers two ranks of 15 refreshes with 16 Gb devices.
 
 After the request drops, every rank that entered self-refresh for it leaves it
 (SRX follows the rules of the section above), its refresh interval restarts
@@ -1005,18 +1052,45 @@ self-refresh marks the profile run invalid (section on the scrubber and
 profiler).
 
 A PHY update request is acknowledged within PHYUPD_RESP cycles of the data bus
-becoming idle, and commands stay blocked until the request drops.
+becoming idle. From the cycle the request is seen until it drops no command is
+placed on the DFI, maintenance commands and PREA included. The acknowledge
+follows the start of that hold by at least three cycles, so no command picked
+before it reaches the DFI after the acknowledge.
 
-With CTRL.CTRLUPD_EN set, a controller update is requested after every ZQCS
-once the data bus is idle. Commands are held from the request until
-``dfi_ctrlupd_ack`` is low after the request has dropped. With
-``MIN' = max(DFI_CTRLUPD.MIN, 1)`` and ``MAX' = max(DFI_CTRLUPD.MAX, MIN')``,
-``dfi_ctrlupd_req`` is held high for at least MIN' cycles. It drops after the
-first cycle in which it has been high for at least MIN' cycles with
-``dfi_ctrlupd_ack`` low, and after MAX' cycles at the latest. A PHY that has not
-raised the acknowledge by the MIN'-th cycle therefore has the update given up
-after exactly MIN' cycles, and an acknowledged update keeps the request while
-the acknowledge is high, up to MAX' cycles.
+With CTRL.CTRLUPD_EN set, a controller update is requested after every ZQCS,
+once the data bus is idle and no configured rank has its forced-refresh window
+open. A ZQCS issued while an update waits or runs is followed by an update of
+its own. New ACT and CAS to every rank are blocked while the update waits for
+the data bus to go idle, but not while an open window defers it. Every command
+of any source (ACT, CAS, PRE, PREA, REF, ZQCS, MRS and power commands) is held
+from three cycles before ``dfi_ctrlupd_req`` rises until ``dfi_ctrlupd_ack`` is
+low after the request has dropped. ``dfi_ctrlupd_req`` comes from the DFI output
+register, like the commands. With ``MIN' = max(DFI_CTRLUPD.MIN, 1)`` and
+``MAX' = max(DFI_CTRLUPD.MAX, MIN')``, ``dfi_ctrlupd_req`` is held high for at
+least MIN' cycles. It drops after the first cycle in which it has been high for
+at least MIN' cycles and one of the following holds, and after MAX' cycles at
+the latest:
+
+* ``dfi_ctrlupd_ack`` is low.
+* A configured rank has its forced-refresh window open and the tick that ends
+  the window is at most ``LEAD + 16`` cycles away (LEAD of section 10.3).
+
+A PHY that has not raised the acknowledge by the MIN'-th cycle therefore has
+the update given up after exactly MIN' cycles, and an acknowledged update keeps
+the request while the acknowledge is high, up to MAX' cycles or the refresh
+stop above. The PHY must drop ``dfi_ctrlupd_ack`` within 16 cycles of the
+request dropping.
+
+A refresh that falls due during an update waits for it, and the rules above
+bound that wait. The longest update DFI_CTRLUPD allows is MAX' = 4,095 cycles
+plus the acknowledge fall, longer than a T_REFI of 3,120 cycles, so no
+postponement count covers it alone. An update starts only with every window
+closed, which leaves at least T_REFI/4 - 3 cycles before any rank's limit,
+and it gives way LEAD + 16 cycles before the end of an open window, so the
+REF still has its full lead. The stop needs MIN' <= T_REFI/4 - LEAD - 19,
+which holds for every DDR4 T_REFI, since MIN' is at most 255 cycles and
+T_REFI/4 - LEAD - 19 is 1,192 cycles at a T_REFI of 3.9 us with the reset
+values.
 
 INIT_CMD.START written while a PHY master, PHY update or controller update
 handshake is in progress is held until the handshake ends, and no new

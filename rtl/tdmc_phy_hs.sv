@@ -313,8 +313,13 @@ module tdmc_phy_hs
     block = '0;
     close = '0;
     unique case (state_q)
-      H_UPD_WAIT, H_UPD_ACK, H_MSTR_PREP, H_CTRL_WAIT, H_CTRL_HOLD, H_CTRL_REQ, H_CTRL_END: begin
+      H_UPD_WAIT, H_UPD_ACK, H_MSTR_PREP, H_CTRL_HOLD, H_CTRL_REQ, H_CTRL_END: begin
         block = rank_cfg;
+      end
+      // Traffic runs on while an open refresh window defers the update, so
+      // that the forced REF is not held to its last moment by a full queue
+      H_CTRL_WAIT: begin
+        block = upd_defer ? '0 : rank_cfg;
       end
       H_MSTR_WAIT, H_MSTR_ACK: begin
         block = rank_cfg;
