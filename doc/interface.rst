@@ -771,8 +771,8 @@ wait, and inside a forced-refresh window too. A REF that the window forces at
 once still goes first. Because ZQCS has no device deadline, a forced ZQCS is kept clear of the
 rank's refreshes, to avoid adding its cost to the cost of a forced REF. The
 guard spans are the ZQ_LIMIT.GUARD cycles after a REF of the rank and the
-ZQ_LIMIT.GUARD cycles before a tick at which the rank will owe POSTPONE_MAX
-refreshes. When the limit expires outside both spans the ZQCS starts at once.
+ZQ_LIMIT.GUARD + LEAD cycles before a tick at which the rank's forced-refresh
+window is open or opens, LEAD being the last-moment lead above. When the limit expires outside both spans the ZQCS starts at once.
 When it expires inside one, the ZQCS is moved to the middle of a refresh
 interval: it starts in the cycle ``floor(T_REFI/8)`` cycles before a tick, or
 later in that half of the interval at the first cycle outside both spans. For

@@ -194,7 +194,8 @@ module tdmc_refresh_rank
   assign forced_grant = ref_grant && (forced_q || window_open);
 
   tdmc_refresh_zq #(
-      .REFI_W(REFI_W)
+      .REFI_W(REFI_W),
+      .LEAD_W(LEAD_W)
   ) u_zq (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -204,6 +205,7 @@ module tdmc_refresh_rank
       .zq_limit    (zq_limit),
       .zq_guard    (zq_guard),
       .refi_cycles (refi_cycles),
+      .lead_cycles (lead_cycles),
       .kilo_tick   (kilo_tick),
       .refi_count  (refi_count_q),
       .ref_soon    (ref_soon),

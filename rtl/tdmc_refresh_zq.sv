@@ -2,7 +2,8 @@
 // tdmc_refresh_zq.sv : ZQCS interval, deferral and placement of one rank
 // ============================================================================
 module tdmc_refresh_zq #(
-    parameter int unsigned REFI_W = 14
+    parameter int unsigned REFI_W = 14,
+    parameter int unsigned LEAD_W = 12
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,6 +15,7 @@ module tdmc_refresh_zq #(
     input logic [      15:0] zq_limit,
     input logic [      11:0] zq_guard,
     input logic [REFI_W-1:0] refi_cycles,
+    input logic [LEAD_W-1:0] lead_cycles,
     input logic              kilo_tick,
 
     // Refresh state of the rank
@@ -92,7 +94,9 @@ module tdmc_refresh_zq #(
   logic               zq_forced;
 
   assign refi_half = refi_cycles >> 1;
-  assign near_ref  = (since_ref_q < zq_guard) || (ref_soon && (refi_count < REFI_W'(zq_guard)));
+  // A forced REF may wait for its last moment, LEAD cycles before the tick
+  assign near_ref = (since_ref_q < zq_guard) ||
+                    (ref_soon && (refi_count < (REFI_W'(zq_guard) + REFI_W'(lead_cycles))));
   assign zq_forced = zq_due && (zq_wait_q >= zq_limit);
 
   // A limit that expires near a REF waits for the middle of an interval,
