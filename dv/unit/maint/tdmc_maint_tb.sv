@@ -261,6 +261,8 @@ module tdmc_maint_tb;
   bit phy_init_never = 1'b0;
   int ctrlupd_ack_delay = 5;
   int ctrlupd_ack_len = 20;
+  // Cycles the acknowledge outlives the request, as DFI allows
+  int ctrlupd_ack_tail = 0;
 
   // ==========================================================================
   // Scheduler stand-in
@@ -553,6 +555,7 @@ module tdmc_maint_tb;
   // ==========================================================================
   int init_start_t = 0;
   int ctrl_t = 0;
+  int ctrl_drop_t = -1000;
   always @(posedge clk) begin
     if (!rst_n) begin
       dfi_init_complete <= 1'b0;
@@ -564,9 +567,13 @@ module tdmc_maint_tb;
       // The acknowledge falls after ctrlupd_ack_len cycles, as DFI requires
       // before tctrlupd_max, or never rises when ctrlupd_ack_delay is negative
       if (!dfi_ctrlupd_req) ctrl_t = cyc;
-      dfi_ctrlupd_ack <= dfi_ctrlupd_req && ctrlupd_ack_delay >= 0 &&
-                         (cyc - ctrl_t >= ctrlupd_ack_delay) &&
-                         (cyc - ctrl_t < ctrlupd_ack_delay + ctrlupd_ack_len);
+      if (!dfi_ctrlupd_req && dfi_ctrlupd_ack && ctrl_drop_t < 0) ctrl_drop_t = cyc;
+      if (!dfi_ctrlupd_ack) ctrl_drop_t = -1;
+      dfi_ctrlupd_ack <= (dfi_ctrlupd_req && ctrlupd_ack_delay >= 0 &&
+                          (cyc - ctrl_t >= ctrlupd_ack_delay) &&
+                          (cyc - ctrl_t < ctrlupd_ack_delay + ctrlupd_ack_len)) ||
+                         (!dfi_ctrlupd_req && dfi_ctrlupd_ack &&
+                          (ctrl_drop_t < 0 || cyc - ctrl_drop_t < ctrlupd_ack_tail));
     end
   end
 

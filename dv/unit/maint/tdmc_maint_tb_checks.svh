@@ -716,7 +716,8 @@
         end
         if (!dfi_ctrlupd_req) last_ctrl_len = ctrl_len;
       end
-      if (dfi_ctrlupd_ack) `CHECK(dfi_ctrlupd_req || prev_ctrlupd_req, "ctrlupd_ack without a request")
+      if (dfi_ctrlupd_ack && !prev_ctrlupd_ack)
+        `CHECK(dfi_ctrlupd_req || prev_ctrlupd_req, "ctrlupd_ack without a request")
       if (dfi_ctrlupd_ack && !prev_ctrlupd_ack) ctrl_acked++;
       ctrl_len = dfi_ctrlupd_req ? ctrl_len + 1 : 0;
       // An open refresh window delays the update until its REF

@@ -220,10 +220,12 @@
     base_forced[0] = ctrl_cut;
     cfg.dfi.ctrlupd_max <= 12'd4095;
     ctrlupd_ack_len = 1 << 30;
+    ctrlupd_ack_tail = 10;
     set_traffic(1, 1, 1, 1);
     wait_cycles(6 * 1024);
     `CHECK(ctrl_cut > base_forced[0], "no controller update gave way to a forced refresh")
     ctrlupd_ack_len = 20;
+    ctrlupd_ack_tail = 0;
     cfg.dfi.ctrlupd_max <= 12'd1023;
     set_traffic(0, 0, 0, 0);
     wait_cycles(2000);
