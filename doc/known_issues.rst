@@ -36,23 +36,25 @@ failure and does not fail CI. The reason given is what the failing run showed.
        bank group, against 95% (seed 32). The guaranteed-rate batch exit is
        not in the scheduler.
    * - ``test_phy_handshakes``
-     - A REF, ZQCS or the PREA ahead of them can reach the DFI while
-       ``dfi_ctrlupd_req`` waits for ``dfi_ctrlupd_ack`` to fall (seed 42,
-       DFI command in cycle 39356 during a controller update). Every PHY
-       master request before that point, of each type and state_sel, was
-       granted within its bound with no refresh deadline missed.
+     - No command reaches the DFI during a controller or PHY update any
+       more, and every PHY master request is granted within its bound with
+       no refresh deadline missed (seed 42). The run fails two other checks.
+       The two ranks never owe POSTPONE_MAX refreshes at once (most owed
+       4 and 4, at different times): after one rank alone leaves
+       self-refresh its refresh interval restarts, so its ticks no longer
+       coincide with the other rank's, and the paired window then refreshes
+       both ranks whenever one reaches the limit. The refresh monitor also
+       reports an SRE of rank 1 in cycle 9312 with one refresh owed. The
+       controller gives up an SRE whenever its own count shows a refresh
+       owed, so the two counts differ there; the cause is not yet found.
    * - ``test_zq_top_class``
-     - The worst top-class read is 104 cycles against a bound of 88 in the
-       short timing set (seed 44). ZQCS is issued within its limit, but a
-       ZQCS that falls due is issued soon after, not held back by the
-       top-class stream until the limit.
-   * - ``test_phymstr_refresh_gap``
-     - PHYMSTR_RESP (0x0D4) is not mapped and answers PSLVERR, so the
-       acknowledge limit cannot be checked. PHYMSTR_MAX keeps 0xF in every
-       field, and a mastership of 15 T_REFI with both ranks loaded leaves
-       47,604 nCK between REFs against the 28,080 nCK (nine T_REFI) that
-       DDR4 allows (seed 46). The acknowledge came 453 to 486 cycles after
-       the request.
+     - The worst top-class read is 136 cycles against a bound of 88 in the
+       short timing set (seed 44). Every ZQCS is now held by the top-class
+       stream until ZQ_LIMIT and issued 3,069 to 3,077 cycles after the
+       previous one, none inside the guard after a REF. Which command
+       sequence gives the 136-cycle read has not been traced; the
+       simultaneous forced ZQCS of both ranks and the read queue that
+       builds up behind it are the first suspects.
    * - ``test_perf_share_write``
      - Ports 1 to 3 get 34.6% of their guaranteed 0.125 lines a cycle at
        8 Gb and at 16 Gb while port 0 floods write row misses into one bank
@@ -104,15 +106,15 @@ requirements ask.
    * - Paired refresh windows
      - Refreshes of both ranks are issued in one window, but the window is
        not steered to a read/write turnaround.
-   * - PHY master refresh gap
-     - With PHYMSTR_MAX at 8, the gap between refreshes across a mastership,
-       (P + 1) x T_REFI plus the acknowledge latency, can exceed the nine
-       T_REFI that DDR4 allows. tphymstr_resp has no register and is not
-       checked.
-   * - DBI switch and refresh
-     - The DBI switch holds refresh commands during its precharge and MR
-       writes, so a forced REF that falls due then is late by up to that
-       length. Found by reasoning and not measured.
+   * - PHY master refresh gap at a short T_REFI
+     - The gap across a mastership stays within nine T_REFI only while
+       (POSTPONE_MAX + P) x (ceil(tRFC/4) + 2) cycles fit in T_REFI/4. The
+       controller does not check this, so with 16 Gb devices at a T_REFI of
+       3.9 us firmware must lower POSTPONE_MAX or PHYMSTR_MAX itself.
+   * - Controller update acknowledge
+     - A refresh keeps its deadline through a controller update only if the
+       PHY drops ``dfi_ctrlupd_ack`` within 16 cycles of the request. The
+       controller waits for the acknowledge to fall however long it takes.
    * - Per-byte inversion
      - The mode corrects nothing and, with read DBI on, detects only flips
        toward the strong value. ``make residual`` measures 0.22 to 0.37
