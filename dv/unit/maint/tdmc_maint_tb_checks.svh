@@ -373,6 +373,7 @@
   int  pdown_cycles[RANKS];
   int  hold_start[RANKS];
   int  ready_t[RANKS];
+  bit  tb_ref_first[RANKS] = '{1'b0, 1'b0};
   bit  prev_block[RANKS];
   bit  prev_top[RANKS];
   bit  top_at_block[RANKS];
@@ -562,9 +563,18 @@
       // last moment or a forced ZQCS, told apart by the command that follows
       if (maint_ref.block[r] && !prev_block[r]) begin
         top_at_block[r] = prev_top[r];
-        late_lead[r] = (prev_top[r] && tb_window(r) && traffic[r]) ? next_tick[r] - cyc : -1;
+        late_lead[r] = (prev_top[r] && tb_window(r) && traffic[r] && !tb_ref_first[r]) ?
+            next_tick[r] - cyc : -1;
       end
       if (pin_zqcs[r]) late_lead[r] = -1;
+      // A top-class read needing a row change inside the window moves the REF
+      // ahead, so its block is not a last-moment block
+      if (insert_valid && insert_entry.cls == CLASS_W'(CLASS_TOP) && insert_entry.op == OP_READ &&
+          int'(insert_entry.addr.rank) == r && tb_window(r) &&
+          open_mask[r][{insert_entry.addr.bg, insert_entry.addr.ba}] &&
+          open_row[r][{insert_entry.addr.bg, insert_entry.addr.ba}] != insert_entry.addr.row)
+        tb_ref_first[r] = 1'b1;
+      if (pin_ref[r]) tb_ref_first[r] = 1'b0;
       if (pin_ref[r] && late_lead[r] >= 0) begin
         `CHECK(late_lead[r] <= LEAD_SPEC + 2,
                $sformatf("block started %0d cycles before the deadline with a top-class request",

@@ -500,6 +500,56 @@
     set_traffic(0, 0, 0, 0);
     wait_cycles(400);
 
+    // A top-class read that needs a row change in an open window lets the
+    // REF go first, and one that hits the open row does not
+    $display("[%0d] REF ahead of a top-class row change", cyc);
+    set_traffic(1, 0, 1, 0);
+    for (int hit = 1; hit >= 0; hit--) begin
+      int bank;
+      guard = 0;
+      bank  = -1;
+      while (guard < 20 * REFI_CYC) begin
+        @(posedge clk);
+        guard++;
+        if (tb_window(0) && !maint_ref.block[0] && open_mask[0] != 0 &&
+            next_tick[0] - cyc > LEAD_SPEC + 40) begin
+          for (int b = 0; b < 16; b++) if (bank < 0 && open_mask[0][b]) bank = b;
+          break;
+        end
+      end
+      `CHECK(bank >= 0, "no open refresh window with a bank open on rank 0")
+      if (bank >= 0) begin
+        insert_entry <= '0;
+        insert_entry.op <= OP_READ;
+        insert_entry.cls <= CLASS_W'(CLASS_TOP);
+        insert_entry.addr.rank <= '0;
+        insert_entry.addr.bg <= BG_W'(bank >> 2);
+        insert_entry.addr.ba <= BA_W'(bank);
+        insert_entry.addr.row <= hit ? open_row[0][bank] : ~open_row[0][bank];
+        insert_valid <= 1'b1;
+        @(posedge clk);
+        insert_valid <= 1'b0;
+        wait_cycles(4);
+        if (hit) begin
+          `CHECK(!maint_ref.block[0], "REF moved ahead by a top-class row hit")
+        end else begin
+          `CHECK(maint_ref.block[0], "REF not moved ahead of a top-class row change")
+        end
+        while (maint_ref.block[0]) @(posedge clk);
+      end
+    end
+    set_traffic(0, 0, 0, 0);
+    wait_cycles(400);
+
+    // PHY master response limit, flagged when the preparation runs past it
+    cfg.dfi.phymstr_resp <= 16'd2;
+    phymstr_hold(2'd0, 2'b00, 1'b0, 20);
+    `CHECK(phymstr_late, "PHY master preparation past PHYMSTR_RESP not flagged")
+    cfg.dfi.phymstr_resp <= 16'd2000;
+    phymstr_hold(2'd0, 2'b00, 1'b0, 20);
+    `CHECK(!phymstr_late, "PHYMSTR_RESP.LATE set within the response limit")
+    wait_cycles(400);
+
     // DFI init timeout
     phy_init_never = 1'b1;
     pulse_init_start();
