@@ -117,6 +117,7 @@ class tdmc_dfi_phy_model;
   local bit              ctrlupd_overlong;
   local int              last_data_cycle;
   local bit [RANKS-1:0]  cke_window;
+  local bit [RANKS-1:0]  cke_prev;
 
   // Handshakes started by tests and driven from step
   local bit              phyupd_want;
@@ -210,6 +211,8 @@ class tdmc_dfi_phy_model;
     bit                          phymstr_ack  = vif.phy_cb.phymstr_ack;
     bit                          outputs_reset;
     bit                          any_command  = 1'b0;
+    bit                          cke_change   = 1'b0;
+    string                       first_command = "";
     bit                          any_cas      = 1'b0;
     bit                          phyupd_window;
     bit                          phymstr_window;
@@ -252,17 +255,33 @@ class tdmc_dfi_phy_model;
       ctrlupd_req_q   = 1'b0;
       phyupd_ack_q    = 1'b0;
       phymstr_ack_q   = 1'b0;
+      cke_prev        = '0;
       drive_outputs('0, '0, '1);
       return;
     end
     reset_checked = 1'b0;
+
+    // Power-down and self-refresh entry and exit other than SRE are CKE
+    // edges with every dfi_cs_n high, so they are found by the edge
+    for (int p = 0; p < PHASES; p++) begin
+      if (cke[p*RANKS+:RANKS] != cke_prev) cke_change = 1'b1;
+      cke_prev = cke[p*RANKS+:RANKS];
+    end
 
     // Commands
     for (int p = 0; p < PHASES; p++) begin
       int nck = cycle * 4 + p;
       bit write;
       int rank;
-      if (cs_n[p*RANKS+:RANKS] != '1) any_command = 1'b1;
+      if (cs_n[p*RANKS+:RANKS] != '1) begin
+        tdmc_dram_cmd_e kind;
+        any_command = 1'b1;
+        if (first_command == "") begin
+          for (int r = 0; r < RANKS; r++)
+            if (!cs_n[p*RANKS+r] && tdmc_ddr4_rank_model::decode(1'b0, act_n[p], address[p*ADDR_W+:ADDR_W], kind))
+              first_command = $sformatf("%s to rank %0d", kind.name(), r);
+        end
+      end
       if (check_phases) check_phase(nck, p, cs_n[p*RANKS+:RANKS], act_n[p], address[p*ADDR_W+:ADDR_W],
                                     cke[p*RANKS+:RANKS]);
       dram.clock_pin(nck, clk_disable[p]);
@@ -334,7 +353,7 @@ class tdmc_dfi_phy_model;
         error($sformatf("PHY update acknowledged %0d cycles after the data bus went idle, PHYUPD_RESP %0d",
                         phyupd_idle_latency, phyupd_resp));
     end
-    ctrlupd_rules(ctrlupd_req, any_command);
+    ctrlupd_rules(ctrlupd_req, any_command, first_command, cke_change);
 
     handshakes(init_start, ctrlupd_req, phyupd_ack, phymstr_ack);
     drive_read_data();
@@ -484,7 +503,7 @@ class tdmc_dfi_phy_model;
     dram.refresh_extra[rank] = (extra > 0 ? extra : 0) + 4 * ack_latency;
   endfunction
 
-  local function void ctrlupd_rules(bit ctrlupd_req, bit any_command);
+  local function void ctrlupd_rules(bit ctrlupd_req, bit any_command, string command, bit cke_change);
     int min_hold = ctrlupd_min > 1 ? ctrlupd_min : 1;
     int max_hold = ctrlupd_max > min_hold ? ctrlupd_max : min_hold;
     if (ctrlupd_req && !ctrlupd_req_q) begin
@@ -498,7 +517,10 @@ class tdmc_dfi_phy_model;
     if (ctrlupd_req && ctrlupd_ack_drv) ctrlupd_was_acked = 1'b1;
     if (ctrlupd_req && ctrlupd_was_acked && !ctrlupd_ack_drv && ctrlupd_ack_low < 0) ctrlupd_ack_low = cycle;
     if ((ctrlupd_req || ctrlupd_ack_drv) && any_command)
-      error($sformatf("command in cycle %0d during a controller update", cycle));
+      error($sformatf("command in cycle %0d during a controller update (%s)", cycle, command));
+    if ((ctrlupd_req || ctrlupd_ack_drv) && cke_change)
+      error($sformatf("CKE changed in cycle %0d during a controller update (power-down or self-refresh entry or exit)",
+                      cycle));
     if (ctrlupd_req && !ctrlupd_overlong && cycle - ctrlupd_start > max_hold + 1) begin
       ctrlupd_overlong = 1'b1;
       error($sformatf("dfi_ctrlupd_req held past DFI_CTRLUPD.MAX' %0d", max_hold));
