@@ -89,8 +89,10 @@ measured it.
    * - Latency-class bound
      - Met: worst 185 cycles against 202 (8 Gb) and 254 against 282 (16 Gb)
        under the flood, 167 and 247 for a read of a line just written on rank
-       0, ``test_perf_latency``. ``test_zq_top_class`` misses it in the short
-       timing set, see above.
+       0, ``test_perf_latency``. With a row conflict on the read's bank timed
+       against a forced refresh, 187 against 202 (8 Gb) and 282 against 282
+       (16 Gb), ``test_refresh_row_conflict``. ``test_zq_top_class`` misses
+       it in the short timing set, see above.
 
 Features not built or limited
 =============================
@@ -113,12 +115,18 @@ requirements ask.
    * - PHY master refresh gap
      - With PHYMSTR_MAX at 8, the gap between refreshes across a mastership,
        (P + 1) x T_REFI plus the acknowledge latency, can exceed the nine
-       T_REFI that DDR4 allows. tphymstr_resp has no register and is not
-       checked.
+       T_REFI that DDR4 allows. PHYMSTR_MAX takes values up to 15, and
+       ``test_phymstr_refresh_gap`` measures 47,604 nCK (15.3 T_REFI)
+       between REFs across a mastership of 15 T_REFI. tphymstr_resp has no
+       register and is not checked.
    * - DBI switch and refresh
      - The DBI switch holds refresh commands during its precharge and MR
        writes, so a forced REF that falls due then is late by up to that
-       length. Found by reasoning and not measured.
+       length. Found by reasoning. In ``test_dbi_switch_refresh`` (seed 47)
+       36 switches start with rank 0 at its postponement limit, and in each
+       the forced REF went during the drain, 12 to 112 cycles after the CTRL
+       write, so none fell due in the precharge and MR writes and none was
+       late.
    * - Per-byte inversion
      - The mode corrects nothing and, with read DBI on, detects only flips
        toward the strong value. ``make residual`` measures 0.22 to 0.37

@@ -46,7 +46,7 @@ class tdmc_test_phymstr_refresh_gap extends tdmc_scenario;
       cfg.phymstr_max[kind] = mastership[kind];
     end
     env.phy.phymstr_max = cfg.phymstr_max;
-    $display("PHYMSTR_MAX written 0xFFFF, reads 0x%04h", value[15:0]);
+    $display("PHYMSTR_MAX written 0xFFFF, reads 0x%05h", value[16:0]);
 
     env.apb.read(12'(REG_PHYMSTR_RESP), value, slverr);
     response_known = !slverr && value[15:0] != 0;

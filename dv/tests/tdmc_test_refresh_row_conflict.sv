@@ -158,7 +158,7 @@ class tdmc_test_refresh_row_conflict extends tdmc_scenario;
       if (!txn.done || txn.aborted) continue;
       latency = read_latency(txn);
       samples++;
-      $display("row conflict %s: read %0d cycles from the tick, ACT of the %s %0d, REF %0d, latency %0d",
+      $display("row conflict %s: read %0d cycles from the tick, ACT of the %0s %0d, REF %0d, latency %0d",
                label, txn.t_addr_done - tick, opener_write ? "write" : "read", opened.nck / 4 - tick,
                opened.last_ref / 4 - tick, latency);
       if (latency > worst[gb16]) begin
