@@ -55,12 +55,6 @@ failure and does not fail CI. The reason given is what the failing run showed.
        sequence gives the 136-cycle read has not been traced; the
        simultaneous forced ZQCS of both ranks and the read queue that
        builds up behind it are the first suspects.
-   * - ``test_ctrlupd_due``
-     - REF, ZQCS, the PREA ahead of them and the CKE edges of power-down
-       entry and exit reach the DFI while a controller update holds the
-       commands (seed 51). The first is a ZQCS to rank 0 in cycle 4489 and
-       the first CKE edge is in cycle 4537. Over 12 updates the PHY model
-       counted 13 REF, 12 ZQCS, 4 PREA and 14 CKE edges inside updates.
    * - ``test_perf_share_write``
      - Ports 1 to 3 get 34.6% of their guaranteed 0.125 lines a cycle at
        8 Gb and at 16 Gb while port 0 floods write row misses into one bank
