@@ -90,14 +90,15 @@ mutants-ci:
 # ----------------------------------------------------------------------------
 # Formal: coding proof, scheduler timing (bounded) and the same rules in SVA
 # ----------------------------------------------------------------------------
-formal:
-	$(MAKE) -f dv/unit/datapath/unit.mk formal
-	$(MAKE) -f formal/sched/formal.mk formal
-	$(MAKE) -f formal/sched/formal.mk formal-sim
+# Bounded timing, coding and SVA simulation; FORMAL_JOBS tasks at once
+FORMAL_JOBS ?= 3
 
-# Unbounded timing and age-cap proofs; both are undecided at their time limits
+formal:
+	$(MAKE) --no-print-directory -j $(FORMAL_JOBS) -f formal/formal.mk formal
+
+# Unbounded timing and age-cap proofs, outside CI
 formal-prove:
-	$(MAKE) -f formal/sched/formal.mk formal-prove
+	$(MAKE) --no-print-directory -j $(FORMAL_JOBS) -f formal/formal.mk formal-prove
 
 # ----------------------------------------------------------------------------
 # Ordering models (outside CI)

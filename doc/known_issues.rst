@@ -110,14 +110,21 @@ requirements ask.
        pulled in.
    * - Age cap
      - The margin in the specification is derived by reasoning and checked by
-       a simulation assertion. ``make formal-prove`` leaves the age-cap proof
-       undecided at its 900-second limit.
+       a simulation assertion. It is not proved. ``make formal-prove`` leaves
+       the unbounded age-cap proof undecided at its 900-second limit, and
+       the cap at the proof size (at least 112 cycles) lies beyond any depth
+       that bounded checking of the scheduler reaches in minutes.
+   * - Completion proof
+     - Completion and per-ID order of AXI transactions with their data have
+       no formal proof. They rest on the simulation tests only.
    * - Timing proof
-     - ``make formal`` proves every scheduler timing rule to depth 32 at the
-       proof size. Unbounded, 11 of the 20 rules are proved and 9 are
-       undecided at 1500 seconds (``make formal-prove``). At two banks in one
-       bank group and one rank, the bank-group and rank-switch paths are not
-       exercised by the proof.
+     - ``make formal`` proves every scheduler timing rule to depth 32 with
+       two banks of one bank group, and to depth 20 with one bank in each of
+       two bank groups and with one bank in each of two ranks. Unbounded, 11
+       of the 20 rules are proved in the first layout and 9 are undecided at
+       1500 seconds (``make formal-prove``). The unbounded runs of the other
+       two layouts have not been made, and no strengthening invariant has
+       been added.
    * - Clock target
      - ``make synth`` times the netlist before placement, with ideal clocks
        and no wire load, and finds a worst slack of +253.3 ps. The path from

@@ -4,7 +4,8 @@
 module tdmc_coding_formal
   import tdmc_pkg::*;
 #(
-    parameter int MODE_SEL = -1
+    parameter int MODE_SEL   = -1,
+    parameter int RD_DBI_SEL = -1
 ) (
     input logic                         clk,
     input logic       [BEAT_DATA_W-1:0] data,
@@ -113,6 +114,8 @@ module tdmc_coding_formal
   logic raw_cells;
   logic byte_minority;
   logic beat_minority;
+  logic byte_half_kept;
+  logic beat_half_kept;
   logic dbi_off;
 
   always_comb begin
@@ -122,12 +125,17 @@ module tdmc_coding_formal
     raw_cells = (mode != CODE_RAW) || (cells == {raw_ecc, data});
     dbi_off = wr_dbi_en || (wr_dbi_n == '1);
 
-    byte_minority = 1'b1;
+    byte_minority  = 1'b1;
+    byte_half_kept = 1'b1;
     for (int lane = 0; lane < 8; lane++) begin
       int unsigned ones;
       ones = $countones(cells[8*lane+:8]);
       if (mode == CODE_BYTEINV && ((pol == POL_TRUE) ? ones > 4 : ones < 4)) begin
         byte_minority = 1'b0;
+      end
+      if (mode == CODE_BYTEINV && $countones(data[8*lane+:8]) == 4 &&
+          cells[8*lane+:8] != data[8*lane+:8]) begin
+        byte_half_kept = 1'b0;
       end
     end
 
@@ -136,12 +144,20 @@ module tdmc_coding_formal
       weak_beat = BEAT_DATA_W - weak_beat;
     end
     beat_minority = (mode != CODE_WORDINV) || (weak_beat <= 32);
+    beat_half_kept = (mode != CODE_WORDINV) || ($countones(data) != 32) ||
+        (cells[BEAT_DATA_W-1:0] == data);
   end
 
   // Each proof task holds one coding mode
   if (MODE_SEL >= 0) begin : g_mode
     m_mode :
     assume property (@(posedge clk) mode == code_mode_e'(MODE_SEL));
+  end
+
+  // and one read DBI setting
+  if (RD_DBI_SEL >= 0) begin : g_rd_dbi
+    m_rd_dbi :
+    assume property (@(posedge clk) rd_dbi_en == 1'(RD_DBI_SEL));
   end
 
   a_identity :
@@ -155,6 +171,12 @@ module tdmc_coding_formal
 
   a_beat_minority :
   assert property (@(posedge clk) beat_minority);
+
+  a_byte_half_kept :
+  assert property (@(posedge clk) byte_half_kept);
+
+  a_beat_half_kept :
+  assert property (@(posedge clk) beat_half_kept);
 
   a_write_dbi_off :
   assert property (@(posedge clk) dbi_off);

@@ -1,5 +1,5 @@
 # ============================================================================
-# formal.mk : scheduler and timing engine proofs
+# formal.mk : scheduler proof harness in simulation
 # ============================================================================
 ROOT      ?= .
 BUILD_DIR ?= $(ROOT)/build/formal
@@ -15,19 +15,7 @@ SCHED_RTL := $(addprefix $(ROOT)/rtl/,tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.s
 SIM_FILES := $(SCHED_DIR)/tdmc_sched_formal.sv $(SCHED_DIR)/tdmc_sched_formal_sva.sv \
              $(SCHED_DIR)/tdmc_sched_sim.sv
 
-.PHONY: formal formal-prove formal-sim clean
-
-# Bounded timing proof from reset
-formal:
-	mkdir -p $(BUILD_DIR)
-	cd $(SCHED_DIR) && sby -f --prefix $(abspath $(BUILD_DIR))/sched tdmc_sched.sby timing_bmc
-
-# Unbounded timing and age cap proofs. An assertion still undecided at the
-# sby timeout fails its task.
-formal-prove:
-	mkdir -p $(BUILD_DIR)
-	cd $(SCHED_DIR) && sby -f -j 2 --prefix $(abspath $(BUILD_DIR))/sched tdmc_sched.sby \
-	  timing_pdr age_pdr
+.PHONY: formal-sim clean
 
 # The same properties as concurrent assertions in Verilator
 formal-sim: $(BUILD_DIR)/sim/Vtdmc_sched_sim
@@ -40,4 +28,4 @@ $(BUILD_DIR)/sim/Vtdmc_sched_sim: $(SCHED_RTL) $(SIM_FILES)
 	  -Mdir $(abspath $(BUILD_DIR))/sim $(SCHED_RTL) $(SIM_FILES)
 
 clean:
-	rm -rf $(BUILD_DIR)/sched_* $(BUILD_DIR)/sim
+	rm -rf $(BUILD_DIR)/sim

@@ -7,6 +7,9 @@ module tdmc_sched_formal
     parameter int unsigned ENTRIES    = 8,
     parameter int unsigned RANKS      = 1,
     parameter int unsigned BANKS      = 2,
+    // Banks of the two slots: 0 banks 0 and 1 of bank group 0, 1 bank 0 of
+    // bank groups 0 and 1 (BANKS 5), 2 bank 0 of ranks 0 and 1 (RANKS 2)
+    parameter int unsigned LAYOUT     = 0,
     parameter int unsigned AGE_THRESH = 4,
     parameter int unsigned MIN_BATCH  = 1,
     // Age proof only: read results within RESULT_LAT cycles of the CAS, and
@@ -57,7 +60,21 @@ module tdmc_sched_formal
 );
 
   localparam int unsigned IDX_W = $clog2(ENTRIES);
-  localparam int unsigned ACT_B = (BANKS > 1) ? $clog2(BANKS) : 1;
+  localparam int unsigned SLOTS = 2;
+  localparam int unsigned BGS = 1 << BG_W;
+  localparam logic [MAX_RANKS-1:0] RANK_MASK = (RANKS > 1) ? 2'b11 : 2'b01;
+
+  function automatic logic [RANK_W-1:0] slot_rank(int s);
+    return (LAYOUT == 2) ? RANK_W'(s) : '0;
+  endfunction
+
+  function automatic logic [BG_W-1:0] slot_bg(int s);
+    return (LAYOUT == 1) ? BG_W'(s) : '0;
+  endfunction
+
+  function automatic logic [BA_W-1:0] slot_ba(int s);
+    return (LAYOUT == 0) ? BA_W'(s) : '0;
+  endfunction
 
   req_op_e [ENTRIES-1:0] shadow_op;
 
@@ -69,27 +86,32 @@ module tdmc_sched_formal
   // by itself (ACT to CAS 14 nCK, PRE to ACT 11, ACT to PRE 13, CAS to PRE 7),
   // so that the proof depends on the timing engine. With two banks in one
   // bank group, tFAW binds only above two tRC, hence its large value.
-  localparam int T_CL = (PROFILE == 0) ? 6 : 10;
-  localparam int T_CWL = (PROFILE == 0) ? 5 : 9;
+  // Profile 2 is profile 0 with the bank group, activate window and rank
+  // switch rules above one command a cycle (4 nCK), for the layouts with
+  // two bank groups or two ranks. Each _S and _L pair rounds to different
+  // cycle counts, so that a command allowed only by the _S rule exists. Its short tXPR brings the first ACT
+  // forward by five cycles, which the bounded depth needs.
+  localparam int T_CL = (PROFILE == 1) ? 10 : 6;
+  localparam int T_CWL = (PROFILE == 1) ? 9 : 5;
   localparam int T_AL = 0;
-  localparam int T_RCD = (PROFILE == 0) ? 6 : 18;
-  localparam int T_RP = (PROFILE == 0) ? 6 : 16;
-  localparam int T_RAS = (PROFILE == 0) ? 12 : 20;
-  localparam int T_RC = (PROFILE == 0) ? 18 : 44;
-  localparam int T_RTP = (PROFILE == 0) ? 4 : 10;
-  localparam int T_WR = (PROFILE == 0) ? 6 : 10;
-  localparam int T_CCD_S = 4;
-  localparam int T_CCD_L = (PROFILE == 0) ? 5 : 6;
-  localparam int T_RRD_S = 4;
-  localparam int T_RRD_L = (PROFILE == 0) ? 5 : 6;
-  localparam int T_FAW = (PROFILE == 0) ? 20 : 96;
-  localparam int T_WTR_S = (PROFILE == 0) ? 2 : 3;
-  localparam int T_WTR_L = (PROFILE == 0) ? 4 : 8;
-  localparam int T_RTW = (PROFILE == 0) ? 8 : 14;
-  localparam int T_RTRS = 2;
-  localparam int T_RFC = (PROFILE == 0) ? 24 : 40;
-  localparam int T_XS = (PROFILE == 0) ? 28 : 48;
-  localparam int T_XSDLL = (PROFILE == 0) ? 28 : 48;
+  localparam int T_RCD = (PROFILE == 1) ? 18 : 6;
+  localparam int T_RP = (PROFILE == 1) ? 16 : 6;
+  localparam int T_RAS = (PROFILE == 1) ? 20 : 12;
+  localparam int T_RC = (PROFILE == 1) ? 44 : 18;
+  localparam int T_RTP = (PROFILE == 1) ? 10 : 4;
+  localparam int T_WR = (PROFILE == 1) ? 10 : 6;
+  localparam int T_CCD_S = (PROFILE == 2) ? 5 : 4;
+  localparam int T_CCD_L = (PROFILE == 0) ? 5 : ((PROFILE == 1) ? 6 : 9);
+  localparam int T_RRD_S = (PROFILE == 2) ? 5 : 4;
+  localparam int T_RRD_L = (PROFILE == 0) ? 5 : ((PROFILE == 1) ? 6 : 9);
+  localparam int T_FAW = (PROFILE == 0) ? 20 : ((PROFILE == 1) ? 96 : 48);
+  localparam int T_WTR_S = (PROFILE == 1) ? 3 : 2;
+  localparam int T_WTR_L = (PROFILE == 0) ? 4 : ((PROFILE == 1) ? 8 : 6);
+  localparam int T_RTW = (PROFILE == 1) ? 14 : 8;
+  localparam int T_RTRS = (PROFILE == 2) ? 3 : 2;
+  localparam int T_RFC = (PROFILE == 1) ? 40 : 24;
+  localparam int T_XS = (PROFILE == 1) ? 48 : 28;
+  localparam int T_XSDLL = (PROFILE == 1) ? 48 : 28;
   localparam int T_XP = 6;
   localparam int T_CKE = 4;
   localparam int T_CKESR = 5;
@@ -98,7 +120,7 @@ module tdmc_sched_formal
   localparam int T_ZQCS = 16;
   localparam int T_ZQOPER = 32;
   localparam int T_ZQINIT = 32;
-  localparam int T_XPR = (PROFILE == 0) ? 28 : 48;
+  localparam int T_XPR = (PROFILE == 0) ? 28 : ((PROFILE == 1) ? 48 : 8);
 
   localparam int WL_BURST = T_CWL + T_AL + 4;
 
@@ -146,6 +168,7 @@ module tdmc_sched_formal
 
   always_comb begin
     cfg                    = '0;
+    cfg.geom.two_ranks     = (RANKS > 1);
     cfg.timing.cl          = 6'(T_CL);
     cfg.timing.cwl         = 6'(T_CWL);
     cfg.timing.al          = 6'(T_AL);
@@ -231,7 +254,9 @@ module tdmc_sched_formal
     ins                      = '0;
     ins.op                   = insert_op;
     ins.src                  = insert_src;
-    ins.addr.ba              = insert_ba;
+    ins.addr.rank            = slot_rank(int'(insert_ba[0]));
+    ins.addr.bg              = slot_bg(int'(insert_ba[0]));
+    ins.addr.ba              = slot_ba(int'(insert_ba[0]));
     ins.addr.row             = ROW_W'(insert_row);
     ins.cls                  = insert_cls;
     ins.pred_valid           = insert_pred_valid;
@@ -251,15 +276,15 @@ module tdmc_sched_formal
     maint_init.req           = init_req;
     maint_init.cmd           = '0;
     maint_init.cmd.op        = init_op;
-    maint_init.cmd.rank_mask = 2'b01;
+    maint_init.cmd.rank_mask = RANK_MASK;
     maint_init.block         = '0;
     maint_init.close         = '0;
     maint_ref.req            = ref_req;
     maint_ref.cmd            = '0;
     maint_ref.cmd.op         = ref_op;
-    maint_ref.cmd.rank_mask  = 2'b01;
-    maint_ref.block          = {1'b0, ref_block};
-    maint_ref.close          = {1'b0, ref_close};
+    maint_ref.cmd.rank_mask  = RANK_MASK;
+    maint_ref.block          = RANK_MASK & {MAX_RANKS{ref_block}};
+    maint_ref.close          = RANK_MASK & {MAX_RANKS{ref_close}};
   end
 
   // ==========================================================================
@@ -357,7 +382,7 @@ module tdmc_sched_formal
     if (insert_valid) begin
       assume (insert_idx < ENTRY_W'(ENTRIES));
       assume (!queued[insert_idx[IDX_W-1:0]] && !retiring[insert_idx[IDX_W-1:0]]);
-      assume (insert_ba < BA_W'(BANKS));
+      assume (insert_ba < BA_W'(SLOTS));
       assume (insert_op inside {OP_READ, OP_WRITE, OP_PWRITE, OP_SCRUB, OP_FILL, OP_COMPARE});
       assume ((insert_op == OP_SCRUB) == (insert_src == SRC_W'(SRC_SCRUB)));
       assume (((insert_op == OP_FILL) || (insert_op == OP_COMPARE)) ==
@@ -418,7 +443,6 @@ module tdmc_sched_formal
   // saturating at AGE_SAT, which lies above every rule. An implied
   // precharge still ahead is negative.
   localparam int unsigned HW = 8;
-  localparam int unsigned BGS = 1 << BG_W;
   localparam logic signed [HW-1:0] AGE_SAT = 8'sd120;
 
   typedef logic signed [HW-1:0] hist_t;
@@ -431,116 +455,129 @@ module tdmc_sched_formal
     return hist_t'(4 - int'(phase));
   endfunction
 
-  hist_t [BANKS-1:0] act_age;
-  hist_t [BANKS-1:0] pre_age;
-  hist_t [BANKS-1:0] rd_age;
-  hist_t [BANKS-1:0] wr_age;
-  logic  [BANKS-1:0] open;
-  hist_t [  BGS-1:0] bg_act_age;
-  hist_t [  BGS-1:0] bg_rd_age;
-  hist_t [  BGS-1:0] bg_wr_age;
-  hist_t             rank_act_age;
-  hist_t             rank_rd_age;
-  hist_t             rank_wr_age;
-  hist_t [      3:0] faw_age;
-  hist_t             ref_age;
+  hist_t [SLOTS-1:0]          act_age;
+  hist_t [SLOTS-1:0]          pre_age;
+  hist_t [SLOTS-1:0]          rd_age;
+  hist_t [SLOTS-1:0]          wr_age;
+  logic  [SLOTS-1:0]          open;
+  hist_t [RANKS-1:0][BGS-1:0] bg_act_age;
+  hist_t [RANKS-1:0][BGS-1:0] bg_rd_age;
+  hist_t [RANKS-1:0][BGS-1:0] bg_wr_age;
+  hist_t [RANKS-1:0]          rank_act_age;
+  hist_t [RANKS-1:0]          rank_rd_age;
+  hist_t [RANKS-1:0]          rank_wr_age;
+  hist_t [RANKS-1:0][    3:0] faw_age;
+  hist_t [RANKS-1:0]          ref_age;
 
-  logic  [BANKS-1:0] act_here;
-  logic  [BANKS-1:0] pre_here;
-  logic  [BANKS-1:0] cas_here;
+  logic  [SLOTS-1:0]          act_here;
+  logic  [SLOTS-1:0]          pre_here;
+  logic  [SLOTS-1:0]          cas_here;
+  logic  [RANKS-1:0]          ref_here;
+  logic  [RANKS-1:0]          cke_here;
 
   always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      act_here[b] = cmd.act.valid && (cmd.act.rank == '0) &&
-          ({cmd.act.bg, cmd.act.ba} == BANK_W'(b));
-      pre_here[b] = cmd.pre.valid && (cmd.pre.rank == '0) &&
-          (cmd.pre.all || ({cmd.pre.bg, cmd.pre.ba} == BANK_W'(b)));
-      cas_here[b] = cmd.cas.valid && (cmd.cas.rank == '0) &&
-          ({cmd.cas.bg, cmd.cas.ba} == BANK_W'(b));
+    for (int s = 0; s < SLOTS; s++) begin
+      act_here[s] = cmd.act.valid && (cmd.act.rank == slot_rank(s)) &&
+          (cmd.act.bg == slot_bg(s)) && (cmd.act.ba == slot_ba(s));
+      pre_here[s] = cmd.pre.valid && (cmd.pre.rank == slot_rank(s)) &&
+          (cmd.pre.all || ((cmd.pre.bg == slot_bg(s)) && (cmd.pre.ba == slot_ba(s))));
+      cas_here[s] = cmd.cas.valid && (cmd.cas.rank == slot_rank(s)) &&
+          (cmd.cas.bg == slot_bg(s)) && (cmd.cas.ba == slot_ba(s));
+    end
+    for (int r = 0; r < RANKS; r++) begin
+      ref_here[r] = cmd.mnt.valid && cmd.mnt.rank_mask[r] && (cmd.mnt.op == MNT_REF);
+      cke_here[r] = cmd.mnt.valid && cmd.mnt.rank_mask[r] && (cmd.mnt.op == MNT_CKE);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      act_age      <= {BANKS{AGE_SAT}};
-      pre_age      <= {BANKS{AGE_SAT}};
-      rd_age       <= {BANKS{AGE_SAT}};
-      wr_age       <= {BANKS{AGE_SAT}};
+      act_age      <= {SLOTS{AGE_SAT}};
+      pre_age      <= {SLOTS{AGE_SAT}};
+      rd_age       <= {SLOTS{AGE_SAT}};
+      wr_age       <= {SLOTS{AGE_SAT}};
       open         <= '0;
-      bg_act_age   <= {BGS{AGE_SAT}};
-      bg_rd_age    <= {BGS{AGE_SAT}};
-      bg_wr_age    <= {BGS{AGE_SAT}};
-      rank_act_age <= AGE_SAT;
-      rank_rd_age  <= AGE_SAT;
-      rank_wr_age  <= AGE_SAT;
-      faw_age      <= {4{AGE_SAT}};
-      ref_age      <= AGE_SAT;
+      bg_act_age   <= {(RANKS * BGS) {AGE_SAT}};
+      bg_rd_age    <= {(RANKS * BGS) {AGE_SAT}};
+      bg_wr_age    <= {(RANKS * BGS) {AGE_SAT}};
+      rank_act_age <= {RANKS{AGE_SAT}};
+      rank_rd_age  <= {RANKS{AGE_SAT}};
+      rank_wr_age  <= {RANKS{AGE_SAT}};
+      faw_age      <= {(RANKS * 4) {AGE_SAT}};
+      ref_age      <= {RANKS{AGE_SAT}};
     end else begin
-      for (int b = 0; b < BANKS; b++) begin
-        act_age[b] <= act_here[b] ? at_phase(PHASE_ACT) : advance(act_age[b]);
-        rd_age[b]  <= (cas_here[b] && !cmd.cas.write) ? at_phase(PHASE_CAS) : advance(rd_age[b]);
-        wr_age[b]  <= (cas_here[b] && cmd.cas.write) ? at_phase(PHASE_CAS) : advance(wr_age[b]);
+      for (int s = 0; s < SLOTS; s++) begin
+        act_age[s] <= act_here[s] ? at_phase(PHASE_ACT) : advance(act_age[s]);
+        rd_age[s]  <= (cas_here[s] && !cmd.cas.write) ? at_phase(PHASE_CAS) : advance(rd_age[s]);
+        wr_age[s]  <= (cas_here[s] && cmd.cas.write) ? at_phase(PHASE_CAS) : advance(wr_age[s]);
 
         // The device starts an auto-precharge once the CAS recovery and tRAS
         // have both passed.
-        if (cas_here[b] && cmd.cas.ap) begin
+        if (cas_here[s] && cmd.cas.ap) begin
           hist_t recovery;
           hist_t ras_done;
           recovery = hist_t'(PHASE_CAS) + (cmd.cas.write ? hist_t'(WL_BURST + T_WR) :
                                                           hist_t'(T_AL + T_RTP));
-          ras_done = hist_t'(T_RAS) - act_age[b];
-          pre_age[b] <= hist_t'(4) - ((recovery > ras_done) ? recovery : ras_done);
-          open[b]    <= 1'b0;
-        end else if (pre_here[b] && open[b]) begin
-          pre_age[b] <= at_phase(PHASE_PRE);
-          open[b]    <= 1'b0;
+          ras_done = hist_t'(T_RAS) - act_age[s];
+          pre_age[s] <= hist_t'(4) - ((recovery > ras_done) ? recovery : ras_done);
+          open[s]    <= 1'b0;
+        end else if (pre_here[s] && open[s]) begin
+          pre_age[s] <= at_phase(PHASE_PRE);
+          open[s]    <= 1'b0;
         end else begin
-          pre_age[b] <= advance(pre_age[b]);
-          if (act_here[b]) begin
-            open[b] <= 1'b1;
-          end else if (cmd.mnt.valid && cmd.mnt.rank_mask[0] && (cmd.mnt.op == MNT_CKE)) begin
-            open[b] <= 1'b0;
+          pre_age[s] <= advance(pre_age[s]);
+          if (act_here[s]) begin
+            open[s] <= 1'b1;
+          end else if (cke_here[slot_rank(s)]) begin
+            open[s] <= 1'b0;
           end
         end
       end
 
-      for (int g = 0; g < BGS; g++) begin
-        bg_act_age[g] <= (cmd.act.valid && (cmd.act.bg == BG_W'(g))) ? at_phase(
-            PHASE_ACT
-        ) : advance(
-            bg_act_age[g]
-        );
-        bg_rd_age[g] <= (cmd.cas.valid && !cmd.cas.write && (cmd.cas.bg == BG_W'(g))) ? at_phase(
-            PHASE_CAS
-        ) : advance(
-            bg_rd_age[g]
-        );
-        bg_wr_age[g] <= (cmd.cas.valid && cmd.cas.write && (cmd.cas.bg == BG_W'(g))) ? at_phase(
-            PHASE_CAS
-        ) : advance(
-            bg_wr_age[g]
-        );
-      end
+      for (int r = 0; r < RANKS; r++) begin
+        logic act_rank;
+        logic rd_rank;
+        logic wr_rank;
+        act_rank = cmd.act.valid && (cmd.act.rank == RANK_W'(r));
+        rd_rank  = cmd.cas.valid && !cmd.cas.write && (cmd.cas.rank == RANK_W'(r));
+        wr_rank  = cmd.cas.valid && cmd.cas.write && (cmd.cas.rank == RANK_W'(r));
 
-      rank_act_age <= cmd.act.valid ? at_phase(PHASE_ACT) : advance(rank_act_age);
-      rank_rd_age <= (cmd.cas.valid && !cmd.cas.write) ? at_phase(PHASE_CAS) : advance(rank_rd_age);
-      rank_wr_age <= (cmd.cas.valid && cmd.cas.write) ? at_phase(PHASE_CAS) : advance(rank_wr_age);
-
-      if (cmd.act.valid) begin
-        faw_age <= {
-          advance(faw_age[2]), advance(faw_age[1]), advance(faw_age[0]), at_phase(PHASE_ACT)
-        };
-      end else begin
-        for (int k = 0; k < 4; k++) begin
-          faw_age[k] <= advance(faw_age[k]);
+        for (int g = 0; g < BGS; g++) begin
+          bg_act_age[r][g] <= (act_rank && (cmd.act.bg == BG_W'(g))) ? at_phase(
+              PHASE_ACT
+          ) : advance(
+              bg_act_age[r][g]
+          );
+          bg_rd_age[r][g] <= (rd_rank && (cmd.cas.bg == BG_W'(g))) ? at_phase(
+              PHASE_CAS
+          ) : advance(
+              bg_rd_age[r][g]
+          );
+          bg_wr_age[r][g] <= (wr_rank && (cmd.cas.bg == BG_W'(g))) ? at_phase(
+              PHASE_CAS
+          ) : advance(
+              bg_wr_age[r][g]
+          );
         end
-      end
 
-      ref_age <= (cmd.mnt.valid && cmd.mnt.rank_mask[0] && (cmd.mnt.op == MNT_REF)) ? at_phase(
-          PHASE_MNT
-      ) : advance(
-          ref_age
-      );
+        rank_act_age[r] <= act_rank ? at_phase(PHASE_ACT) : advance(rank_act_age[r]);
+        rank_rd_age[r]  <= rd_rank ? at_phase(PHASE_CAS) : advance(rank_rd_age[r]);
+        rank_wr_age[r]  <= wr_rank ? at_phase(PHASE_CAS) : advance(rank_wr_age[r]);
+
+        if (act_rank) begin
+          faw_age[r] <= {
+            advance(faw_age[r][2]), advance(faw_age[r][1]), advance(faw_age[r][0]), at_phase(
+                PHASE_ACT
+            )
+          };
+        end else begin
+          for (int k = 0; k < 4; k++) begin
+            faw_age[r][k] <= advance(faw_age[r][k]);
+          end
+        end
+
+        ref_age[r] <= ref_here[r] ? at_phase(PHASE_MNT) : advance(ref_age[r]);
+      end
     end
   end
 
@@ -548,14 +585,9 @@ module tdmc_sched_formal
   // Timing rules on the commands of this cycle
   // ==========================================================================
   // Every rule reads as a gap in nCK from the recorded command to the phase
-  // of the command now.
-  logic [ACT_B-1:0] act_bank;
-  logic [ACT_B-1:0] pre_bank;
-  logic [ACT_B-1:0] cas_bank;
-
-  assign act_bank = ACT_B'({cmd.act.bg, cmd.act.ba});
-  assign pre_bank = ACT_B'({cmd.pre.bg, cmd.pre.ba});
-  assign cas_bank = ACT_B'({cmd.cas.bg, cmd.cas.ba});
+  // of the command now. A command to a bank outside the slots fails the
+  // bank state rules.
+  localparam int WTR_RANK = (T_CWL + 4 + T_RTRS > T_CL) ? T_CWL + 4 + T_RTRS - T_CL : 0;
 
   logic ok_act_closed;
   logic ok_trc;
@@ -574,6 +606,7 @@ module tdmc_sched_formal
   logic ok_twtr_s;
   logic ok_twtr_l;
   logic ok_trtw;
+  logic ok_trank;
   logic ok_ref_closed;
   logic ok_ref_trp;
   logic ok_ref_trfc;
@@ -583,55 +616,86 @@ module tdmc_sched_formal
   endfunction
 
   always_comb begin
-    logic act_now;
-    logic cas_rd;
-    logic cas_wr;
-    logic ref_now;
-    act_now       = cmd.act.valid && (cmd.act.rank == '0);
-    cas_rd        = cmd.cas.valid && (cmd.cas.rank == '0) && !cmd.cas.write;
-    cas_wr        = cmd.cas.valid && (cmd.cas.rank == '0) && cmd.cas.write;
-    ref_now       = cmd.mnt.valid && cmd.mnt.rank_mask[0] && (cmd.mnt.op == MNT_REF);
+    logic              cas_rd;
+    logic              cas_wr;
+    logic [RANK_W-1:0] ar;
+    logic [RANK_W-1:0] cr;
+    cas_rd        = cmd.cas.valid && !cmd.cas.write;
+    cas_wr        = cmd.cas.valid && cmd.cas.write;
+    ar            = (RANKS > 1) ? cmd.act.rank : '0;
+    cr            = (RANKS > 1) ? cmd.cas.rank : '0;
 
     // Activate
-    ok_act_closed = !act_now || !open[act_bank];
-    ok_trc        = !act_now || gap(act_age[act_bank], PHASE_ACT, T_RC);
-    ok_trp        = !act_now || gap(pre_age[act_bank], PHASE_ACT, T_RP);
-    ok_trrd_s     = !act_now || gap(rank_act_age, PHASE_ACT, T_RRD_S);
-    ok_trrd_l     = !act_now || gap(bg_act_age[cmd.act.bg], PHASE_ACT, T_RRD_L);
-    ok_tfaw       = !act_now || gap(faw_age[3], PHASE_ACT, T_FAW);
-    ok_act_trfc   = !act_now || gap(ref_age, PHASE_ACT, T_RFC);
+    ok_act_closed = !cmd.act.valid || (act_here != '0);
+    ok_trc        = 1'b1;
+    ok_trp        = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (act_here[s]) begin
+        ok_act_closed = ok_act_closed && !open[s];
+        ok_trc        = gap(act_age[s], PHASE_ACT, T_RC);
+        ok_trp        = gap(pre_age[s], PHASE_ACT, T_RP);
+      end
+    end
+    ok_trrd_s   = !cmd.act.valid || gap(rank_act_age[ar], PHASE_ACT, T_RRD_S);
+    ok_trrd_l   = !cmd.act.valid || gap(bg_act_age[ar][cmd.act.bg], PHASE_ACT, T_RRD_L);
+    ok_tfaw     = !cmd.act.valid || gap(faw_age[ar][3], PHASE_ACT, T_FAW);
+    ok_act_trfc = !cmd.act.valid || gap(ref_age[ar], PHASE_ACT, T_RFC);
 
     // Precharge of an open bank, one or all
-    ok_tras       = 1'b1;
-    ok_trtp       = 1'b1;
-    ok_twr        = 1'b1;
-    for (int b = 0; b < BANKS; b++) begin
-      if (pre_here[b] && open[b]) begin
-        ok_tras = ok_tras && gap(act_age[b], PHASE_PRE, T_RAS);
-        ok_trtp = ok_trtp && gap(rd_age[b], PHASE_PRE, T_AL + T_RTP);
-        ok_twr  = ok_twr && gap(wr_age[b], PHASE_PRE, WL_BURST + T_WR);
+    ok_tras     = 1'b1;
+    ok_trtp     = 1'b1;
+    ok_twr      = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (pre_here[s] && open[s]) begin
+        ok_tras = ok_tras && gap(act_age[s], PHASE_PRE, T_RAS);
+        ok_trtp = ok_trtp && gap(rd_age[s], PHASE_PRE, T_AL + T_RTP);
+        ok_twr  = ok_twr && gap(wr_age[s], PHASE_PRE, WL_BURST + T_WR);
       end
     end
 
     // Column
-    ok_cas_open = !cmd.cas.valid || open[cas_bank];
-    ok_trcd = !cmd.cas.valid || gap(act_age[cas_bank], PHASE_CAS, T_RCD);
-    ok_tccd_s = !(cas_rd && !gap(rank_rd_age, PHASE_CAS, T_CCD_S)) &&
-        !(cas_wr && !gap(rank_wr_age, PHASE_CAS, T_CCD_S));
-    ok_tccd_l = !(cas_rd && !gap(bg_rd_age[cmd.cas.bg], PHASE_CAS, T_CCD_L)) &&
-        !(cas_wr && !gap(bg_wr_age[cmd.cas.bg], PHASE_CAS, T_CCD_L));
-    ok_twtr_s = !cas_rd || gap(rank_wr_age, PHASE_CAS, WL_BURST + T_WTR_S);
-    ok_twtr_l = !cas_rd || gap(bg_wr_age[cmd.cas.bg], PHASE_CAS, WL_BURST + T_WTR_L);
-    ok_trtw = !cas_wr || gap(rank_rd_age, PHASE_CAS, T_RTW);
+    ok_cas_open = !cmd.cas.valid || (cas_here != '0);
+    ok_trcd     = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (cas_here[s]) begin
+        ok_cas_open = ok_cas_open && open[s];
+        ok_trcd     = gap(act_age[s], PHASE_CAS, T_RCD);
+      end
+    end
+    ok_tccd_s = !(cas_rd && !gap(rank_rd_age[cr], PHASE_CAS, T_CCD_S)) &&
+        !(cas_wr && !gap(rank_wr_age[cr], PHASE_CAS, T_CCD_S));
+    ok_tccd_l = !(cas_rd && !gap(bg_rd_age[cr][cmd.cas.bg], PHASE_CAS, T_CCD_L)) &&
+        !(cas_wr && !gap(bg_wr_age[cr][cmd.cas.bg], PHASE_CAS, T_CCD_L));
+    ok_twtr_s = !cas_rd || gap(rank_wr_age[cr], PHASE_CAS, WL_BURST + T_WTR_S);
+    ok_twtr_l = !cas_rd || gap(bg_wr_age[cr][cmd.cas.bg], PHASE_CAS, WL_BURST + T_WTR_L);
+    ok_trtw = !cas_wr || gap(rank_rd_age[cr], PHASE_CAS, T_RTW);
+
+    // Rank switch, a CAS after a CAS to the other rank
+    ok_trank = 1'b1;
+    for (int r = 0; r < RANKS; r++) begin
+      if (cmd.cas.valid && (RANK_W'(r) != cr)) begin
+        ok_trank = ok_trank && (cas_wr ?
+            (gap(rank_wr_age[r], PHASE_CAS, 4 + T_RTRS) &&
+             gap(rank_rd_age[r], PHASE_CAS, T_RTW + T_RTRS)) :
+            (gap(rank_rd_age[r], PHASE_CAS, 4 + T_RTRS) &&
+             gap(rank_wr_age[r], PHASE_CAS, WTR_RANK)));
+      end
+    end
 
     // Refresh
-    ok_ref_closed = !ref_now || (open == '0);
-    ok_ref_trp = 1'b1;
-    for (int b = 0; b < BANKS; b++) begin
-      ok_ref_trp = ok_ref_trp &&
-          (!ref_now || (gap(pre_age[b], PHASE_MNT, T_RP) && gap(act_age[b], PHASE_MNT, T_RC)));
+    ok_ref_closed = 1'b1;
+    ok_ref_trp    = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (ref_here[slot_rank(s)]) begin
+        ok_ref_closed = ok_ref_closed && !open[s];
+        ok_ref_trp = ok_ref_trp && gap(pre_age[s], PHASE_MNT, T_RP) &&
+            gap(act_age[s], PHASE_MNT, T_RC);
+      end
     end
-    ok_ref_trfc = !ref_now || gap(ref_age, PHASE_MNT, T_RFC);
+    ok_ref_trfc = 1'b1;
+    for (int r = 0; r < RANKS; r++) begin
+      ok_ref_trfc = ok_ref_trfc && (!ref_here[r] || gap(ref_age[r], PHASE_MNT, T_RFC));
+    end
   end
 
   // ==========================================================================
@@ -681,9 +745,62 @@ module tdmc_sched_formal
       a_ref_closed : assert (ok_ref_closed);
       a_ref_trp : assert (ok_ref_trp);
       a_ref_trfc : assert (ok_ref_trfc);
+      a_trank : assert (ok_trank);
 `endif
     end
   end
+
+`ifdef COVER_TIMING
+  // ==========================================================================
+  // Reach of the bank group, activate window and rank switch rules
+  // ==========================================================================
+  // Each cover is a command that only the shorter of two rules allows, or
+  // one that lies within a cycle of its limit.
+  logic near_faw;
+  logic act_other_bg;
+  logic cas_other_bg;
+  logic rd_after_wr_other_bg;
+  logic cas_other_rank;
+
+  always_comb begin
+    logic [BG_W-1:0] other_bg;
+    other_bg             = cmd.cas.bg ^ BG_W'(1);
+    near_faw             = cmd.act.valid && !gap(faw_age[0][3], PHASE_ACT, T_FAW + 4);
+    act_other_bg         = cmd.act.valid &&
+        !gap(bg_act_age[0][cmd.act.bg ^ BG_W'(1)], PHASE_ACT, T_RRD_L);
+    cas_other_bg         = cmd.cas.valid && (cmd.cas.write ?
+        !gap(bg_wr_age[0][other_bg], PHASE_CAS, T_CCD_L) :
+        !gap(bg_rd_age[0][other_bg], PHASE_CAS, T_CCD_L));
+    rd_after_wr_other_bg = cmd.cas.valid && !cmd.cas.write &&
+        !gap(bg_wr_age[0][other_bg], PHASE_CAS, WL_BURST + T_WTR_L);
+    cas_other_rank       = 1'b0;
+    for (int r = 0; r < RANKS; r++) begin
+      if (cmd.cas.valid && (RANK_W'(r) != cmd.cas.rank)) begin
+        cas_other_rank = !gap(rank_rd_age[r], PHASE_CAS, T_RTW + T_RTRS + 4) ||
+            !gap(rank_wr_age[r], PHASE_CAS, WL_BURST + T_RTRS + 4);
+      end
+    end
+  end
+
+  if (LAYOUT == 1) begin : g_cover_bg
+    always_comb begin
+      if (rst_n) begin
+        c_near_faw : cover (near_faw);
+        c_act_other_bg : cover (act_other_bg);
+        c_cas_other_bg : cover (cas_other_bg);
+        c_rd_after_wr_other_bg : cover (rd_after_wr_other_bg);
+      end
+    end
+  end
+
+  if (LAYOUT == 2) begin : g_cover_rank
+    always_comb begin
+      if (rst_n) begin
+        c_cas_other_rank : cover (cas_other_rank);
+      end
+    end
+  end
+`endif
 
 `ifdef PROVE_AGE
   for (genvar e = 0; e < ENTRIES; e++) begin : g_age_cap

@@ -1,0 +1,56 @@
+# ============================================================================
+# formal.mk : every formal proof, one make job a task
+# ============================================================================
+ROOT      ?= .
+BUILD_DIR ?= $(ROOT)/build/formal
+
+# ----------------------------------------------------------------------------
+# Tasks
+# ----------------------------------------------------------------------------
+# The bounded timing tasks come first, so that make -j starts the longest
+# ones ahead of the coding tasks.
+TIMING_TASKS := timing_bmc timing_bg_bmc timing_rank_bmc
+CODING_TASKS := $(foreach mode,secded byteinv wordinv raw,$(mode)_rdbi $(mode)_nordbi)
+PROVE_TASKS  := timing_pdr timing_bg_pdr timing_rank_pdr age_pdr
+
+TIMING_RUNS := $(addprefix sched.,$(TIMING_TASKS))
+PROVE_RUNS  := $(addprefix sched.,$(PROVE_TASKS))
+CODING_RUNS := $(addprefix coding.,$(CODING_TASKS))
+
+.PHONY: formal formal-prove $(TIMING_RUNS) $(PROVE_RUNS) $(CODING_RUNS) sched-sim
+
+formal: $(TIMING_RUNS) $(CODING_RUNS) sched-sim
+
+formal-prove: $(PROVE_RUNS)
+
+# ----------------------------------------------------------------------------
+# One SymbiYosys task
+# ----------------------------------------------------------------------------
+# sby writes PASS to the status file only for a proof or a bounded check that
+# finished without a counterexample. FAIL, UNKNOWN, TIMEOUT and ERROR, and a
+# missing status file, all fail the task.
+define run_sby
+	@mkdir -p $(BUILD_DIR)
+	@rm -rf $(BUILD_DIR)/$(1)_$(3)
+	@echo "formal: $(1) $(3) started"
+	@cd $(ROOT)/formal/$(2) && sby -f --prefix $(abspath $(BUILD_DIR))/$(1) $(4) $(3) \
+	  > $(abspath $(BUILD_DIR))/$(1)_$(3).log 2>&1 || true
+	@grep -q '^PASS' $(BUILD_DIR)/$(1)_$(3)/status 2>/dev/null || \
+	  { echo "formal: $(1) $(3) FAILED ($$(cat $(BUILD_DIR)/$(1)_$(3)/status 2>/dev/null || \
+	    echo no status)), see $(BUILD_DIR)/$(1)_$(3).log"; exit 1; }
+	@echo "formal: $(1) $(3) passed, $$(grep -o 'Elapsed process time.*' \
+	  $(BUILD_DIR)/$(1)_$(3)/logfile.txt | head -n 1)"
+endef
+
+$(TIMING_RUNS) $(PROVE_RUNS): sched.%:
+	$(call run_sby,sched,sched,$*,tdmc_sched.sby)
+
+$(CODING_RUNS): coding.%:
+	$(call run_sby,coding,datapath,$*,tdmc_coding.sby)
+
+# ----------------------------------------------------------------------------
+# Scheduler properties as concurrent SVA
+# ----------------------------------------------------------------------------
+sched-sim:
+	$(MAKE) --no-print-directory -f $(ROOT)/formal/sched/formal.mk ROOT=$(ROOT) \
+	  BUILD_DIR=$(BUILD_DIR) formal-sim

@@ -65,13 +65,13 @@ flow for ASAP7, Python 3 and ccache.
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | `make test` | Every unit testbench and top-level test in `dv/tests.list` and `dv/tests/top.list` |
 | `make mutants-ci` | The deliberate test bugs of `dv/mutants/mutants.csv` for the units named in its header |
-| `make formal` | Coding proof, scheduler timing proof to depth 32, and the same rules as SVA in simulation |
+| `make formal` | Coding proofs, bounded scheduler timing proofs in three bank layouts, and the scheduler rules as SVA in simulation |
 | `make model` | Murphi ordering models (rumur) |
 | `make synth` | OpenROAD flow synthesis of `tdmc_top` (or `SYNTH_TOP=<unit>`) and slow-corner timing |
 | `make residual` | Residual error rates per coding mode, polarity and data set |
 
-CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test` and
-`make mutants-ci`. `make formal`, `make formal-prove`, `make model`,
+CI runs `.ci/run`, which calls `make lint`, `make elab`, `make formal`,
+`make test` and `make mutants-ci`. `make formal-prove`, `make model`,
 `make synth` and `make residual` run outside CI. `make test` ends with a line
 `N passed, M failed`, where M counts unexpected failures. Failing tests listed
 in `doc/known_issues.rst` are counted on the line above it.
