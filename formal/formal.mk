@@ -26,19 +26,21 @@ formal-prove: $(PROVE_RUNS)
 # ----------------------------------------------------------------------------
 # One SymbiYosys task
 # ----------------------------------------------------------------------------
-# sby writes PASS to the status file only for a proof or a bounded check that
-# finished without a counterexample. FAIL, UNKNOWN, TIMEOUT and ERROR, and a
+# Each task gets its own work directory (-d), because parallel sby runs under
+# one --prefix share a status database and race on removing it. sby writes
+# PASS to the status file only for a proof or a bounded check that finished
+# without a counterexample. FAIL, UNKNOWN, TIMEOUT and ERROR, and a
 # missing status file, all fail the task.
 define run_sby
 	@mkdir -p $(BUILD_DIR)
 	@rm -rf $(BUILD_DIR)/$(1)_$(3)
 	@echo "formal: $(1) $(3) started"
-	@cd $(ROOT)/formal/$(2) && sby -f --prefix $(abspath $(BUILD_DIR))/$(1) $(4) $(3) \
+	@cd $(ROOT)/formal/$(2) && sby -f -d $(abspath $(BUILD_DIR))/$(1)_$(3) $(4) $(3) \
 	  > $(abspath $(BUILD_DIR))/$(1)_$(3).log 2>&1 || true
 	@grep -q '^PASS' $(BUILD_DIR)/$(1)_$(3)/status 2>/dev/null || \
 	  { echo "formal: $(1) $(3) FAILED ($$(cat $(BUILD_DIR)/$(1)_$(3)/status 2>/dev/null || \
 	    echo no status)), see $(BUILD_DIR)/$(1)_$(3).log"; exit 1; }
-	@echo "formal: $(1) $(3) passed, $$(grep -o 'Elapsed process time.*' \
+	@echo "formal: $(1) $(3) passed, $$(grep -o 'Elapsed clock time.*' \
 	  $(BUILD_DIR)/$(1)_$(3)/logfile.txt | head -n 1)"
 endef
 

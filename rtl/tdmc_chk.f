@@ -12,6 +12,7 @@ rtl/chk/tdmc_sched_chk.sv
 rtl/chk/tdmc_scrub_chk.sv
 rtl/chk/tdmc_timing_chk.sv
 rtl/chk/tdmc_wpath_chk.sv
+rtl/chk/tdmc_coding_chk.sv
 rtl/chk/tdmc_admit_bind.sv
 rtl/chk/tdmc_csr_bind.sv
 rtl/chk/tdmc_datapath_bind.sv
@@ -24,3 +25,4 @@ rtl/chk/tdmc_profiler_bind.sv
 rtl/chk/tdmc_sched_bind.sv
 rtl/chk/tdmc_scrub_bind.sv
 rtl/chk/tdmc_timing_bind.sv
+rtl/chk/tdmc_coding_bind.sv

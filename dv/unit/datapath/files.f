@@ -24,5 +24,7 @@ rtl/tdmc_rpath_capture.sv
 rtl/tdmc_rpath.sv
 rtl/chk/tdmc_datapath_chk.sv
 rtl/chk/tdmc_wpath_chk.sv
+rtl/chk/tdmc_coding_chk.sv
 rtl/chk/tdmc_datapath_bind.sv
+rtl/chk/tdmc_coding_bind.sv
 dv/unit/datapath/tdmc_datapath_tb.sv
