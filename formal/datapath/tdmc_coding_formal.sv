@@ -125,7 +125,7 @@ module tdmc_coding_formal
     raw_cells = (mode != CODE_RAW) || (cells == {raw_ecc, data});
     dbi_off = wr_dbi_en || (wr_dbi_n == '1);
 
-    byte_minority  = 1'b1;
+    byte_minority = 1'b1;
     byte_half_kept = 1'b1;
     for (int lane = 0; lane < 8; lane++) begin
       int unsigned ones;
@@ -133,8 +133,9 @@ module tdmc_coding_formal
       if (mode == CODE_BYTEINV && ((pol == POL_TRUE) ? ones > 4 : ones < 4)) begin
         byte_minority = 1'b0;
       end
-      if (mode == CODE_BYTEINV && $countones(data[8*lane+:8]) == 4 &&
-          cells[8*lane+:8] != data[8*lane+:8]) begin
+      if (mode == CODE_BYTEINV && $countones(
+              data[8*lane+:8]
+          ) == 4 && cells[8*lane+:8] != data[8*lane+:8]) begin
         byte_half_kept = 1'b0;
       end
     end

@@ -156,7 +156,7 @@ module tdmc_sched_formal
 
   logic         [MAX_RANKS-1:0] rank_pending;
   logic                         bus_idle;
-  batch_hint_t batch_hint;
+  batch_hint_t                  batch_hint;
   cfg_t                         cfg;
   page_policy_e                 policy_q;
 
@@ -477,12 +477,12 @@ module tdmc_sched_formal
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      act_here[s] = cmd.act.valid && (cmd.act.rank == slot_rank(s)) &&
-          (cmd.act.bg == slot_bg(s)) && (cmd.act.ba == slot_ba(s));
+      act_here[s] = cmd.act.valid && (cmd.act.rank == slot_rank(s)) && (cmd.act.bg == slot_bg(s)) &&
+          (cmd.act.ba == slot_ba(s));
       pre_here[s] = cmd.pre.valid && (cmd.pre.rank == slot_rank(s)) &&
           (cmd.pre.all || ((cmd.pre.bg == slot_bg(s)) && (cmd.pre.ba == slot_ba(s))));
-      cas_here[s] = cmd.cas.valid && (cmd.cas.rank == slot_rank(s)) &&
-          (cmd.cas.bg == slot_bg(s)) && (cmd.cas.ba == slot_ba(s));
+      cas_here[s] = cmd.cas.valid && (cmd.cas.rank == slot_rank(s)) && (cmd.cas.bg == slot_bg(s)) &&
+          (cmd.cas.ba == slot_ba(s));
     end
     for (int r = 0; r < RANKS; r++) begin
       ref_here[r] = cmd.mnt.valid && cmd.mnt.rank_mask[r] && (cmd.mnt.op == MNT_REF);
@@ -566,9 +566,10 @@ module tdmc_sched_formal
 
         if (act_rank) begin
           faw_age[r] <= {
-            advance(faw_age[r][2]), advance(faw_age[r][1]), advance(faw_age[r][0]), at_phase(
-                PHASE_ACT
-            )
+            advance(faw_age[r][2]),
+            advance(faw_age[r][1]),
+            advance(faw_age[r][0]),
+            at_phase(PHASE_ACT)
           };
         end else begin
           for (int k = 0; k < 4; k++) begin
@@ -674,11 +675,10 @@ module tdmc_sched_formal
     ok_trank = 1'b1;
     for (int r = 0; r < RANKS; r++) begin
       if (cmd.cas.valid && (RANK_W'(r) != cr)) begin
-        ok_trank = ok_trank && (cas_wr ?
-            (gap(rank_wr_age[r], PHASE_CAS, 4 + T_RTRS) &&
-             gap(rank_rd_age[r], PHASE_CAS, T_RTW + T_RTRS)) :
-            (gap(rank_rd_age[r], PHASE_CAS, 4 + T_RTRS) &&
-             gap(rank_wr_age[r], PHASE_CAS, WTR_RANK)));
+        ok_trank = ok_trank && (cas_wr ? (gap(rank_wr_age[r], PHASE_CAS, 4 + T_RTRS) &&
+                                          gap(rank_rd_age[r], PHASE_CAS, T_RTW + T_RTRS)) :
+                                (gap(rank_rd_age[r], PHASE_CAS, 4 + T_RTRS) &&
+                                 gap(rank_wr_age[r], PHASE_CAS, WTR_RANK)));
       end
     end
 
@@ -764,16 +764,14 @@ module tdmc_sched_formal
 
   always_comb begin
     logic [BG_W-1:0] other_bg;
-    other_bg             = cmd.cas.bg ^ BG_W'(1);
-    near_faw             = cmd.act.valid && !gap(faw_age[0][3], PHASE_ACT, T_FAW + 4);
-    act_other_bg         = cmd.act.valid &&
-        !gap(bg_act_age[0][cmd.act.bg ^ BG_W'(1)], PHASE_ACT, T_RRD_L);
-    cas_other_bg         = cmd.cas.valid && (cmd.cas.write ?
-        !gap(bg_wr_age[0][other_bg], PHASE_CAS, T_CCD_L) :
-        !gap(bg_rd_age[0][other_bg], PHASE_CAS, T_CCD_L));
+    other_bg = cmd.cas.bg ^ BG_W'(1);
+    near_faw = cmd.act.valid && !gap(faw_age[0][3], PHASE_ACT, T_FAW + 4);
+    act_other_bg = cmd.act.valid && !gap(bg_act_age[0][cmd.act.bg^BG_W'(1)], PHASE_ACT, T_RRD_L);
+    cas_other_bg = cmd.cas.valid && (cmd.cas.write ? !gap(bg_wr_age[0][other_bg], PHASE_CAS, T_CCD_L
+                                     ) : !gap(bg_rd_age[0][other_bg], PHASE_CAS, T_CCD_L));
     rd_after_wr_other_bg = cmd.cas.valid && !cmd.cas.write &&
         !gap(bg_wr_age[0][other_bg], PHASE_CAS, WL_BURST + T_WTR_L);
-    cas_other_rank       = 1'b0;
+    cas_other_rank = 1'b0;
     for (int r = 0; r < RANKS; r++) begin
       if (cmd.cas.valid && (RANK_W'(r) != cmd.cas.rank)) begin
         cas_other_rank = !gap(rank_rd_age[r], PHASE_CAS, T_RTW + T_RTRS + 4) ||
