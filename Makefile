@@ -13,7 +13,7 @@ VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
 
-.PHONY: all lint elab test mutants mutants-ci formal formal-prove model regs-check synth clean
+.PHONY: all lint elab test coverage coverage-report mutants mutants-ci formal formal-prove model regs-check synth clean
 
 all: lint elab test
 
@@ -75,7 +75,25 @@ elab:
 # The top-level testbench is built once; a failed build fails every top test
 test:
 	-$(MAKE) -s -f dv/tb.mk tb TB_JOBS=$(JOBS)
-	python3 dv/run_tests.py --jobs $(JOBS)
+	python3 dv/run_tests.py --jobs $(JOBS) $(if $(filter 1,$(COVERAGE)),--coverage)
+
+# ----------------------------------------------------------------------------
+# Coverage: the tests built with coverage, merged and reported per unit
+# ----------------------------------------------------------------------------
+COV_DIR     := $(BUILD)/cov
+
+coverage:
+	$(MAKE) test COVERAGE=1
+	$(MAKE) coverage-report
+
+coverage-report:
+	@mkdir -p $(COV_DIR)
+	@rm -f $(COV_DIR)/merged.dat
+	verilator_coverage --write $(COV_DIR)/merged.dat $$(find $(COV_DIR)/dat -name '*.dat' | sort)
+	@rm -rf $(COV_DIR)/annotated
+	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat
+	python3 dv/cov/cov_report.py --holes $(COV_DIR)/merged.dat > $(COV_DIR)/report.txt; \
+	 status=$$?; sed '/^Missed lines/,/^$$/d' $(COV_DIR)/report.txt; exit $$status
 
 # ----------------------------------------------------------------------------
 # Mutants: deliberate test bugs applied to copies under build/mutants

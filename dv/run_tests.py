@@ -4,7 +4,9 @@
 # ============================================================================
 import argparse
 import concurrent.futures
+import os
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -14,6 +16,7 @@ ROOT = Path(__file__).resolve().parent.parent
 TEST_LISTS = [ROOT / "dv" / "tests.list", ROOT / "dv" / "tests" / "top.list"]
 KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
 LOG_DIR = ROOT / "build" / "logs"
+COV_DAT_DIR = ROOT / "build" / "cov" / "dat"
 PASS_MARK = re.compile(r"^TEST PASSED\b", re.MULTILINE)
 FAIL_MARK = re.compile(r"^(TEST FAILED|%Error|%Fatal)", re.MULTILINE)
 
@@ -42,12 +45,16 @@ def known_failures():
                           KNOWN_ISSUES.read_text(), re.MULTILINE))
 
 
-def run_one(test):
+def run_one(test, coverage=False):
     group, name, timeout, command = test
     log = LOG_DIR / f"{name}.log"
+    # Coverage data of a run goes under build/cov/dat/<name>
+    env = dict(os.environ, COVERAGE="1" if coverage else "0", COV_NAME=name)
+    if coverage:
+        shutil.rmtree(COV_DAT_DIR / name, ignore_errors=True)
     start = time.monotonic()
     try:
-        result = subprocess.run(command, shell=True, cwd=ROOT, timeout=timeout,
+        result = subprocess.run(command, shell=True, cwd=ROOT, timeout=timeout, env=env,
                                 stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                 text=True, errors="replace")
         output, code = result.stdout, result.returncode
@@ -68,6 +75,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--group", action="append", help="run only these groups")
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with coverage and write each run's data")
     parser.add_argument("names", nargs="*", help="run only these tests")
     args = parser.parse_args()
 
@@ -86,7 +95,8 @@ def main():
     passed = failed = known_failed = 0
     unexpected = []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for name, group, verdict, reason, seconds in pool.map(run_one, order):
+        runs = pool.map(lambda test: run_one(test, args.coverage), order)
+        for name, group, verdict, reason, seconds in runs:
             tag = verdict
             if verdict == "PASS":
                 passed += 1

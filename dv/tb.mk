@@ -1,7 +1,9 @@
 # ============================================================================
 # tb.mk : top-level testbench build and runs with Verilator
 # ============================================================================
-TB_DIR        ?= build/tb
+include $(dir $(lastword $(MAKEFILE_LIST)))cov/cov.mk
+
+TB_DIR        ?= build/tb$(COV_SUFFIX)
 TB_RTL_F      ?= rtl/tdmc_top.f
 TB_WAIVERS    ?= $(wildcard rtl/lint_waivers.vlt)
 TB_CHK_F      ?= $(wildcard rtl/tdmc_chk.f)
@@ -24,11 +26,13 @@ TB_SRCS       := dv/bfm/tdmc_axi_if.sv \
                  dv/tb/tdmc_tb_pkg.sv
 TB_TOP_SRCS   := dv/bfm/tdmc_axi_checker.sv \
                  dv/tb/tdmc_tb_top.sv
+# Test plan cover points, bound into tdmc_top in the coverage build only
+TB_COV_SRCS   := $(if $(COV_SUFFIX),dv/cov/tdmc_cov.sv dv/cov/tdmc_cov_refresh.sv dv/cov/tdmc_cov_bind.sv)
 TB_TESTS      := $(sort $(wildcard $(TB_TEST_DIR)/tdmc_test_*.sv))
 TB_TEST_NAMES := $(patsubst $(TB_TEST_DIR)/tdmc_test_%.sv,%,$(TB_TESTS))
 TB_DEPS       := $(wildcard $(TB_RTL_F) $(TB_CHK_F) $(TB_REF_F) $(TB_WAIVERS) dv/models/*.sv \
                    dv/bfm/*.sv dv/tb/*.sv $(shell cat $(TB_RTL_F) $(TB_CHK_F) $(TB_REF_F) 2>/dev/null)) \
-                 $(TB_TESTS)
+                 $(TB_TESTS) $(TB_COV_SRCS) dv/cov/cov.mk
 
 # C++ build of the model
 # Verilator groups its output into one file per build job, and a few groups of
@@ -42,8 +46,9 @@ TB_CXX_OPT    ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 TB_VFLAGS     := --binary --timing --assert -j $(TB_JOBS) --timescale 1ns/1ps \
                  --x-assign unique --x-initial unique \
                  $(TB_SPLIT) -MAKEFLAGS "$(TB_CXX_OPT)" \
-                 -Idv/models -Idv/bfm -Idv/tb -I$(TB_TEST_DIR) -I$(TB_DIR)
-TB_RUNFLAGS   := +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
+                 -Idv/models -Idv/bfm -Idv/tb -I$(TB_TEST_DIR) -I$(TB_DIR) $(COV_VFLAGS)
+TB_RUNFLAGS   := +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+                 $(call cov_file,$(TEST)_$(SEED))
 
 .PHONY: tb sim model-selftest tb-lint tb-clean
 
@@ -81,13 +86,14 @@ $(TB_DIR)/obj/tdmc_tb: $(TB_DEPS) $(TB_DIR)/tdmc_test_list_pkg.sv dv/tb.mk
 	@mkdir -p $(TB_DIR)
 	$(TB_VERILATOR) $(TB_VFLAGS) $(TB_WAIVERS) -f $(TB_RTL_F) $(if $(TB_CHK_F),-f $(TB_CHK_F)) \
 	    $(TB_MODEL_SRCS) $(TB_SRCS) $(if $(TB_REF_F),-f $(TB_REF_F)) \
-	    $(TB_DIR)/tdmc_test_list_pkg.sv $(TB_TOP_SRCS) \
+	    $(TB_DIR)/tdmc_test_list_pkg.sv $(TB_TOP_SRCS) $(TB_COV_SRCS) \
 	    --top-module tdmc_tb_top -Mdir $(TB_DIR)/obj -o tdmc_tb
 
 # A run passes only when the simulator exits cleanly and the testbench
 # printed its pass line
 sim: tb
 	@rm -f $(TB_DIR)/$(TEST)_$(SEED).log
+	@$(call cov_prepare,$(TEST)_$(SEED))
 	@$(TB_DIR)/obj/tdmc_tb +TEST=$(TEST) $(TB_RUNFLAGS) $(TB_PLUSARGS) \
 	    > $(TB_DIR)/$(TEST)_$(SEED).log 2>&1; status=$$?; \
 	 tail -n 20 $(TB_DIR)/$(TEST)_$(SEED).log; \
@@ -104,7 +110,9 @@ $(TB_DIR)/selftest/tdmc_model_selftest: $(TB_MODEL_SRCS) $(wildcard dv/models/*.
 	    --top-module tdmc_model_selftest -Mdir $(TB_DIR)/selftest -o tdmc_model_selftest
 
 model-selftest: $(TB_DIR)/selftest/tdmc_model_selftest
-	@$(TB_DIR)/selftest/tdmc_model_selftest > $(TB_DIR)/selftest/selftest.log 2>&1; status=$$?; \
+	@$(call cov_prepare,model_selftest)
+	@$(TB_DIR)/selftest/tdmc_model_selftest $(call cov_file,model_selftest) \
+	    > $(TB_DIR)/selftest/selftest.log 2>&1; status=$$?; \
 	 tail -n 5 $(TB_DIR)/selftest/selftest.log; \
 	 if [ $$status -ne 0 ] || ! grep -q "^TEST PASSED: model_selftest" $(TB_DIR)/selftest/selftest.log; then \
 	   echo "model-selftest: FAILED (log $(TB_DIR)/selftest/selftest.log)"; exit 1; fi

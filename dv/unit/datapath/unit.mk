@@ -2,7 +2,8 @@
 # unit.mk : write path and read path unit testbench
 # ============================================================================
 ROOT      ?= .
-BUILD_DIR ?= $(ROOT)/build/datapath
+include $(dir $(lastword $(MAKEFILE_LIST)))../../cov/cov.mk
+BUILD_DIR ?= $(ROOT)/build/datapath$(COV_SUFFIX)
 SEED      ?= 1
 # Cycle watchdog, twice the longest passing run (9,500 clk cycles)
 WATCHDOG  ?= 20000
@@ -17,7 +18,7 @@ VERILATOR_FLAGS := --binary --timing --assert -j 2 --build-jobs 2 \
                    --x-assign unique --x-initial unique \
                    --timescale 1ns/1ps --top-module tdmc_datapath_tb \
                    dv/unit/tdmc_unit_watchdog.sv +define+TDMC_WATCHDOG_TB=tdmc_datapath_tb \
-                   +define+TDMC_WATCHDOG_CYCLES=$(WATCHDOG)
+                   +define+TDMC_WATCHDOG_CYCLES=$(WATCHDOG) $(COV_VFLAGS)
 
 .PHONY: run build formal formal-sim clean
 
@@ -33,7 +34,9 @@ $(SIM_DIR)/Vtdmc_datapath_tb: $(UNIT_DIR)/files.f $(shell sed 's|^|$(ROOT)/|' $(
 	cd $(ROOT) && verilator $(VERILATOR_FLAGS) -Mdir $(abspath $(SIM_DIR)) -f $(UNIT_DIR)/files.f
 
 run: build
-	$(SIM_DIR)/Vtdmc_datapath_tb +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
+	@$(call cov_prepare,seed$(SEED))
+	$(SIM_DIR)/Vtdmc_datapath_tb +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	    $(call cov_file,seed$(SEED))
 
 # Encode and decode proofs, one task per coding mode
 formal:

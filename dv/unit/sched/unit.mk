@@ -3,7 +3,8 @@
 # ============================================================================
 # Run from the repository root: make -f dv/unit/sched/unit.mk run
 
-SCHED_BUILD ?= build/sched
+include $(dir $(lastword $(MAKEFILE_LIST)))../../cov/cov.mk
+SCHED_BUILD ?= build/sched$(COV_SUFFIX)
 SCHED_FILES := dv/unit/sched/files.f
 SCHED_SEEDS ?= 1 2
 # Cycle watchdog, twice the longest passing run (the proof size at 52,000)
@@ -14,9 +15,9 @@ SCHED_VFLAGS := --binary --timing --assert -j 2 --x-assign fast --x-initial uniq
                 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" --top-module tdmc_sched_tb \
                 -Wno-fatal -Wno-lint -Wno-style \
                 dv/unit/tdmc_unit_watchdog.sv +define+TDMC_WATCHDOG_TB=tdmc_sched_tb \
-                +define+TDMC_WATCHDOG_CYCLES=$(SCHED_WATCHDOG)
+                +define+TDMC_WATCHDOG_CYCLES=$(SCHED_WATCHDOG) $(COV_VFLAGS)
 
-SCHED_SRCS := $(shell grep -v '^//' $(SCHED_FILES)) dv/unit/sched/unit.mk dv/unit/tdmc_unit_watchdog.sv
+SCHED_SRCS := $(shell grep -v '^//' $(SCHED_FILES)) dv/unit/sched/unit.mk dv/unit/tdmc_unit_watchdog.sv dv/cov/cov.mk
 
 .PHONY: run run-full build clean
 
@@ -32,11 +33,14 @@ $(SCHED_BUILD)/proof/sim: $(SCHED_FILES) $(SCHED_SRCS)
 # Every run must print PASS. Random initial state comes from the seed.
 run: build
 	@set -e; for s in $(SCHED_SEEDS); do \
-	  $(SCHED_BUILD)/full/sim +seed=$$s +verilator+rand+reset+2 +verilator+seed+$$s \
+	  $(call cov_prepare,full$$s); \
+	  $(SCHED_BUILD)/full/sim +seed=$$s +verilator+rand+reset+2 +verilator+seed+$$s $(call cov_file,full$$s) \
 	      > $(SCHED_BUILD)/full_$$s.log 2>&1 || true; \
 	  grep -E '^\[tb\] (PASS|FAIL)|Error' $(SCHED_BUILD)/full_$$s.log | head -5; \
 	  grep -q '^\[tb\] PASS' $(SCHED_BUILD)/full_$$s.log; \
+	  $(call cov_prepare,proof$$s); \
 	  $(SCHED_BUILD)/proof/sim +seed=$$s +short +verilator+rand+reset+2 +verilator+seed+$$s \
+	      $(call cov_file,proof$$s) \
 	      > $(SCHED_BUILD)/proof_$$s.log 2>&1 || true; \
 	  grep -E '^\[tb\] (PASS|FAIL)|Error' $(SCHED_BUILD)/proof_$$s.log | head -5; \
 	  grep -q '^\[tb\] PASS' $(SCHED_BUILD)/proof_$$s.log; \
@@ -45,7 +49,8 @@ run: build
 # Product size alone, the test that the scheduler's mutant rows name
 run-full: $(SCHED_BUILD)/full/sim
 	@set -e; for s in $(SCHED_SEEDS); do \
-	  $(SCHED_BUILD)/full/sim +seed=$$s +verilator+rand+reset+2 +verilator+seed+$$s \
+	  $(call cov_prepare,full$$s); \
+	  $(SCHED_BUILD)/full/sim +seed=$$s +verilator+rand+reset+2 +verilator+seed+$$s $(call cov_file,full$$s) \
 	      > $(SCHED_BUILD)/full_$$s.log 2>&1 || true; \
 	  grep -E '^\[tb\] (PASS|FAIL)|Error' $(SCHED_BUILD)/full_$$s.log | head -5; \
 	  grep -q '^\[tb\] PASS' $(SCHED_BUILD)/full_$$s.log; \
