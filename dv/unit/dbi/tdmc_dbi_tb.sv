@@ -416,6 +416,14 @@ module tdmc_dbi_tb;
     base_cl  <= 6'd40;
     set_prog(1'b0, 1'b1);
     expect_switch("CL without a code", 1'b0, 1'b1, 2);
+
+    // Every CL of the MR0 code table, each through one switch
+    for (int cl = 9; cl <= 32; cl++) begin
+      automatic bit wr = (cl % 2 == 1);
+      base_cl <= 6'(cl);
+      set_prog(wr, 1'b1);
+      expect_switch($sformatf("CL %0d", cl), wr, 1'b1, 2);
+    end
     base_cl <= 6'd22;
 
     // A new initialization abandons the switch, a core reset clears it
