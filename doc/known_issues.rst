@@ -73,6 +73,14 @@ measured it.
        under the flood, 167 and 247 for a read of a line just written on rank
        0, ``test_perf_latency``. ``test_zq_top_class`` misses it in the short
        timing set, see above.
+   * - Coverage: 90% of lines and branches, every cover point
+     - Lines 99.9% and branches 99.4% are met, ``make coverage``. Missed bins:
+       ZQCS on either rank and the PHY update and controller update handshakes
+       with a command pending, whose tests (``test_zq_top_class``,
+       ``test_phy_handshakes``) fail and stop before Verilator writes their
+       data, the init handshake with a command pending, and a refresh
+       postponed up to POSTPONE_MAX. Without ``test_coding_dbi`` every mode and
+       polarity is also missed under some DBI pairs.
 
 Features not built or limited
 =============================

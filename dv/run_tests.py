@@ -17,6 +17,8 @@ TEST_LISTS = [ROOT / "dv" / "tests.list", ROOT / "dv" / "tests" / "top.list"]
 KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
 LOG_DIR = ROOT / "build" / "logs"
 COV_DAT_DIR = ROOT / "build" / "cov" / "dat"
+# Coverage counters slow both the C++ build and the run
+COVERAGE_TIMEOUT_SCALE = 3
 PASS_MARK = re.compile(r"^TEST PASSED\b", re.MULTILINE)
 FAIL_MARK = re.compile(r"^(TEST FAILED|%Error|%Fatal)", re.MULTILINE)
 
@@ -52,6 +54,7 @@ def run_one(test, coverage=False):
     env = dict(os.environ, COVERAGE="1" if coverage else "0", COV_NAME=name)
     if coverage:
         shutil.rmtree(COV_DAT_DIR / name, ignore_errors=True)
+        timeout *= COVERAGE_TIMEOUT_SCALE
     start = time.monotonic()
     try:
         result = subprocess.run(command, shell=True, cwd=ROOT, timeout=timeout, env=env,

@@ -45,12 +45,13 @@ def read_tests():
 
 
 def read_exclusions(problems):
-    # kind | target | pattern or arm | reason
+    # kind | target | match | reason, fields separated by " | " so that a
+    # regular expression can hold a bare |
     rules = []
     for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
-        fields = [field.strip() for field in line.split("|")]
+        fields = [field.strip() for field in line.split(" | ")]
         if len(fields) != 4 or not fields[3] or fields[0] not in ("code", "bin", "test"):
             fail(problems, f"exclusions.txt line {number}: not kind | target | match | reason")
             continue
@@ -135,13 +136,13 @@ def source_lines(path, cache={}):
 def excluded_point(point, lines, rules):
     # A code rule names a file, a regular expression met on one of the lines
     # the point counts, and optionally the arm (if, else, case)
-    source, _, _, arm, kind = point
+    source, _, _, arm, _ = point
     text = source_lines(source)
     for rule in rules:
         if rule["kind"] != "code" or rule["target"] != source:
             continue
         pattern, _, want = rule["match"].partition(" @")
-        if want and want != (arm if kind == "line" else f"implicit {arm}"):
+        if want and want != arm:
             continue
         if any(0 < line <= len(text) and re.search(pattern, text[line - 1]) for line in lines):
             rule["used"] += 1
@@ -198,7 +199,7 @@ def main():
             entry["arms"][1] += 1
             entry["arms"][0] += count > 0
         if count == 0:
-            holes.append(f"{source}:{line} {arm if kind == 'line' else 'implicit ' + arm}")
+            holes.append(f"{source}:{line} {arm}")
 
     print("Line and branch coverage of rtl/ (bound checkers and macro model out)")
     print(f"{'unit':24s} {'lines':>13s} {'%':>6s} {'branches':>13s} {'%':>6s} {'excl':>5s}")

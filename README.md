@@ -64,17 +64,19 @@ flow for ASAP7, Python 3 and ccache.
 | `make lint` | Verilator `-Wall` and slang on the default, ASAP7-macro and proof builds |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | `make test` | Every unit testbench and top-level test in `dv/tests.list` and `dv/tests/top.list` |
+| `make coverage` | `make test COVERAGE=1`, then line, branch and cover point figures per unit against 90% (`make coverage-report` alone reports existing data) |
 | `make mutants-ci` | The deliberate test bugs of `dv/mutants/mutants.csv` for the units named in its header |
 | `make formal` | Coding proof, scheduler timing proof to depth 32, and the same rules as SVA in simulation |
 | `make model` | Murphi ordering models (rumur) |
 | `make synth` | OpenROAD flow synthesis of `tdmc_top` (or `SYNTH_TOP=<unit>`) and slow-corner timing |
 | `make residual` | Residual error rates per coding mode, polarity and data set |
 
-CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test` and
-`make mutants-ci`. `make formal`, `make formal-prove`, `make model`,
-`make synth` and `make residual` run outside CI. `make test` ends with a line
-`N passed, M failed`, where M counts unexpected failures. Failing tests listed
-in `doc/known_issues.rst` are counted on the line above it.
+CI runs `.ci/run`, which calls `make lint`, `make elab`,
+`make test COVERAGE=1`, `make coverage-report` and `make mutants-ci`.
+`make formal`, `make formal-prove`, `make model`, `make synth` and
+`make residual` run outside CI. `make test` ends with a line `N passed,
+M failed`, where M counts unexpected failures. Failing tests listed in
+`doc/known_issues.rst` are counted on the line above it.
 
 ## Measured results
 
@@ -93,6 +95,11 @@ refresh running. The requirement's target is given beside each.
 
 The streaming and share targets are missed. `doc/known_issues.rst` lists them
 with every other failing test and every limit.
+
+`make coverage` measured 99.9% of the design's lines and 99.4% of its branch
+arms against the 90% target, with 21 of the 150 cover point bins missed.
+`dv/README.rst` defines the figures and `doc/known_issues.rst` lists the
+missed bins.
 
 The CAS slots lost in the measurement windows, by cause, are listed below as a
 share of all slots. The causes are derived in the testbench from the DRAM
