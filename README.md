@@ -96,7 +96,7 @@ refresh running. The requirement's target is given beside each.
 The streaming and share targets are missed. `doc/known_issues.rst` lists them
 with every other failing test and every limit.
 
-`make coverage` measured 99.9% of the design's lines and 99.4% of its branch
+`make coverage-report` measured 99.9% of the design's lines and 99.4% of its branch
 arms against the 90% target, with 21 of the 150 cover point bins missed.
 `dv/README.rst` defines the figures and `doc/known_issues.rst` lists the
 missed bins.
