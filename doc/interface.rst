@@ -485,6 +485,17 @@ its region is a detected error (contradiction). In a true-cell region that is
 DBI_n 1 with more than four ones on the bus. A stored byte with exactly four
 ones legitimately returns DBI_n 1. In an anti-cell region it is DBI_n 0.
 
+The cells hold S whatever the write DBI setting. A line whose cells still hold
+what was written therefore reads back the same data, clean, under either read
+DBI setting, whichever write DBI setting it was written under. Cells that hold
+no coded line, such as a line never written since power-up, have no defined
+data or status, and in per-byte inversion their status can depend on the read
+DBI setting. An anti-cell line of zeros, for example, reads as clean
+zeros with read DBI off and as contradicted with read DBI on. A partial write
+rewrites the whole line. Its bytes without a strobe take the data the merge
+read decoded under the read DBI setting of that read and are coded afresh, so
+the line then reads clean under either setting.
+
 Hsiao code
 ----------
 

@@ -41,13 +41,6 @@ failure and does not fail CI. The reason given is what the failing run showed.
        DFI command in cycle 39356 during a controller update). Every PHY
        master request before that point, of each type and state_sel, was
        granted within its bound with no refresh deadline missed.
-   * - ``test_coding_dbi``
-     - 27 scoreboard mismatches (seed 46), all on lines of the per-byte
-       inversion region with anti-cell polarity. The reference model expects
-       SLVERR, for reads and for the merge of partial writes, where the
-       controller answers OKAY. Which of the two is wrong is not yet analysed.
-       The DBI switch test notes that an unwritten anti-cell line of this mode
-       reads as contradicted only while read DBI is on.
    * - ``test_zq_top_class``
      - The worst top-class read is 104 cycles against a bound of 88 in the
        short timing set (seed 44). ZQCS is issued within its limit, but a
@@ -87,8 +80,9 @@ measured it.
        ``test_phy_handshakes``) fail and stop before Verilator writes their
        data, the init handshake with a command pending, and a refresh
        postponed up to POSTPONE_MAX. Fourteen combinations of coding mode,
-       polarity and DBI pair are missed because ``test_coding_dbi``, which
-       runs traffic in every mode and polarity under each DBI pair, fails.
+       polarity and DBI pair were missed because ``test_coding_dbi``, which
+       runs traffic in every mode and polarity under each DBI pair, failed at
+       the time. It now passes, and ``make coverage`` has not been run since.
 
 Features not built or limited
 =============================

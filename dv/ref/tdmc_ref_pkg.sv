@@ -364,8 +364,22 @@ package tdmc_ref_pkg;
         else if (recs[i].partial() && seen == SLVERR && !merge_good[i]) performed = 0;
         else if (recs[i].partial() && seen == SLVERR && merge_bad[i]) performed = -1;
         recs[i].performed = performed;
+        if (performed == 1 && recs[i].partial()) recode_base(lines[recs[i].line]);
       end
       prune(recs);
+    endfunction
+
+    // A performed merge rewrites the whole line, so the bytes it took from the
+    // base are coded afresh. Recode a clean base, because an unwritten
+    // anti-cell line in per-byte inversion reads clean with read DBI off and
+    // contradicted with it on.
+    function void recode_base(tdmc_ref_line entry);
+      line_result_t base = base_read(entry);
+      int           index, mode;
+      bit           anti;
+      if (base.status != ST_OK) return;
+      cfg.region_of(entry.line, index, anti, mode);
+      entry.base_stored = encode_line(mode, anti, base.data);
     endfunction
 
     // ========================================================================
