@@ -95,6 +95,16 @@ measured it.
        against a forced refresh, 187 against 202 (8 Gb) and 282 against 282
        (16 Gb), ``test_refresh_row_conflict``. ``test_zq_top_class`` misses
        it in the short timing set, see above.
+   * - Coverage: 90% of lines and branches, every cover point
+     - Lines 99.9% and branches 99.4% are met, ``make coverage``. Missed bins:
+       ZQCS on either rank and the PHY update and controller update handshakes
+       with a command pending, whose tests (``test_zq_top_class``,
+       ``test_phy_handshakes``) fail and stop before Verilator writes their
+       data, the init handshake with a command pending, and a refresh
+       postponed up to POSTPONE_MAX. Fourteen combinations of coding mode,
+       polarity and DBI pair were missed because ``test_coding_dbi``, which
+       runs traffic in every mode and polarity under each DBI pair, failed at
+       the time. It now passes, and ``make coverage`` has not been run since.
 
 Features not built or limited
 =============================
