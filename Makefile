@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, elaboration, tests, models and synthesis
+# Makefile : lint, elaboration, tests, models, synthesis and layout
 # ============================================================================
 SHELL       := /bin/bash
 BUILD       := build
@@ -13,7 +13,7 @@ VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
 
-.PHONY: all lint elab test mutants mutants-ci formal formal-prove model regs-check synth clean
+.PHONY: all lint elab test mutants mutants-ci formal formal-prove model regs-check synth pnr clean
 
 all: lint elab test
 
@@ -26,10 +26,10 @@ PROOF_PARAMS := -GENTRIES=8 -GRANKS=1 -GBANKS=2
 
 LINT_JOBS   ?= $(JOBS)
 LINT_RUNS   := lint-verilator-default lint-verilator-asap7 lint-verilator-proof \
-               lint-slang-default lint-slang-asap7 lint-slang-proof lint-slang-chk
+               lint-slang-default lint-slang-asap7 lint-slang-proof lint-slang-chk lint-pnr
 .PHONY: $(LINT_RUNS)
 
-# The seven runs are independent, so they run side by side with their output
+# The eight runs are independent, so they run side by side with their output
 # kept whole per run
 lint: regs-check
 	@$(MAKE) --no-print-directory -k -j $(LINT_JOBS) --output-sync=target $(LINT_RUNS)
@@ -57,6 +57,20 @@ lint-slang-proof:
 
 lint-slang-chk:
 	$(SLANG) -Werror -f $(RTL_F) -f $(CHK_F) --top $(TOP)
+
+# Layout wrappers, each as its own top in the macro build
+PNR_F       := rtl/tdmc_pnr.f
+PNR_TOPS    := $(basename $(notdir $(shell cat $(PNR_F))))
+
+lint-pnr:
+	@for top in $(PNR_TOPS); do \
+	  echo "lint-pnr: $$top"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt rtl/tdmc_pnr_waivers.vlt \
+	      +define+TDMC_ASAP7_MACROS -f $(RTL_F) -f $(PNR_F) $(MACRO_MODELS) \
+	      --top-module $$top || exit 1; \
+	  $(SLANG) -q -Werror -D TDMC_ASAP7_MACROS -f $(RTL_F) -f $(PNR_F) $(MACRO_MODELS) \
+	      --top $$top || exit 1; \
+	done
 
 regs-check:
 	python3 sw/gen_tdmc_regs.py --check
@@ -129,6 +143,56 @@ synth:
 	$(SYNTH_FLOW) synth
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=1_3_sta
 	python3 syn/synth_report.py $(SYNTH_WORK) $(SYNTH_TOP)
+
+# ----------------------------------------------------------------------------
+# Layout, unit by unit, at the slow and fast corners (outside CI)
+# ----------------------------------------------------------------------------
+# Each run lays out one flat-port wrapper from rtl/tdmc_pnr.f with the same
+# config and SDC. RUN names one run or a list, and runs go one after another.
+PNR_RUNS    := timing rpath profiler regs wpath port admit maint sched
+RUN         ?= $(PNR_RUNS)
+PNR_CORES   ?= 3
+PNR_WORK     = $(abspath $(BUILD)/pnr/$*)
+
+PNR_TOP_timing   := tdmc_pnr_timing
+PNR_TOP_rpath    := tdmc_pnr_rpath
+PNR_TOP_profiler := tdmc_pnr_profiler
+PNR_TOP_regs     := tdmc_pnr_regs
+PNR_TOP_wpath    := tdmc_pnr_wpath
+PNR_TOP_port     := tdmc_pnr_port
+PNR_TOP_admit    := tdmc_pnr_admit
+PNR_TOP_sched    := tdmc_pnr_sched
+PNR_TOP_maint    := tdmc_pnr_maint
+
+# The scheduler is taken at a third of its entries
+PNR_PARAMS_sched := ENTRIES 16
+
+# The die must also hold the wrapper pins (about 41 a micron of edge), so
+# units with wide line interfaces get a lower utilization than the config's
+PNR_UTIL_profiler := 35
+PNR_UTIL_regs     := 25
+PNR_UTIL_wpath    := 4
+PNR_UTIL_admit    := 30
+PNR_UTIL_maint    := 25
+
+PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+               DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK) \
+               DESIGN_NAME=$(PNR_TOP_$*) NUM_CORES=$(PNR_CORES) \
+               $(if $(PNR_PARAMS_$*),VERILOG_TOP_PARAMS="$(PNR_PARAMS_$*)") \
+               $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*))
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@for run in $(RUN); do \
+	  $(MAKE) --no-print-directory pnr-$$run || exit 1; \
+	done
+	python3 syn/pnr_report.py $(addprefix $(abspath $(BUILD)/pnr)/,$(RUN))
+
+pnr-%:
+	@test -n "$(PNR_TOP_$*)" || { echo "pnr: no run $*"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	/usr/bin/time -v -o $(PNR_WORK)/time.txt $(PNR_FLOW) finish
+	$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) RUN_LOG_NAME_STEM=7_pnr_sta
 
 # ----------------------------------------------------------------------------
 # Residual error rates (outside CI)

@@ -4,14 +4,16 @@
 TDMC_ROOT              := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM         = asap7
-# A flat-port unit can be named instead, with the same sources and SDC
+# A flat-port unit or a layout wrapper from rtl/tdmc_pnr.f can be named
+# instead, with the same sources and SDC
 export DESIGN_NAME     ?= tdmc_top
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 # ----------------------------------------------------------------------------
 # Sources
 # ----------------------------------------------------------------------------
-export VERILOG_FILES    = $(addprefix $(TDMC_ROOT)/,$(shell grep -v '^\s*\#' $(TDMC_ROOT)/rtl/tdmc_top.f))
+export VERILOG_FILES    = $(addprefix $(TDMC_ROOT)/,$(shell grep -hv '^\s*\#' $(TDMC_ROOT)/rtl/tdmc_top.f \
+                                                              $(TDMC_ROOT)/rtl/tdmc_pnr.f))
 export VERILOG_DEFINES  = -D TDMC_ASAP7_MACROS
 export SDC_FILE         = $(TDMC_ROOT)/syn/constraints.sdc
 

@@ -25,7 +25,13 @@ if {[llength $pclk_ports]} {
 # Port budget
 # ----------------------------------------------------------------------------
 # Logic outside the block may use 30% of the period before an input and
-# after an output. The minimum delays give 5% of the period for hold.
+# after an output. The minimum delays give 5% of the period for hold. The
+# same budgets apply to the ports of a layout wrapper (rtl/tdmc_pnr.f), which
+# are the unit ports of the top level.
+#
+# The resets are synchronous, so rst_n and presetn are timed as data inputs
+# with the same budget. The flow buffers them in layout, and syn/sta.tcl
+# leaves them out only before placement.
 set io_max       0.30
 set io_min       0.05
 
@@ -95,3 +101,14 @@ if {[llength $clk_ports] && [llength $pclk_ports]} {
   set_max_delay -ignore_clock_latency $clk_period -from [get_clocks pclk] -to [get_clocks clk]
   set_max_delay -ignore_clock_latency $clk_period -from [get_clocks clk]  -to [get_clocks pclk]
 }
+
+# ----------------------------------------------------------------------------
+# Endpoints without a check
+# ----------------------------------------------------------------------------
+# u_csr.u_bridge.core_in_reset loads from rst_n alone. It is timed as a reset
+# path in layout and has no check only in syn/sta.tcl, which leaves the reset
+# ports out.
+#
+# dfi_address[52] is RAS_n of the CAS phase, which is high when the phase is
+# idle and on every CAS. It is driven by a tie cell, so it has no path to
+# constrain.
