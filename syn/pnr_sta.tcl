@@ -62,8 +62,9 @@ puts $file "nets $nets routed $routed"
 # Worst slack per corner and capture clock
 # ----------------------------------------------------------------------------
 # The resets are synchronous, so their paths are ordinary setup and hold
-# checks here. Recovery and removal are reported as well, for any
+# checks here. Recovery and removal are counted with setup and hold, for any
 # asynchronous pin a cell may have.
+set sta_recovery_removal_checks_enabled 1
 foreach corner $corners {
   foreach clock [all_clocks] {
     set name [get_name $clock]
