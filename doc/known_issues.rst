@@ -122,8 +122,8 @@ requirements ask.
      - ``make synth`` times the netlist before placement, with ideal clocks
        and no wire load, and finds a worst slack of +253.3 ps. The path from
        the scheduler's registered CAS (+300.3 ps) drives a fanout of 231 that
-       placement will load. A unit with interface ports cannot be synthesized
-       alone, so ``make pnr`` does not exist yet.
+       placement will load. No ``make pnr`` run has finished routing, see
+       the layout row below.
    * - Review rows without a full top-level run
      - The 16 Gb runs of rows R10 and S5 are not written. In
        ``test_excl_at_admission`` every trial saw the read admitted before the
@@ -131,10 +131,16 @@ requirements ask.
        ``test_excl_replace`` cover that outcome). In
        ``test_same_line_storm`` the scrubber passes only the row-0 storm lines
        within a run.
-   * - Coverage and layout
-     - ``make coverage`` and ``make pnr`` are not yet targets. ``make
-       formal``, ``make model``, ``make synth`` and ``make residual`` run
+   * - Coverage
+     - ``make coverage`` is not yet a target. ``make formal``, ``make
+       model``, ``make synth``, ``make pnr`` and ``make residual`` run
        outside CI.
+   * - Layout
+     - No ``make pnr`` run has finished, so no unit is shown to route without
+       DRC violations or to meet 2,500 ps at the slow and fast corners. The
+       scheduler run is at 16 of 48 entries, and its cell count at that size
+       has not been measured. The ``sched``, ``admit`` and ``maint`` runs
+       take units that are being changed.
    * - Simulation speed
      - The top-level testbench is compiled at -O1 for a short build, which
        costs about 12% simulation time on the long performance tests. Unit

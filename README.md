@@ -61,18 +61,19 @@ flow for ASAP7, Python 3 and ccache.
 
 | Command | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the default, ASAP7-macro and proof builds |
+| `make lint` | Verilator `-Wall` and slang on the default, ASAP7-macro and proof builds and the layout wrappers |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | `make test` | Every unit testbench and top-level test in `dv/tests.list` and `dv/tests/top.list` |
 | `make mutants-ci` | The deliberate test bugs of `dv/mutants/mutants.csv` for the units named in its header |
 | `make formal` | Coding proof, scheduler timing proof to depth 32, and the same rules as SVA in simulation |
 | `make model` | Murphi ordering models (rumur) |
 | `make synth` | OpenROAD flow synthesis of `tdmc_top` (or `SYNTH_TOP=<unit>`) and slow-corner timing |
+| `make pnr` | OpenROAD flow layout unit by unit (or `RUN=<run>`), timed at the slow and fast corners |
 | `make residual` | Residual error rates per coding mode, polarity and data set |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test` and
 `make mutants-ci`. `make formal`, `make formal-prove`, `make model`,
-`make synth` and `make residual` run outside CI. `make test` ends with a line
+`make synth`, `make pnr` and `make residual` run outside CI. `make test` ends with a line
 `N passed, M failed`, where M counts unexpected failures. Failing tests listed
 in `doc/known_issues.rst` are counted on the line above it.
 
@@ -132,10 +133,48 @@ No path fails at the slow corner. The worst paths run from the read path's
 result into the port read buffer's sequencer (+253.3 ps) and from the
 scheduler's registered CAS into the entries' state (+300.3 ps, 39 cells).
 
-The design is far above 40,000 cells, so `make pnr` will take it unit by unit,
-each synthesized alone with `make synth SYNTH_TOP=<unit>` from the same config
-and SDC. Only units with flat ports can be a top, so units with interface ports
-go in through their flat-port submodules.
+The design is far above the 40,000 cells that one layout run can take on the
+build machines, so `make pnr` lays it out unit by unit (see Layout below).
+
+### Layout
+
+`make pnr` takes the design through the stock OpenROAD flow for ASAP7 one run
+at a time, from the same `syn/config.mk` and `syn/constraints.sdc`. The top of
+each run is a flat-port wrapper from `rtl/tdmc_pnr.f`, whose ports are the unit
+ports of `tdmc_top` with each interface split into its signals. Every wrapper
+port gets the SDC budget of 30% of the period (5% for hold), and the resets,
+which are synchronous, are timed as data once the flow has buffered them. After
+routing, `syn/pnr_sta.tcl` reads the extracted parasitics and reports the worst
+setup and hold slack of each clock at the slow (WC) and fast (BC) corners,
+routed nets and cell area. `syn/pnr_report.py` prints one line per run and
+fails on an unrouted net, a DRC violation, a negative slack, an unconstrained
+endpoint, or a report that is missing or does not parse. `make pnr RUN=<run>`
+takes one run or a list, and the runs go one after another.
+
+The runs are listed below with their results, slack in ps at `clk` (2,500 ps)
+and at `pclk` (10,000 ps, in `regs` only). Every figure is measured by
+`make pnr`. The port front end, four in `tdmc_top`, is laid out once, and the
+scheduler at 16 of its 48 entries. A die is sized by its cells or by its pins,
+whichever needs more, so the wide line interfaces of the write path set its
+utilization to 4%.
+
+| Run | Units | Size | Cells | Area um2 | WNS/WHS WC | WNS/WHS BC | DRC | Routed nets |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `timing` | `tdmc_timing` | full | not finished | | | | | |
+| `rpath` | `tdmc_rpath` | full | not finished | | | | | |
+| `profiler` | `tdmc_profiler` | full | not run | | | | | |
+| `regs` | `tdmc_csr`, `tdmc_errmgr`, `tdmc_scrub` | full | not run | | | | | |
+| `wpath` | `tdmc_wpath` | full | not run | | | | | |
+| `port` | `tdmc_port` | one of four | not run | | | | | |
+| `admit` | `tdmc_admit`, `tdmc_addr_map` | full | not run | | | | | |
+| `maint` | `tdmc_refresh`, `tdmc_init`, `tdmc_dfi` | full | not run | | | | | |
+| `sched` | `tdmc_sched` | 16 entries | not run | | | | | |
+
+No run has finished yet. The first two were still in global routing after
+90 minutes on a build machine shared with other jobs, and the others wait in
+turn, at most two at once and the port front end alone. The scheduler,
+admission, refresh, DFI and PHY-handshake units are being changed, so their runs
+come last, and their results will hold only for the RTL they were run on.
 
 ### Residual error rates
 
