@@ -170,9 +170,10 @@ utilization to 4%.
 | `maint` | `tdmc_refresh`, `tdmc_init`, `tdmc_dfi` | full | not run | | | | | |
 | `sched` | `tdmc_sched` | 16 entries | not run | | | | | |
 
-No run has finished yet. The first two were still in global routing after
-90 minutes on a build machine shared with other jobs, and the others wait in
-turn, at most two at once and the port front end alone. The scheduler,
+No run has finished yet. The timing engine and the read path were in detailed
+routing two hours after they started, on a build machine shared with other
+jobs, and the other runs wait in turn, at most two at once and the port front
+end alone. The scheduler,
 admission, refresh, DFI and PHY-handshake units are being changed, so their runs
 come last, and their results will hold only for the RTL they were run on.
 
