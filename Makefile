@@ -131,6 +131,61 @@ synth:
 	python3 syn/synth_report.py $(SYNTH_WORK) $(SYNTH_TOP)
 
 # ----------------------------------------------------------------------------
+# Gate level (outside CI)
+# ----------------------------------------------------------------------------
+# The netlist runs test_smoke in the top-level testbench, then the reset check
+# from X in Icarus. Both always run, and either failing, a missing netlist or
+# tool, or a time-out fails the target. The full-size netlist does not build
+# in the testbench within the time limit here, so the default is the netlist
+# at ENTRIES=16 from the same config, synthesized under build/gate.
+# GATE_ENTRIES= (empty) takes the full-size netlist of make synth instead.
+GATE_ENTRIES       ?= 16
+GATE_TEST          ?= smoke
+GATE_SEED          ?= 1
+GATE_BUILD_TIMEOUT ?= 3600
+GATE_SIM_TIMEOUT   ?= 3600
+
+ifeq ($(GATE_ENTRIES),)
+GATE_NETLIST       := $(SYNTH_WORK)/results/asap7/$(TOP)/base/1_2_yosys.v
+GATE_SIZE          := full size, 48 entries
+else
+GATE_WORK          := $(abspath $(BUILD)/gate/synth_e$(GATE_ENTRIES))
+GATE_NETLIST       := $(GATE_WORK)/results/asap7/$(TOP)/base/1_2_yosys.v
+GATE_SIZE          := reduced size, ENTRIES=$(GATE_ENTRIES) of 48
+endif
+
+GATE_TB             = $(MAKE) -s -f dv/tb.mk TB_GATE=1 TB_NETLIST=$(GATE_NETLIST) \
+                      TB_DIR=$(BUILD)/gate/tb_e$(or $(GATE_ENTRIES),48) TB_JOBS=3
+GATE_XCHECK         = $(MAKE) -s -f dv/gate/gate.mk GATE_NETLIST=$(GATE_NETLIST) \
+                      GATE_DIR=$(BUILD)/gate/x_e$(or $(GATE_ENTRIES),48)
+
+.PHONY: gate gate-synth
+
+# The flow keeps the reduced netlist up to date with the RTL
+gate-synth:
+	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
+	$(if $(GATE_ENTRIES),$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(GATE_WORK) DESIGN_NAME=$(TOP) \
+	    NUM_CORES=2 VERILOG_TOP_PARAMS="ENTRIES $(GATE_ENTRIES)" synth)
+
+gate: gate-synth
+	@test -s $(GATE_NETLIST) || { echo "gate: netlist $(GATE_NETLIST) missing"; exit 1; }
+	@for tool in $(VERILATOR) iverilog vvp timeout; do \
+	   command -v $$tool >/dev/null || { echo "gate: $$tool missing"; exit 1; }; done
+	@mkdir -p $(BUILD)/gate
+	@echo "gate: netlist $(GATE_NETLIST) at $(GATE_SIZE)"
+	@failed=0; \
+	 if timeout $(GATE_BUILD_TIMEOUT) $(GATE_TB) tb > $(BUILD)/gate/tb_build.log 2>&1; then \
+	   timeout $(GATE_SIM_TIMEOUT) $(GATE_TB) sim TEST=$(GATE_TEST) SEED=$(GATE_SEED) || failed=1; \
+	 else \
+	   tail -n 20 $(BUILD)/gate/tb_build.log; \
+	   echo "gate: testbench build FAILED or timed out (log $(BUILD)/gate/tb_build.log)"; failed=1; \
+	 fi; \
+	 timeout $(GATE_SIM_TIMEOUT) $(GATE_XCHECK) xcheck || failed=1; \
+	 if [ $$failed -ne 0 ]; then echo "gate: FAILED at $(GATE_SIZE)"; exit 1; fi; \
+	 echo "gate: test_$(GATE_TEST) and the reset check from X passed at $(GATE_SIZE)"
+
+# ----------------------------------------------------------------------------
 # Residual error rates (outside CI)
 # ----------------------------------------------------------------------------
 # One row per mode, cell polarity and data set, with no threshold. The run

@@ -13,6 +13,19 @@ TEST          ?= smoke
 SEED          ?= 1
 TB_PLUSARGS   ?=
 
+# TB_GATE=1 builds the synthesized netlist (TB_NETLIST) with the ASAP7 cell
+# and macro models in place of the RTL, and leaves the bound checkers out
+TB_GATE       ?= 0
+ifeq ($(TB_GATE),1)
+TB_NETLIST    ?= build/synth/results/asap7/tdmc_top/base/1_2_yosys.v
+TB_CELL_DIR   ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+TB_DIR        := build/gate/tb
+TB_RTL_F      := dv/gate/tdmc_gate.f
+TB_CHK_F      :=
+TB_WAIVERS    := dv/gate/tdmc_gate.vlt
+TB_GATE_SRCS  := $(TB_NETLIST) $(sort $(wildcard $(TB_CELL_DIR)/*RVT*.v)) $(TB_CELL_DIR)/empty.v
+endif
+
 # ----------------------------------------------------------------------------
 # Sources
 # ----------------------------------------------------------------------------
@@ -26,7 +39,7 @@ TB_TOP_SRCS   := dv/bfm/tdmc_axi_checker.sv \
                  dv/tb/tdmc_tb_top.sv
 TB_TESTS      := $(sort $(wildcard $(TB_TEST_DIR)/tdmc_test_*.sv))
 TB_TEST_NAMES := $(patsubst $(TB_TEST_DIR)/tdmc_test_%.sv,%,$(TB_TESTS))
-TB_DEPS       := $(wildcard $(TB_RTL_F) $(TB_CHK_F) $(TB_REF_F) $(TB_WAIVERS) dv/models/*.sv \
+TB_DEPS       := $(wildcard $(TB_RTL_F) $(TB_CHK_F) $(TB_REF_F) $(TB_WAIVERS) $(TB_GATE_SRCS) dv/models/*.sv \
                    dv/bfm/*.sv dv/tb/*.sv $(shell cat $(TB_RTL_F) $(TB_CHK_F) $(TB_REF_F) 2>/dev/null)) \
                  $(TB_TESTS)
 
@@ -80,7 +93,7 @@ tb: $(TB_DIR)/obj/tdmc_tb
 $(TB_DIR)/obj/tdmc_tb: $(TB_DEPS) $(TB_DIR)/tdmc_test_list_pkg.sv dv/tb.mk
 	@mkdir -p $(TB_DIR)
 	$(TB_VERILATOR) $(TB_VFLAGS) $(TB_WAIVERS) -f $(TB_RTL_F) $(if $(TB_CHK_F),-f $(TB_CHK_F)) \
-	    $(TB_MODEL_SRCS) $(TB_SRCS) $(if $(TB_REF_F),-f $(TB_REF_F)) \
+	    $(TB_GATE_SRCS) $(TB_MODEL_SRCS) $(TB_SRCS) $(if $(TB_REF_F),-f $(TB_REF_F)) \
 	    $(TB_DIR)/tdmc_test_list_pkg.sv $(TB_TOP_SRCS) \
 	    --top-module tdmc_tb_top -Mdir $(TB_DIR)/obj -o tdmc_tb
 
