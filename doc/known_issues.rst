@@ -135,6 +135,14 @@ requirements ask.
      - ``make coverage`` and ``make pnr`` are not yet targets. ``make
        formal``, ``make model``, ``make synth`` and ``make residual`` run
        outside CI.
+   * - Gate-level simulation
+     - ``make gate`` runs at ENTRIES=16, not 48, because the testbench build
+       with the netlist does not finish within the time limit. Its
+       ``test_smoke`` run has not completed. The reset check from X fails
+       when the core is reset while the APB side is still unreset and the APB
+       reset comes last: the DFI control outputs and the AXI readies stay X
+       in every one of the 400 checked cycles (27 unknown fields a cycle).
+       The cause has not been traced. The other two reset orders pass.
    * - Simulation speed
      - The top-level testbench is compiled at -O1 for a short build, which
        costs about 12% simulation time on the long performance tests. Unit

@@ -69,10 +69,11 @@ flow for ASAP7, Python 3 and ccache.
 | `make model` | Murphi ordering models (rumur) |
 | `make synth` | OpenROAD flow synthesis of `tdmc_top` (or `SYNTH_TOP=<unit>`) and slow-corner timing |
 | `make residual` | Residual error rates per coding mode, polarity and data set |
+| `make gate` | The synthesized netlist in `test_smoke` and in a reset check from X (Icarus) |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test` and
 `make mutants-ci`. `make formal`, `make formal-prove`, `make model`,
-`make synth` and `make residual` run outside CI. `make test` ends with a line
+`make synth`, `make gate` and `make residual` run outside CI. `make test` ends with a line
 `N passed, M failed`, where M counts unexpected failures. Failing tests listed
 in `doc/known_issues.rst` are counted on the line above it.
 
@@ -136,6 +137,43 @@ The design is far above 40,000 cells, so `make pnr` will take it unit by unit,
 each synthesized alone with `make synth SYNTH_TOP=<unit>` from the same config
 and SDC. Only units with flat ports can be a top, so units with interface ports
 go in through their flat-port submodules.
+
+### Gate-level simulation
+
+`make gate` simulates the synthesized netlist of `tdmc_top` with the ASAP7
+`*RVT*.v` and `empty.v` cell models. The port buffers' `fakeregfile_32x46`
+macros are simulated by `dv/macros/fakeregfile_32x46.sv`, which has the LEF
+pins, one write port and one read port. Two checks run on the same netlist.
+
+- The top-level testbench, built by `dv/tb.mk` with `TB_GATE=1`, runs
+  `test_smoke` with its reference model, rank model and AXI checks. The bound
+  checkers are left out, because they need the RTL hierarchy.
+- An Icarus Verilog testbench (`dv/gate/tdmc_gate_xcheck.sv`) starts with
+  every flop and macro word at X, holds the inputs quiet and applies the
+  resets for 16 cycles of their clocks. For 400 `clk` cycles after the last
+  release, every AXI valid and ready, `pready`, the DFI chip selects, ACT,
+  CKE, ODT, `dfi_reset_n`, the data enables and the PHY handshakes must be
+  known. Address, bank and bank group are checked in phases with a chip
+  select asserted. It runs once for each order of the resets.
+
+The full-size netlist (48 entries) was not simulated. At ENTRIES=16
+(460,175 cells) the Icarus build takes 3.6 minutes and 4.7 GB, and each run
+under 8 minutes and 1.7 GB. The Verilator build of the testbench with that
+netlist was still in Verilator's front end after 32 minutes at 4.7 GB on the
+shared machine. `make gate` therefore synthesizes the netlist at ENTRIES=16
+under `build/gate` and says so in its output. `make gate GATE_ENTRIES=` takes
+the full-size netlist of `make synth`.
+
+The results at ENTRIES=16 are listed below.
+
+| Check | Result | Command |
+| --- | --- | --- |
+| `test_smoke`, seed 1 | not run: the testbench build did not finish in time | `make gate` |
+| Reset from X, both resets together | passed | `make gate` |
+| Reset from X, core reset with the APB side out of reset | passed | `make gate` |
+| Reset from X, APB reset with the core out of reset | failed: DFI and AXI ready outputs stay X | `make gate` |
+
+`doc/known_issues.rst` lists the failures.
 
 ### Residual error rates
 
