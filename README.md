@@ -164,14 +164,15 @@ shared machine. `make gate` therefore synthesizes the netlist at ENTRIES=16
 under `build/gate` and says so in its output. `make gate GATE_ENTRIES=` takes
 the full-size netlist of `make synth`.
 
-The results at ENTRIES=16 are listed below.
+The results at ENTRIES=16 are listed below. Each was measured by the step of
+`make gate` named beside it, started alone.
 
 | Check | Result | Command |
 | --- | --- | --- |
-| `test_smoke`, seed 1 | not run: the testbench build did not finish in time | `make gate` |
-| Reset from X, both resets together | passed | `make gate` |
-| Reset from X, core reset with the APB side out of reset | passed | `make gate` |
-| Reset from X, APB reset with the core out of reset | failed: DFI and AXI ready outputs stay X | `make gate` |
+| `test_smoke`, seed 1 | failed: the testbench build had not finished | `make -f dv/tb.mk tb TB_GATE=1` |
+| Reset from X, both resets together | passed | `make -f dv/gate/gate.mk xcheck` |
+| Reset from X, core reset with the APB side out of reset | passed | `make -f dv/gate/gate.mk xcheck` |
+| Reset from X, APB reset with the core out of reset | failed: DFI outputs and AXI readies stay X | `make -f dv/gate/gate.mk xcheck` |
 
 `doc/known_issues.rst` lists the failures.
 
