@@ -142,7 +142,10 @@ requirements ask.
        when the core is reset while the APB side is still unreset and the APB
        reset comes last: the DFI control outputs and the AXI readies stay X
        in every one of the 400 checked cycles (27 unknown fields a cycle).
-       The cause has not been traced. The other two reset orders pass.
+       As soon as the core leaves reset, the bridge's access valid into the
+       register file (``acc_valid``) is X, driven by the unreset APB side,
+       and the registers take X through that unknown write. The APB reset
+       that follows does not undo it. The other two reset orders pass.
    * - Simulation speed
      - The top-level testbench is compiled at -O1 for a short build, which
        costs about 12% simulation time on the long performance tests. Unit
