@@ -135,10 +135,10 @@ synth:
 # ----------------------------------------------------------------------------
 # The netlist runs test_smoke in the top-level testbench, then the reset check
 # from X in Icarus. Both always run, and either failing, a missing netlist or
-# tool, or a time-out fails the target. The full-size netlist does not build
-# in the testbench within the time limit here, so the default is the netlist
-# at ENTRIES=16 from the same config, synthesized under build/gate.
-# GATE_ENTRIES= (empty) takes the full-size netlist of make synth instead.
+# tool, or a time-out fails the target. The testbench build ran past 40
+# minutes even at ENTRIES=16, so the full size was not tried and the default
+# is the netlist at ENTRIES=16 from the same config, synthesized under
+# build/gate. GATE_ENTRIES= (empty) takes the netlist of make synth instead.
 GATE_ENTRIES       ?= 16
 GATE_TEST          ?= smoke
 GATE_SEED          ?= 1
