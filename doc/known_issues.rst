@@ -138,15 +138,15 @@ requirements ask.
    * - Gate-level simulation
      - ``make gate`` runs at ENTRIES=16, not 48, and even there the Verilator
        build of the testbench with the netlist was stopped after 51 minutes
-       without finishing, so ``test_smoke`` has not run on any netlist. The
-       reset check from X fails when the core is reset while the APB side is
-       still unreset and the APB reset comes last: the DFI control outputs and
-       the AXI readies stay X in every one of the 400 checked cycles (27
-       unknown fields a cycle). As soon as the core leaves reset, the bridge's
-       access valid into the register file (``acc_valid``) is X, driven by the
-       unreset APB side, and the registers take X through that unknown write.
-       The APB reset that follows does not undo it. The other two reset orders
-       pass.
+       without finishing, so ``test_smoke`` has not run on any netlist. At both
+       sizes the reset check from X fails when the core is reset while the APB
+       side is still unreset and the APB reset comes last: the DFI control
+       outputs and the AXI readies stay X in every one of the 400 checked
+       cycles (27 unknown fields a cycle). As soon as the core leaves reset,
+       the bridge's access valid into the register file (``acc_valid``) is X,
+       driven by the unreset APB side, and the registers take X through that
+       unknown write. The APB reset that follows does not undo it. The other
+       two reset orders pass.
    * - Simulation speed
      - The top-level testbench is compiled at -O1 for a short build, which
        costs about 12% simulation time on the long performance tests. Unit

@@ -156,24 +156,24 @@ pins, one write port and one read port. Two checks run on the same netlist.
   known. Address, bank and bank group are checked in phases with a chip
   select asserted. It runs once for each order of the resets.
 
-The full-size netlist (48 entries) was not simulated. At ENTRIES=16 (about
-460,000 cell instances) the Icarus build takes 3.6 minutes and 4.7 GB, and
-each run under 8 minutes and 1.7 GB. The Verilator build of the testbench with
-that netlist was still in Verilator's front end, at 4.7 GB, when it was
-stopped after 51 minutes on the shared machine, past the 40-minute limit set
-for it. `make gate` therefore synthesizes the netlist at ENTRIES=16 under
+At ENTRIES=16 (about 460,000 cell instances) the Icarus build takes 3.6
+minutes and 4.7 GB, and each run under 8 minutes and 1.7 GB. The Verilator
+build of the testbench with that netlist was still in Verilator's front end,
+at 4.7 GB, when it was stopped after 51 minutes on the shared machine, past
+the 40-minute limit set for it. The full size was therefore not tried in the
+testbench, and `make gate` synthesizes the netlist at ENTRIES=16 under
 `build/gate` and says so in its output. `make gate GATE_ENTRIES=` takes the
-full-size netlist of `make synth`.
+full-size netlist of `make synth`, on which the reset check was also run.
 
-The results at ENTRIES=16 are listed below. Each was measured by the step of
-`make gate` named beside it, started alone.
+The results are listed below. Each was measured by the step of `make gate`
+named beside it, started alone.
 
-| Check | Result | Command |
-| --- | --- | --- |
-| `test_smoke`, seed 1 | failed: the testbench build was stopped at 51 minutes | `make -f dv/tb.mk tb TB_GATE=1` |
-| Reset from X, both resets together | passed | `make -f dv/gate/gate.mk xcheck` |
-| Reset from X, core reset with the APB side out of reset | passed | `make -f dv/gate/gate.mk xcheck` |
-| Reset from X, APB reset with the core out of reset | failed: DFI outputs and AXI readies stay X | `make -f dv/gate/gate.mk xcheck` |
+| Check | ENTRIES=16 | Full size | Command |
+| --- | --- | --- | --- |
+| `test_smoke`, seed 1 | failed: build stopped at 51 minutes | not run | `make -f dv/tb.mk tb TB_GATE=1` |
+| Reset from X, both resets together | passed | passed | `make -f dv/gate/gate.mk xcheck` |
+| Reset from X, core reset with the APB side out of reset | passed | passed | `make -f dv/gate/gate.mk xcheck` |
+| Reset from X, APB reset with the core out of reset | failed | failed | `make -f dv/gate/gate.mk xcheck` |
 
 `doc/known_issues.rst` lists the failures.
 
