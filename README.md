@@ -71,6 +71,7 @@ flow for ASAP7, Python 3 and ccache.
 | `make synth` | OpenROAD flow synthesis of `tdmc_top` (or `SYNTH_TOP=<unit>`) and slow-corner timing |
 | `make pnr` | OpenROAD flow layout unit by unit (or `RUN=<run>`), timed at the slow and fast corners |
 | `make residual` | Residual error rates per coding mode, polarity and data set |
+| `make gate` | The synthesized netlist in `test_smoke` and in a reset check from X (Icarus) |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make formal`,
 `make test COVERAGE=1`, `make coverage-report` and `make mutants-ci`.
@@ -183,6 +184,45 @@ jobs, and the other runs wait in turn, at most two at once and the port front
 end alone. The scheduler,
 admission, refresh, DFI and PHY-handshake units are being changed, so their runs
 come last, and their results will hold only for the RTL they were run on.
+
+### Gate-level simulation
+
+`make gate` simulates the synthesized netlist of `tdmc_top` with the ASAP7
+`*RVT*.v` and `empty.v` cell models. The port buffers' `fakeregfile_32x46`
+macros are simulated by `dv/macros/fakeregfile_32x46.sv`, which has the LEF
+pins, one write port and one read port. Two checks run on the same netlist.
+
+- The top-level testbench, built by `dv/tb.mk` with `TB_GATE=1`, runs
+  `test_smoke` with its reference model, rank model and AXI checks. The bound
+  checkers are left out, because they need the RTL hierarchy.
+- An Icarus Verilog testbench (`dv/gate/tdmc_gate_xcheck.sv`) starts with
+  every flop and macro word at X, holds the inputs quiet and applies the
+  resets for 16 cycles of their clocks. For 400 `clk` cycles after the last
+  release, every AXI valid and ready, `pready`, the DFI chip selects, ACT,
+  CKE, ODT, `dfi_reset_n`, the data enables and the PHY handshakes must be
+  known. Address, bank and bank group are checked in phases with a chip
+  select asserted. It runs once for each order of the resets.
+
+At ENTRIES=16 (about 460,000 cell instances) the Icarus build takes 3.6
+minutes and 4.7 GB, and each run under 8 minutes and 1.7 GB. The Verilator
+build of the testbench with that netlist was still in Verilator's front end,
+at 4.7 GB, when it was stopped after 51 minutes on the shared machine, past
+the 40-minute limit set for it. The full size was therefore not tried in the
+testbench, and `make gate` synthesizes the netlist at ENTRIES=16 under
+`build/gate` and says so in its output. `make gate GATE_ENTRIES=` takes the
+full-size netlist of `make synth`, on which the reset check was also run.
+
+The results are listed below. Each was measured by the step of `make gate`
+named beside it, started alone.
+
+| Check | ENTRIES=16 | Full size | Command |
+| --- | --- | --- | --- |
+| `test_smoke`, seed 1 | failed: build stopped at 51 minutes | not run | `make -f dv/tb.mk tb TB_GATE=1` |
+| Reset from X, both resets together | passed | passed | `make -f dv/gate/gate.mk xcheck` |
+| Reset from X, core reset with the APB side out of reset | passed | passed | `make -f dv/gate/gate.mk xcheck` |
+| Reset from X, APB reset with the core out of reset | failed | failed | `make -f dv/gate/gate.mk xcheck` |
+
+`doc/known_issues.rst` lists the failures.
 
 ### Residual error rates
 
