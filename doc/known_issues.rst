@@ -55,12 +55,6 @@ failure and does not fail CI. The reason given is what the failing run showed.
        sequence gives the 136-cycle read has not been traced; the
        simultaneous forced ZQCS of both ranks and the read queue that
        builds up behind it are the first suspects.
-   * - ``test_dbi_switch_refresh``
-     - Rank 1 owes 9 refreshes at one REF against POSTPONE_MAX 8 (seed 47),
-       although its longest gap, 24,999 nCK, stays inside nine T_REFI. The
-       switch lets a REF pass only once the rank has marked it forced, and a
-       REF that started before its window opened is not marked, so the
-       switch still holds it.
    * - ``test_perf_share_write``
      - Ports 1 to 3 get 34.6% of their guaranteed 0.125 lines a cycle at
        8 Gb and at 16 Gb while port 0 floods write row misses into one bank

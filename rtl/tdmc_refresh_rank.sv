@@ -447,7 +447,7 @@ module tdmc_refresh_rank
     block = (state_q != ST_IDLE);
     close = closing && ((op_q == MNT_REF) || (op_q == MNT_ZQCS) || (op_q == MNT_SRE) ||
                         ((op_q == MNT_PDE) && pd_stop_q));
-    in_forced_ref = closing && (op_q == MNT_REF) && forced_q;
+    in_forced_ref = closing && (op_q == MNT_REF) && (forced_q || window_open);
     sref = (state_q == ST_SR) || ((state_q == ST_ISSUE) && (op_q == MNT_SRX));
     pdown = (state_q == ST_PD) || ((state_q == ST_ISSUE) && (op_q == MNT_PDX));
     zq_issued = gnt && (state_q == ST_ISSUE) && (op_q == MNT_ZQCS);
