@@ -48,13 +48,14 @@ failure and does not fail CI. The reason given is what the failing run showed.
        controller gives up an SRE whenever its own count shows a refresh
        owed, so the two counts differ there; the cause is not yet found.
    * - ``test_zq_top_class``
-     - The worst top-class read is 136 cycles against a bound of 88 in the
-       short timing set (seed 44). Every ZQCS is now held by the top-class
-       stream until ZQ_LIMIT and issued 3,069 to 3,077 cycles after the
-       previous one, none inside the guard after a REF. Which command
-       sequence gives the 136-cycle read has not been traced; the
-       simultaneous forced ZQCS of both ranks and the read queue that
-       builds up behind it are the first suspects.
+     - The worst top-class read is 201 cycles against a bound of 88 in the
+       short timing set (seed 44). That read is issued in cycle 6280, when no
+       REF, ZQCS or other maintenance command reaches the DRAM between the
+       REFs of cycle 4242 and the first ZQCS in cycle 7139, and rank 0 is
+       then writing. The excess therefore comes from the scheduler, not from
+       refresh or ZQ. Every ZQCS is held by the top-class stream until
+       ZQ_LIMIT and issued 3,060 to 3,081 cycles after the previous one, none
+       inside the guard after a REF.
    * - ``test_perf_share_write``
      - Ports 1 to 3 get 34.6% of their guaranteed 0.125 lines a cycle at
        8 Gb and at 16 Gb while port 0 floods write row misses into one bank

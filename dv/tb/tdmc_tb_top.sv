@@ -268,6 +268,7 @@ module tdmc_tb_top;
     // Virtual interfaces are filled in at time zero by the port blocks
     @(posedge ctrl.clk);
     env  = new(ctrl, axi_vif, apb_bus, dfi_bus, test_name, seed);
+    if ($test$plusargs("DRAM_TRACE")) env.dram.trace = 1'b1;
     test = tdmc_test_create(test_name, env);
     if (test == null) $fatal(1, "unknown test %s, tests built in: %s", test_name, tdmc_test_names());
 

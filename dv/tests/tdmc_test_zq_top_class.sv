@@ -61,6 +61,7 @@ class tdmc_test_zq_top_class extends tdmc_scenario;
   endfunction
 
   longint worst;
+  longint worst_at;
   int     samples;
 
   // Keeps eight top-class reads in flight to each rank. A read leaves the
@@ -77,7 +78,10 @@ class tdmc_test_zq_top_class extends tdmc_scenario;
           if (!txn.done && !txn.aborted) continue;
           if (txn.done) begin
             samples++;
-            if (txn.t_first_resp - txn.t_addr_valid > worst) worst = txn.t_first_resp - txn.t_addr_valid;
+            if (txn.t_first_resp - txn.t_addr_valid > worst) begin
+              worst    = txn.t_first_resp - txn.t_addr_valid;
+              worst_at = txn.t_addr_valid;
+            end
           end
           flight[r].delete(i);
         end
@@ -109,8 +113,8 @@ class tdmc_test_zq_top_class extends tdmc_scenario;
     stop_traffic = 1'b1;
     drain();
 
-    $display("top-class reads: %0d samples, worst %0d cycles, unloaded %0d, bound %0d", samples, worst, unloaded,
-             bound);
+    $display("top-class reads: %0d samples, worst %0d cycles from cycle %0d, unloaded %0d, bound %0d", samples, worst,
+             worst_at, unloaded, bound);
     check(samples != 0, "no top-class read completed");
     check(worst <= bound, $sformatf("top-class read latency %0d above bound %0d", worst, bound));
     for (int r = 0; r < 2; r++) begin
