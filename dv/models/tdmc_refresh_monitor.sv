@@ -18,6 +18,7 @@ class tdmc_refresh_monitor extends tdmc_dram_observer;
   bit     enabled       [RANKS];
   longint origin        [RANKS];
   int     refs          [RANKS];
+  longint early_refs    [RANKS][$];
   int     most_owed     [RANKS];
   int     sre_count     [RANKS];
   int     owed_at_sre   [RANKS];
@@ -40,6 +41,7 @@ class tdmc_refresh_monitor extends tdmc_dram_observer;
       enabled[r] = 1'b1;
       origin[r]  = cycle;
       refs[r]    = 0;
+      foreach (early_refs[r][i]) if (early_refs[r][i] >= cycle) refs[r]++;
     end
   endfunction
 
@@ -56,7 +58,11 @@ class tdmc_refresh_monitor extends tdmc_dram_observer;
   virtual function void command(tdmc_dram_cmd cmd);
     longint cycle = longint'(cmd.nck) / 4;
     int     r     = cmd.rank;
-    if (!enabled[r]) return;
+    // A REF between the end of initialization and start() still counts
+    if (!enabled[r]) begin
+      if (cmd.kind == DRAM_REF) early_refs[r].push_back(cycle);
+      return;
+    end
     case (cmd.kind)
       DRAM_REF: begin
         if (owed(r, cycle) > most_owed[r]) most_owed[r] = owed(r, cycle);

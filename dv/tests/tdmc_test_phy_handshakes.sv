@@ -40,6 +40,21 @@ class tdmc_test_phy_handshakes extends tdmc_scenario;
         2 * (cfg.postpone_max + ahead) * ceil4(cfg.timing.t_rfc + 4) + 64;
   endfunction
 
+  // As keep_busy, idle while the port's rank is paused
+  bit paused[2];
+
+  task keep_rank_busy(int port, int limit, longint base, longint lines, int read_percent);
+    longint next = 0;
+    while (!stop_traffic) begin
+      if (!paused[port % 2] && env.axi[port].outstanding() < limit) begin
+        longint addr = base + (next % lines) * 64;
+        next++;
+        if (rng.percent(read_percent)) void'(read(port, addr, 1, 5, AXI_INCR, int'(rng.below(4))));
+        else void'(write(port, addr, 1, 5, AXI_INCR, int'(rng.below(4))));
+      end else env.wait_cycles(1);
+    end
+  endtask
+
   task phymstr(int kind, bit [1:0] cs_state, bit state_sel, int hold, string what);
     int latency;
     env.phy.phymstr(kind, cs_state, state_sel, hold, latency);
@@ -58,18 +73,38 @@ class tdmc_test_phy_handshakes extends tdmc_scenario;
     if (latency > worst_phyupd) worst_phyupd = latency;
   endtask
 
-  // Waits for both ranks to owe POSTPONE_MAX refreshes at once, which a
-  // stream to both ranks reaches within a few T_REFI
-  task wait_postponement_limit(output bit reached);
+  // PHYMSTR_MAX as the controller holds it. A field written above the
+  // limit reads back clamped with CLAMPED set, and the masterships below are
+  // held for the value read.
+  task read_phymstr_max();
+    bit [31:0] value;
+    bit        clamped = 1'b0;
+    read_reg(REG_PHYMSTR_MAX, value);
+    $display("PHYMSTR_MAX reads 0x%05h", value[16:0]);
+    for (int kind = 0; kind < 4; kind++) begin
+      int expected = cfg.phymstr_max[kind] > int'(PHYMSTR_LIMIT) ? int'(PHYMSTR_LIMIT) : cfg.phymstr_max[kind];
+      if (cfg.phymstr_max[kind] > int'(PHYMSTR_LIMIT)) clamped = 1'b1;
+      check(int'(value[4*kind+:4]) == expected, $sformatf("PHYMSTR_MAX type %0d reads %0d, written %0d", kind,
+                                                           value[4*kind+:4], cfg.phymstr_max[kind]));
+      cfg.phymstr_max[kind] = int'(value[4*kind+:4]);
+    end
+    check(value[16] == clamped, $sformatf("PHYMSTR_MAX.CLAMPED reads %0d", value[16]));
+    env.phy.phymstr_max = cfg.phymstr_max;
+  endtask
+
+  // Waits for a rank outside done to owe POSTPONE_MAX refreshes
+  task wait_postponement_limit(bit [1:0] done, output int rank);
     longint start = env.cycle();
-    reached = 1'b0;
+    rank = -1;
     while (env.cycle() - start < 10 * longint'(cfg.timing.t_refi)) begin
       longint cycle;
       env.wait_cycles(1);
       cycle = longint'(env.phy.cycle);
-      if (refresh.owed(0, cycle) >= cfg.postpone_max && refresh.owed(1, cycle) >= cfg.postpone_max) begin
-        reached = 1'b1;
-        return;
+      for (int r = 0; r < 2; r++) begin
+        if (!done[r] && refresh.owed(r, cycle) >= cfg.postpone_max) begin
+          rank = r;
+          return;
+        end
       end
     end
   endtask
@@ -77,14 +112,15 @@ class tdmc_test_phy_handshakes extends tdmc_scenario;
   virtual task body();
     int period = cfg.timing.t_refi / 4;
     int given_up_before;
-    bit reached;
+    int rank;
 
     refresh.start(longint'(env.phy.init_complete_cycle), cfg.timing.t_refi);
+    read_phymstr_max();
     stop_traffic = 1'b0;
     for (int p = 0; p < PORTS; p++) begin
       automatic int port = p;
       fork
-        keep_busy(port, 12, port_base(port), 8192, 60, 1);
+        keep_rank_busy(port, 12, port_base(port), 8192, 60);
       join_none
     end
 
@@ -111,10 +147,18 @@ class tdmc_test_phy_handshakes extends tdmc_scenario;
     env.phy.ctrlupd_ack_enable = 1'b1;
     check(env.phy.ctrlupd_given_up > given_up_before, "no unacknowledged controller update was seen");
 
-    // Both ranks at their postponement limit when the PHY asks for the bus
-    wait_postponement_limit(reached);
-    check(reached, "the two ranks never owed POSTPONE_MAX refreshes at once");
-    if (reached) phymstr(1, 2'b11, 1'b0, cfg.phymstr_max[1] * period, "at the postponement limit");
+    // Each rank at its postponement limit when the PHY asks for the bus. A
+    // busy rank joins the window of the other, so the other rank's traffic
+    // is paused while one rank is driven to its limit.
+    for (int target = 0; target < 2; target++) begin
+      paused[1-target] = 1'b1;
+      wait_postponement_limit(~(2'b01 << target), rank);
+      check(rank == target, $sformatf("rank %0d never owed POSTPONE_MAX refreshes", target));
+      if (rank == target)
+        phymstr(1, 2'b11, 1'b0, cfg.phymstr_max[1] * period, $sformatf("at the postponement limit of rank %0d",
+                                                                        target));
+      paused[1-target] = 1'b0;
+    end
 
     env.wait_cycles(2000);
     stop_traffic = 1'b1;
