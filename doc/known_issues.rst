@@ -35,27 +35,12 @@ failure and does not fail CI. The reason given is what the failing run showed.
        guaranteed 0.125 lines a cycle while port 0 floods row misses into one
        bank group, against 95% (seed 32). The guaranteed-rate batch exit is
        not in the scheduler.
-   * - ``test_phy_handshakes``
-     - No command reaches the DFI during a controller or PHY update any
-       more, and every PHY master request is granted within its bound with
-       no refresh deadline missed (seed 42). The run fails two other checks.
-       The two ranks never owe POSTPONE_MAX refreshes at once (most owed
-       4 and 4, at different times): after one rank alone leaves
-       self-refresh its refresh interval restarts, so its ticks no longer
-       coincide with the other rank's, and the paired window then refreshes
-       both ranks whenever one reaches the limit. The refresh monitor also
-       reports an SRE of rank 1 in cycle 9312 with one refresh owed. The
-       controller gives up an SRE whenever its own count shows a refresh
-       owed, so the two counts differ there; the cause is not yet found.
    * - ``test_zq_top_class``
-     - The worst top-class read is 201 cycles against a bound of 88 in the
-       short timing set (seed 44). That read is issued in cycle 6280, when no
-       REF, ZQCS or other maintenance command reaches the DRAM between the
-       REFs of cycle 4242 and the first ZQCS in cycle 7139, and rank 0 is
-       then writing. The excess therefore comes from the scheduler, not from
-       refresh or ZQ. Every ZQCS is held by the top-class stream until
-       ZQ_LIMIT and issued 3,060 to 3,081 cycles after the previous one, none
-       inside the guard after a REF.
+     - The worst top-class read is 136 cycles against a bound of 88 in the
+       short timing set (seed 44), worse than the 104 cycles measured before
+       ZQCS was held back by the top-class stream. Every ZQCS is now held
+       until ZQ_LIMIT and none falls inside the guard after a REF. Which
+       command sequence gives the 136-cycle read has not been traced.
    * - ``test_perf_share_write``
      - Ports 1 to 3 get 34.6% of their guaranteed 0.125 lines a cycle at
        8 Gb and at 16 Gb while port 0 floods write row misses into one bank
@@ -81,8 +66,9 @@ measured it.
      - Met: 62.2% (8 Gb) and 60.7% (16 Gb), ``test_perf_random``.
    * - 95% of the guaranteed share under a port-0 flood
      - Missed: 86.4% (8 Gb) and 85.8% (16 Gb) for full lines,
-       ``test_perf_share``, and 0.073 of 0.119 lines a cycle for partial
-       writes, ``test_dr11_partial_share``.
+       ``test_perf_share``, 34.6% at both densities while port 0 floods
+       write row misses, ``test_perf_share_write``, and 0.073 of 0.119 lines
+       a cycle for partial writes, ``test_dr11_partial_share``.
    * - Latency-class bound
      - Met: worst 185 cycles against 202 (8 Gb) and 254 against 282 (16 Gb)
        under the flood, 167 and 247 for a read of a line just written on rank
@@ -91,15 +77,13 @@ measured it.
        (16 Gb), ``test_refresh_row_conflict``. ``test_zq_top_class`` misses
        it in the short timing set, see above.
    * - Coverage: 90% of lines and branches, every cover point
-     - Lines 99.9% and branches 99.4% are met, ``make coverage``. Missed bins:
-       ZQCS on either rank and the PHY update and controller update handshakes
-       with a command pending, whose tests (``test_zq_top_class``,
-       ``test_phy_handshakes``) fail and stop before Verilator writes their
-       data, the init handshake with a command pending, and a refresh
-       postponed up to POSTPONE_MAX. Fourteen combinations of coding mode,
-       polarity and DBI pair were missed because ``test_coding_dbi``, which
-       runs traffic in every mode and polarity under each DBI pair, failed at
-       the time. It now passes, and ``make coverage`` has not been run since.
+     - Lines and branches are met (``make coverage``, figures in the
+       README). Seven cover point bins are reached by no passing test and
+       are listed with their reasons in ``dv/cov/exclusions.txt``: raw
+       storage (the profiler) with write or read DBI on, and the DFI init
+       handshake with a command pending. The three batch-end causes of rank
+       batching are listed there too, because the scheduler does not form
+       rank batches.
 
 Features not built or limited
 =============================
@@ -114,8 +98,11 @@ requirements ask.
    * - Item
      - Limit
    * - Rank batching
-     - The scheduler batches by direction only. SCHED_BATCH.RANK_BATCH and
-       GUAR_FLOOR are held but have no effect (review rows R13 and R14).
+     - The scheduler batches by direction only. Rank batches, the
+       guaranteed-rate batch exit, next-batch preparation by ACT and PRE and
+       admission's preference for the heads of the current and next batch
+       (review rows R13, R14 and R18 to R22) are not in the design, and
+       SCHED_BATCH.RANK_BATCH and GUAR_FLOOR are held with no effect.
    * - Paired refresh windows
      - Refreshes of both ranks are issued in one window, but the window is
        not steered to a read/write turnaround.
@@ -154,7 +141,10 @@ requirements ask.
        been added.
    * - Clock target
      - ``make synth`` times the netlist before placement, with ideal clocks
-       and no wire load, and finds a worst slack of +253.3 ps. The path from
+       and no wire load, and found a worst slack of +253.3 ps. That run
+       predates the controller-update hold, the PHYMSTR clamp, the DBI switch
+       yield and the ZQCS deferral in the refresh, PHY handshake and DBI
+       switch units, which have not been synthesized since. The path from
        the scheduler's registered CAS (+300.3 ps) drives a fanout of 231 that
        placement will load. No ``make pnr`` run has finished routing, see
        the layout row below.
@@ -165,16 +155,12 @@ requirements ask.
        ``test_excl_replace`` cover that outcome). In
        ``test_same_line_storm`` the scrubber passes only the row-0 storm lines
        within a run.
-   * - Coverage
-     - ``make coverage`` is not yet a target. ``make formal``, ``make
-       model``, ``make synth``, ``make pnr`` and ``make residual`` run
-       outside CI.
    * - Layout
      - No ``make pnr`` run has finished, so no unit is shown to route without
        DRC violations or to meet 2,500 ps at the slow and fast corners. The
-       scheduler run is at 16 of 48 entries, and its cell count at that size
-       has not been measured. The ``sched``, ``admit`` and ``maint`` runs
-       take units that are being changed.
+       timing engine and read path runs were stopped in detailed routing, and
+       the other runs have not been started. The scheduler run is at 16 of 48
+       entries, and its cell count at that size has not been measured.
    * - Gate-level simulation
      - ``make gate`` runs at ENTRIES=16, not 48, and even there the Verilator
        build of the testbench with the netlist was stopped after 51 minutes

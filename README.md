@@ -98,10 +98,15 @@ refresh running. The requirement's target is given beside each.
 The streaming and share targets are missed. `doc/known_issues.rst` lists them
 with every other failing test and every limit.
 
-`make coverage-report` measured 99.9% of the design's lines and 99.4% of its branch
-arms against the 90% target, with 21 of the 150 cover point bins missed.
-`dv/README.rst` defines the figures and `doc/known_issues.rst` lists the
-missed bins.
+`make coverage` measured 99.8% of the design's lines and 99.2% of its branch
+arms against the 90% target. Of the 150 cover point bins, 139 are hit and 11
+are listed with their reasons in `dv/cov/exclusions.txt` (three batch-end
+causes of rank batching, which the scheduler does not perform, six raw-storage
+bins with DBI on, one bin that cannot exist and the init handshake with a
+command pending). `dv/README.rst` defines the figures.
+
+`test_perf_random` also counts the ACTs whose row is closed before any CAS
+uses it: 457 of 40,267 (1.1%) at 8 Gb and 431 of 39,262 (1.1%) at 16 Gb.
 
 The CAS slots lost in the measurement windows, by cause, are listed below as a
 share of all slots. The causes are derived in the testbench from the DRAM
@@ -168,8 +173,8 @@ utilization to 4%.
 
 | Run | Units | Size | Cells | Area um2 | WNS/WHS WC | WNS/WHS BC | DRC | Routed nets |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `timing` | `tdmc_timing` | full | not finished | | | | | |
-| `rpath` | `tdmc_rpath` | full | not finished | | | | | |
+| `timing` | `tdmc_timing` | full | stopped in detailed routing | | | | | |
+| `rpath` | `tdmc_rpath` | full | stopped in detailed routing | | | | | |
 | `profiler` | `tdmc_profiler` | full | not run | | | | | |
 | `regs` | `tdmc_csr`, `tdmc_errmgr`, `tdmc_scrub` | full | not run | | | | | |
 | `wpath` | `tdmc_wpath` | full | not run | | | | | |
@@ -178,12 +183,13 @@ utilization to 4%.
 | `maint` | `tdmc_refresh`, `tdmc_init`, `tdmc_dfi` | full | not run | | | | | |
 | `sched` | `tdmc_sched` | 16 entries | not run | | | | | |
 
-No run has finished yet. The timing engine and the read path were in detailed
-routing two hours after they started, on a build machine shared with other
-jobs, and the other runs wait in turn, at most two at once and the port front
-end alone. The scheduler,
-admission, refresh, DFI and PHY-handshake units are being changed, so their runs
-come last, and their results will hold only for the RTL they were run on.
+No run has finished. The timing engine and the read path, the first two runs,
+reached detailed routing on a build machine shared with other jobs and were
+stopped there without a result. The flow's report after global routing in
+`make pnr RUN=timing` gave the timing engine +13.5 ps of setup slack at the
+slow corner, on a path from the CAS command input to the PREA legality output
+that carries both 30% port budgets.
+The other runs have not been started.
 
 ### Gate-level simulation
 
