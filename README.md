@@ -80,6 +80,12 @@ CI runs `.ci/run`, which calls `make lint`, `make elab`, `make formal`,
 M failed`, where M counts unexpected failures. Failing tests listed in
 `doc/known_issues.rst` are counted on the line above it.
 
+A fresh clone of this release ran `.ci/run` with an empty HOME on eight cores
+in 42 minutes of wall time and 217 minutes of CPU time (user and system),
+against the aims of 30 minutes and about 180 minutes. `make formal` took about
+6.5 minutes of it, the coverage build and tests about 20 and `make mutants-ci`
+13.
+
 ## Measured results
 
 The performance figures below were measured by `make test` on the Verilator
