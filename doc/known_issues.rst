@@ -173,6 +173,10 @@ requirements ask.
        driven by the unreset APB side, and the registers take X through that
        unknown write. The APB reset that follows does not undo it. The other
        two reset orders pass.
+   * - CI run time
+     - ``.ci/run`` took 42 minutes of wall time and 217 minutes of CPU time on
+       eight cores, above the aims of 30 minutes and about 180 minutes. Tests
+       built with coverage take about 20 minutes of it.
    * - Simulation speed
      - The top-level testbench is compiled at -O1 for a short build, which
        costs about 12% simulation time on the long performance tests. Unit
