@@ -17,6 +17,11 @@ class tdmc_test_perf_share extends tdmc_scenario;
   tdmc_slot_monitor slots;
   real              worst_share [2];
 
+  // Flood direction and report names, set by the write-flood case
+  string            name = "perf_share";
+  string            flood_label = "flood";
+  int               flood_read_percent = 50;
+
   function new(tdmc_tb_env env);
     super.new(env);
     slots = new(env);
@@ -31,7 +36,7 @@ class tdmc_test_perf_share extends tdmc_scenario;
     share(1'b0);
     next_timing_set();
     share(1'b1);
-    $display("perf_share: worst share 8 Gb %0.1f%%, 16 Gb %0.1f%%, target 95%%", 100.0 * worst_share[0],
+    $display("%s: worst share 8 Gb %0.1f%%, 16 Gb %0.1f%%, target 95%%", name, 100.0 * worst_share[0],
              100.0 * worst_share[1]);
     finish_checks();
   endtask
@@ -49,7 +54,7 @@ class tdmc_test_perf_share extends tdmc_scenario;
     slots.reset();
     stop_traffic = 1'b0;
     fork
-      flood_bank_group(0);
+      flood_bank_group(0, flood_read_percent);
       offer_paced(1, OFFERED, 70, 0, cfg.capacity_lines());
       offer_paced(2, OFFERED, 70, 0, cfg.capacity_lines());
       offer_paced(3, OFFERED, 70, 0, cfg.capacity_lines());
@@ -57,13 +62,13 @@ class tdmc_test_perf_share extends tdmc_scenario;
     env.wait_cycles(3000);
     slots.start_window(WINDOW);
     slots.finish_window();
-    check(slots.report($sformatf("perf_share %s", label)), "lost CAS slots do not add up to the window");
+    check(slots.report($sformatf("%s %s", name, label)), "lost CAS slots do not add up to the window");
 
     worst_share[gb16] = 1.0e9;
     for (int p = 0; p < PORTS; p++) begin
       real rate = real'(slots.lines.completed_lines[p]) / real'(WINDOW);
       if (p == 0) begin
-        $display("share %s port 0 (flood): %0.4f lines a cycle", label, rate);
+        $display("share %s port 0 (%s): %0.4f lines a cycle", label, flood_label, rate);
         continue;
       end
       $display("share %s port %0d: %0.4f lines a cycle, %0.1f%% of guaranteed %0.4f", label, p, rate,
