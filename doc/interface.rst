@@ -634,8 +634,9 @@ ports, the scrubber and the profiler. Each port has two token buckets that fill
 at RATE_GUAR and RATE_MAX (1/256 line a cycle) up to BURST lines. A request
 costs one line, a partial write two. A port with guaranteed tokens is preferred
 over a port with only maximum-rate tokens, and a port with no maximum-rate
-tokens waits. Ports of equal standing take turns, and a port's two streams
-alternate. The scrubber is granted only when no other requester is.
+tokens waits. Within a standing, requests of the scheduler's current and next
+batch go first (section 9.1). The scrubber is granted only when no other
+requester is.
 
 The guaranteed rates hold while another port floods the channel. With ports 1
 to 3 at RATE_GUAR 32 (0.125 lines a cycle each), each offering 0.14 lines a
@@ -663,6 +664,57 @@ cycles. Urgent entries go first, oldest first. The age cap, the longest time an
 entry may wait in the queue, is AGE_THRESH plus the margin given in section
 10.5, not counting cycles in which the entry's rank is blocked for
 maintenance.
+
+Batch preference
+----------------
+
+Admission prefers the requests that the scheduler can issue in its current CAS
+batch or in the batch it runs next, so that batches grow longer than the eight
+streams of the four ports would allow if they shared the queue evenly. The
+scheduler reports the rank and direction of both batches on ``batch_hint``,
+and admission uses the value of the previous cycle.
+
+A stream's head is the request it currently offers: the oldest line of a
+port's read stream or write stream, or the profiler's request. Its rank is
+taken from the address map (section 6.1), in which the rank bit is never
+hashed. Its direction is that of its first CAS, so a read, a partial write and
+a profiler compare count as reads, and a full-line write and a profiler fill
+count as writes. Each head has the level given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Level
+     - Head
+   * - 2
+     - rank and direction equal those of the current batch
+   * - 1
+     - rank and direction equal those of the next batch but not the current
+   * - 0
+     - any other
+
+Each port forwards one head: the one of higher level, or, when both streams
+have a head of equal level, the two streams in turn (the write stream first
+after reset). The candidates are the ports whose forwarded head has a quota
+entry and tokens, and the profiler while it has a request and an entry. A
+candidate is ordered first by standing (guaranteed tokens before maximum-rate
+tokens only, with the profiler at the lower standing) and then by level.
+Candidates of equal standing and level take turns in port order, the profiler
+last, and each pair of standing and level keeps its own turn. The later lines
+of an exclusive write follow their first line without arbitration, and the
+scrubber keeps its rule.
+
+A candidate that requests and loses a grant to a candidate of its own standing
+with a higher level counts the loss. After 16 counted losses it takes level 3,
+above every batch, until it is granted, and its count clears on the grant. A
+port whose heads never match either batch therefore waits at most 16 grants of
+better-matching candidates of its standing and then takes turns with the
+other raised candidates. Losses to a higher standing are not counted, because
+the token buckets bound them. The preference never admits a request without
+tokens and an entry and never reorders standings, so guaranteed shares are
+unaffected. Admission still grants one line every cycle in which a candidate
+requests.
 
 DRAM commands
 =============

@@ -9,10 +9,7 @@ module tdmc_admit
     input logic                  clk,
     input logic                  rst_n,
     input logic                  hold,
-    // verilator lint_off UNUSEDSIGNAL
-    // Admission does not yet prefer the heads of the current or next batch
     input batch_hint_t           batch_hint,
-    // verilator lint_on UNUSEDSIGNAL
           tdmc_cfg_if.unit       csr,
           tdmc_line_req_if.admit port_rd   [NUM_PORTS],
           tdmc_line_req_if.admit port_wr   [NUM_PORTS],
@@ -31,7 +28,18 @@ module tdmc_admit
   localparam int unsigned REQ_PROF = 2 * NUM_PORTS + 1;
   localparam int unsigned NUM_CAND = NUM_PORTS + 1;
   localparam int unsigned CAND_PROF = NUM_PORTS;
-  localparam int unsigned KEY_W = 1;
+
+  // Arbitration key: standing above batch match level
+  localparam int unsigned LEVEL_W = 2;
+  localparam int unsigned KEY_W = 1 + LEVEL_W;
+  localparam logic [LEVEL_W-1:0] LEVEL_NONE = 2'd0;
+  localparam logic [LEVEL_W-1:0] LEVEL_NEXT = 2'd1;
+  localparam logic [LEVEL_W-1:0] LEVEL_CUR = 2'd2;
+  localparam logic [LEVEL_W-1:0] LEVEL_RAISED = 2'd3;
+
+  // Grants lost to a better batch match before a candidate is raised
+  localparam int unsigned PASS_LIMIT = 16;
+  localparam int unsigned PASS_W = $clog2(PASS_LIMIT + 1);
 
   logic      [  NUM_REQ-1:0] req_valid;
   line_req_t [  NUM_REQ-1:0] req_line;
@@ -126,14 +134,64 @@ module tdmc_admit
   end
 
   // ==========================================================================
+  // Batch match of each head
+  // ==========================================================================
+  // Geometry is written only while the controller is stopped, so the rank
+  // select is decoded into a register and a head's rank is a single AND-OR.
+  // The hint is registered to keep the scheduler's paths out of arbitration.
+  logic        [LINE_ADDR_W-1:0] rank_mask_q;
+  batch_hint_t                   hint_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rank_mask_q <= '0;
+      hint_q      <= '0;
+    end else begin
+      rank_mask_q <= map_select(csr.cfg.geom.map_rank);
+      hint_q      <= batch_hint;
+    end
+  end
+
+  // A head's direction is that of its first CAS, so a partial write is a read
+  function automatic logic [LEVEL_W-1:0] batch_level(req_op_e op, logic [LINE_ADDR_W-1:0] line_addr,
+                                                     logic [LINE_ADDR_W-1:0] rank_mask,
+                                                     batch_hint_t hint);
+    logic [RANK_W-1:0] rank;
+    logic              write;
+    rank  = map_rank(line_addr, rank_mask);
+    write = op == OP_WRITE || op == OP_FILL;
+    if (rank == hint.cur_rank && write == hint.cur_write) begin
+      return LEVEL_CUR;
+    end
+    if (rank == hint.next_rank && write == hint.next_write) begin
+      return LEVEL_NEXT;
+    end
+    return LEVEL_NONE;
+  endfunction
+
+  logic [NUM_PORTS-1:0][LEVEL_W-1:0] rd_level;
+  logic [NUM_PORTS-1:0][LEVEL_W-1:0] wr_level;
+  logic [  LEVEL_W-1:0]              prof_level;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      rd_level[p] = batch_level(req_line[p].op, req_line[p].line_addr, rank_mask_q, hint_q);
+      wr_level[p] =
+          batch_level(req_line[REQ_WR+p].op, req_line[REQ_WR+p].line_addr, rank_mask_q, hint_q);
+    end
+    prof_level =
+        batch_level(req_line[REQ_PROF].op, req_line[REQ_PROF].line_addr, rank_mask_q, hint_q);
+  end
+
+  // ==========================================================================
   // Stream choice and latency class per port
   // ==========================================================================
+  // The better-matching head goes forward, and heads of equal level alternate
   logic [NUM_PORTS-1:0]              last_wr_q;
   logic [NUM_PORTS-1:0]              pick_wr;
   logic [NUM_PORTS-1:0]              port_valid;
+  logic [NUM_PORTS-1:0][LEVEL_W-1:0] port_level;
   logic [  NUM_REQ-1:0][CLASS_W-1:0] req_cls;
-  logic [ NUM_CAND-1:0]              cand_request;
-  logic [ NUM_CAND-1:0][  KEY_W-1:0] cand_key;
 
   always_comb begin
     req_cls = '0;
@@ -146,18 +204,42 @@ module tdmc_admit
         req_cls[id] = (mapped > csr.cfg.port_qos[p].def_class) ? mapped
                                                                : csr.cfg.port_qos[p].def_class;
       end
-      pick_wr[p]    = req_valid[REQ_WR+p] & (~req_valid[p] | ~last_wr_q[p]);
+      if (!req_valid[p] || !req_valid[REQ_WR+p]) begin
+        pick_wr[p] = req_valid[REQ_WR+p];
+      end else if (wr_level[p] != rd_level[p]) begin
+        pick_wr[p] = wr_level[p] > rd_level[p];
+      end else begin
+        pick_wr[p] = ~last_wr_q[p];
+      end
+      port_level[p] = pick_wr[p] ? wr_level[p] : rd_level[p];
       port_valid[p] = req_valid[p] | req_valid[REQ_WR+p];
     end
   end
 
+  // ==========================================================================
+  // Candidates
+  // ==========================================================================
+  // A candidate that has lost PASS_LIMIT grants to better-matching candidates
+  // of its own standing is raised above every match until it is granted, so
+  // a port whose heads never match the batches still gets its turn.
+  logic [NUM_CAND-1:0]              cand_request;
+  logic [NUM_CAND-1:0][  KEY_W-1:0] cand_key;
+  logic [NUM_CAND-1:0][LEVEL_W-1:0] cand_level;
+  logic [NUM_CAND-1:0][ PASS_W-1:0] passed_q;
+  logic [NUM_CAND-1:0]              passed_full;
+
   always_comb begin
+    for (int unsigned c = 0; c < NUM_CAND; c++) begin
+      passed_full[c] = passed_q[c] == PASS_W'(PASS_LIMIT);
+    end
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       cand_request[p] = port_valid[p] & quota_ok[p] & (tokens_guar[p] | tokens_max[p]);
-      cand_key[p]     = tokens_guar[p];
+      cand_level[p]   = passed_full[p] ? LEVEL_RAISED : port_level[p];
+      cand_key[p]     = {tokens_guar[p], cand_level[p]};
     end
     cand_request[CAND_PROF] = req_valid[REQ_PROF] & quota_ok[SRC_PROF];
-    cand_key[CAND_PROF]     = '0;
+    cand_level[CAND_PROF]   = passed_full[CAND_PROF] ? LEVEL_RAISED : prof_level;
+    cand_key[CAND_PROF]     = {1'b0, cand_level[CAND_PROF]};
   end
 
   // ==========================================================================
@@ -207,6 +289,36 @@ module tdmc_admit
   end
 
   assign req_ready = win;
+
+  // ==========================================================================
+  // Pass counts
+  // ==========================================================================
+  logic             arb_win;
+  logic [KEY_W-1:0] win_key;
+
+  always_comb begin
+    win_key = '0;
+    for (int unsigned c = 0; c < NUM_CAND; c++) begin
+      win_key = win_key | (cand_key[c] & {KEY_W{cand_grant[c]}});
+    end
+  end
+
+  assign arb_win = accept & (|cand_grant);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      passed_q <= '0;
+    end else if (arb_win) begin
+      for (int unsigned c = 0; c < NUM_CAND; c++) begin
+        if (cand_grant[c]) begin
+          passed_q[c] <= '0;
+        end else if (cand_request[c] && !passed_full[c] &&
+                     cand_key[c][KEY_W-1] == win_key[KEY_W-1] && cand_key[c] < win_key) begin
+          passed_q[c] <= passed_q[c] + PASS_W'(1);
+        end
+      end
+    end
+  end
 
   // ==========================================================================
   // Winner

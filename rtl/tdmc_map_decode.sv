@@ -12,23 +12,15 @@ module tdmc_map_decode
     output dram_addr_t                   dram
 );
 
-  // A select at or above the line address width reads as zero
   function automatic logic pick(logic [LINE_ADDR_W-1:0] addr, logic [MAP_SEL_W-1:0] sel);
-    logic bit_value;
-    bit_value = 1'b0;
-    for (int unsigned k = 0; k < LINE_ADDR_W; k++) begin
-      if (sel == MAP_SEL_W'(k)) begin
-        bit_value = addr[k];
-      end
-    end
-    return bit_value;
+    return map_pick(addr, map_select(sel));
   endfunction
 
   logic [BG_W-1:0] bg_plain;
   logic [BA_W-1:0] ba_plain;
 
   always_comb begin
-    dram.rank = pick(line_addr, geom.map_rank);
+    dram.rank = map_rank(line_addr, map_select(geom.map_rank));
     for (int unsigned k = 0; k < BG_W; k++) begin
       bg_plain[k] = pick(line_addr, geom.map_bg[k]);
     end

@@ -520,6 +520,27 @@ package tdmc_pkg;
     return mask;
   endfunction
 
+  // Address map select. A select at or above the line address width picks no
+  // bit and reads as zero.
+  function automatic logic [LINE_ADDR_W-1:0] map_select(logic [MAP_SEL_W-1:0] sel);
+    logic [LINE_ADDR_W-1:0] mask;
+    for (int unsigned k = 0; k < LINE_ADDR_W; k++) begin
+      mask[k] = sel == MAP_SEL_W'(k);
+    end
+    return mask;
+  endfunction
+
+  function automatic logic map_pick(logic [LINE_ADDR_W-1:0] line_addr,
+                                    logic [LINE_ADDR_W-1:0] mask);
+    return |(line_addr & mask);
+  endfunction
+
+  // The rank bit is never hashed
+  function automatic logic [RANK_W-1:0] map_rank(logic [LINE_ADDR_W-1:0] line_addr,
+                                                 logic [LINE_ADDR_W-1:0] rank_mask);
+    return RANK_W'(map_pick(line_addr, rank_mask));
+  endfunction
+
   function automatic logic [FLAT_BANK_W-1:0] flat_bank(logic [RANK_W-1:0] rank, logic [BG_W-1:0] bg,
                                                        logic [BA_W-1:0] ba);
     return {rank, bg, ba};

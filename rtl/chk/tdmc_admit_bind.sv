@@ -2,7 +2,12 @@
 // tdmc_admit_bind.sv : binds the admission checker
 // ============================================================================
 bind tdmc_admit tdmc_admit_chk #(
-    .ENTRIES(ENTRIES)
+    .ENTRIES   (ENTRIES),
+    .NUM_CAND  (NUM_CAND),
+    .KEY_W     (KEY_W),
+    .LEVEL_W   (LEVEL_W),
+    .PASS_W    (PASS_W),
+    .PASS_LIMIT(PASS_LIMIT)
 ) u_admit_chk (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -15,5 +20,14 @@ bind tdmc_admit tdmc_admit_chk #(
     .take_src  (take_src),
     .used_q    (u_quota.used_q),
     .used_next (u_quota.used_next),
-    .quota_max (quota_max)
+    .quota_max (quota_max),
+
+    .cand_request(cand_request),
+    .cand_key    (cand_key),
+    .cand_grant  (cand_grant),
+    .accept      (accept),
+    .passed_q    (passed_q),
+    .pick_wr     (pick_wr),
+    .rd_level    (rd_level),
+    .wr_level    (wr_level)
 );

@@ -5,7 +5,12 @@ module tdmc_admit_chk
   import tdmc_pkg::*;
 #(
     parameter int unsigned ENTRIES = NUM_ENTRIES,
-    parameter int unsigned NUM_REQ = 2 * NUM_PORTS + 2
+    parameter int unsigned NUM_REQ = 2 * NUM_PORTS + 2,
+    parameter int unsigned NUM_CAND = NUM_PORTS + 1,
+    parameter int unsigned KEY_W = 3,
+    parameter int unsigned LEVEL_W = 2,
+    parameter int unsigned PASS_W = 5,
+    parameter int unsigned PASS_LIMIT = 16
 ) (
     input logic                                 clk,
     input logic                                 rst_n,
@@ -18,7 +23,16 @@ module tdmc_admit_chk
     input logic      [          SRC_W-1:0]      take_src,
     input logic      [        NUM_SRC-1:0][5:0] used_q,
     input logic      [        NUM_SRC-1:0][5:0] used_next,
-    input logic      [        NUM_SRC-1:0][5:0] quota_max
+    input logic      [        NUM_SRC-1:0][5:0] quota_max,
+
+    input logic [ NUM_CAND-1:0]              cand_request,
+    input logic [ NUM_CAND-1:0][  KEY_W-1:0] cand_key,
+    input logic [ NUM_CAND-1:0]              cand_grant,
+    input logic                              accept,
+    input logic [ NUM_CAND-1:0][ PASS_W-1:0] passed_q,
+    input logic [NUM_PORTS-1:0]              pick_wr,
+    input logic [NUM_PORTS-1:0][LEVEL_W-1:0] rd_level,
+    input logic [NUM_PORTS-1:0][LEVEL_W-1:0] wr_level
 );
 
   // ==========================================================================
@@ -81,6 +95,54 @@ module tdmc_admit_chk
     assert property (@(posedge clk) disable iff (!rst_n)
                      take_valid && int'(take_src) == s |-> used_q[s] < quota_max_q[s])
     else $error("source %0d granted at its quota maximum", s);
+  end
+
+  // ==========================================================================
+  // Arbitration order
+  // ==========================================================================
+  logic [KEY_W-1:0] grant_key;
+  logic             outranked;
+
+  always_comb begin
+    grant_key = '0;
+    outranked = 1'b0;
+    for (int unsigned c = 0; c < NUM_CAND; c++) begin
+      grant_key = grant_key | (cand_key[c] & {KEY_W{cand_grant[c]}});
+    end
+    for (int unsigned c = 0; c < NUM_CAND; c++) begin
+      if (cand_request[c] && cand_key[c] > grant_key) begin
+        outranked = 1'b1;
+      end
+    end
+  end
+
+  a_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      cand_grant
+  ) && (cand_grant & ~cand_request) == '0)
+  else $error("arbiter grant not one-hot or not requested");
+
+  a_grant_any :
+  assert property (@(posedge clk) disable iff (!rst_n) |cand_request |-> |cand_grant)
+  else $error("arbiter granted nothing while a candidate requested");
+
+  a_highest_key :
+  assert property (@(posedge clk) disable iff (!rst_n) accept && |cand_grant |-> !outranked)
+  else $error("grant to a candidate below the highest standing and batch level");
+
+  for (genvar c = 0; c < NUM_CAND; c++) begin : g_pass
+    a_pass_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) passed_q[c] <= PASS_W'(PASS_LIMIT))
+    else $error("candidate %0d pass count above its limit", c);
+  end
+
+  // A port forwards its better-matching head
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_stream
+    a_stream_level :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     req_valid[p] && req_valid[NUM_PORTS+p] |->
+                     (pick_wr[p] ? wr_level[p] >= rd_level[p] : rd_level[p] >= wr_level[p]))
+    else $error("port %0d forwarded its worse-matching head", p);
   end
 
 endmodule

@@ -40,8 +40,6 @@ module tdmc_admit_tb;
 
   batch_hint_t batch_hint;
 
-  assign batch_hint = '0;
-
   tdmc_admit_harness #(
       .ENTRIES(ENTRIES)
   ) u_dut (
@@ -154,10 +152,15 @@ module tdmc_admit_tb;
   int unsigned                   lock_left   [NUM_REQ];
   bit                            excl_ok_seq [NUM_REQ];
 
+  // A forced rank sets or clears the rank bit of the pool line
+  int rank_force[NUM_REQ];
+
   function automatic line_req_t new_line(int r);
     line_req_t l;
     l           = '0;
     l.line_addr = pool[$urandom_range(POOL-1)];
+    if (rank_force[r] >= 0 && cfg.geom.map_rank < LINE_ADDR_W)
+      l.line_addr[cfg.geom.map_rank] = 1'(rank_force[r]);
     l.buf_idx   = BUF_W'($urandom);
     l.axi_id    = AXI_ID_W'($urandom);
     l.qos       = 4'($urandom);
@@ -503,6 +506,7 @@ module tdmc_admit_tb;
       check_responses();
       check_insert(retiring);
       apply_retire_and_insert(retiring);
+      if (order_on) check_order();
       check_accept();
     end else begin
       // Registered outputs clear at the first reset edge, and the requesters
@@ -511,6 +515,7 @@ module tdmc_admit_tb;
       if (in_reset_q && (resp_valid != '0 || insert_valid))
         fail("response or insert after a reset edge");
     end
+    order_clock();
     in_reset_q = !rst_n;
     for (int r = 0; r < NUM_REQ; r++) begin
       if (req_valid[r] && req_ready[r]) begin
@@ -523,6 +528,7 @@ module tdmc_admit_tb;
   always @(negedge clk) begin
     drive_requesters();
     drive_retire();
+    drive_hint();
   end
 
   task automatic run(int cycles);
@@ -887,6 +893,371 @@ module tdmc_admit_tb;
   endtask
 
   // ==========================================================================
+  // Batch preference model
+  // ==========================================================================
+  // The order is modelled from the specification: standing (guaranteed
+  // tokens first), then batch level (raised, current, next, none), then turns
+  // kept per standing and level. Token and quota eligibility is read from the
+  // unit, because the share and reservation phases check those rules. Every
+  // phase that turns the model on starts from a reset.
+  localparam int unsigned NUM_CAND = NUM_PORTS + 1;
+  localparam int unsigned CAND_PROF = NUM_PORTS;
+  localparam int unsigned PASS_LIMIT = 16;
+  localparam int unsigned LEVEL_NONE = 0;
+  localparam int unsigned LEVEL_NEXT = 1;
+  localparam int unsigned LEVEL_CUR = 2;
+  localparam int unsigned LEVEL_RAISED = 3;
+  localparam int unsigned LEVELS = 4;
+  localparam int unsigned KEYS = 2 * LEVELS;
+
+  bit          order_on;
+  batch_hint_t m_hint_q;
+  bit          m_mask_ok;
+  bit          m_last_wr           [NUM_PORTS];
+  int unsigned m_passed            [ NUM_CAND];
+  bit          m_after_last        [     KEYS] [NUM_CAND];
+  longint      order_checked;
+  longint      level_grants        [   LEVELS];
+  int          watch_cand;
+  int unsigned watch_gap;
+  int unsigned watch_gap_max;
+  int unsigned run_req;
+  int unsigned run_len;
+  int unsigned run_max;
+  int unsigned hint_change;
+
+  // New hints are drawn at random, about hint_change percent of cycles
+  task automatic drive_hint();
+    if (hint_change != 0 && $urandom_range(99) < hint_change) begin
+      batch_hint.cur_write  = 1'($urandom);
+      batch_hint.cur_rank   = RANK_W'($urandom);
+      batch_hint.next_write = 1'($urandom);
+      batch_hint.next_rank  = RANK_W'($urandom);
+    end
+  endtask
+
+  function automatic int unsigned head_level(int r);
+    line_req_t         l;
+    logic [RANK_W-1:0] rank;
+    bit                write;
+    l     = req_line[r];
+    rank  = m_mask_ok ? ref_map(l.line_addr).rank : '0;
+    write = l.op inside {OP_WRITE, OP_FILL};
+    if (rank == m_hint_q.cur_rank && write == m_hint_q.cur_write) return LEVEL_CUR;
+    if (rank == m_hint_q.next_rank && write == m_hint_q.next_write) return LEVEL_NEXT;
+    return LEVEL_NONE;
+  endfunction
+
+  task automatic order_reset_stats();
+    order_checked = 0;
+    for (int k = 0; k < LEVELS; k++) level_grants[k] = 0;
+    watch_gap     = 0;
+    watch_gap_max = 0;
+    run_len       = 0;
+    run_max       = 0;
+  endtask
+
+  // Called at the clock edge with the requests of the cycle still valid
+  task automatic check_order();
+    bit          elig   [NUM_CAND];
+    bit          guar   [NUM_CAND];
+    int unsigned level  [NUM_CAND];
+    int unsigned key    [NUM_CAND];
+    bit          pick_wr[NUM_PORTS];
+    int          top_key;
+    int          exp_cand;
+    int          exp_req;
+    int          winner;
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bit          rd_valid;
+      bit          wr_valid;
+      int unsigned rd_level;
+      int unsigned wr_level;
+      rd_valid = req_valid[p];
+      wr_valid = req_valid[REQ_WR+p];
+      rd_level = head_level(p);
+      wr_level = head_level(REQ_WR + p);
+      if (!rd_valid || !wr_valid) pick_wr[p] = wr_valid;
+      else if (rd_level != wr_level) pick_wr[p] = wr_level > rd_level;
+      else pick_wr[p] = !m_last_wr[p];
+      level[p] = pick_wr[p] ? wr_level : rd_level;
+      guar[p]  = u_dut.u_admit.tokens_guar[p];
+      elig[p]  = (rd_valid || wr_valid) && u_dut.u_admit.quota_ok[p] &&
+          (u_dut.u_admit.tokens_guar[p] || u_dut.u_admit.tokens_max[p]);
+    end
+    level[CAND_PROF] = head_level(REQ_PROF);
+    guar[CAND_PROF]  = 0;
+    elig[CAND_PROF]  = req_valid[REQ_PROF] && u_dut.u_admit.quota_ok[SRC_PROF];
+
+    top_key = -1;
+    for (int c = 0; c < NUM_CAND; c++) begin
+      if (m_passed[c] == PASS_LIMIT) level[c] = LEVEL_RAISED;
+      key[c] = (guar[c] ? LEVELS : 0) + level[c];
+      if (elig[c] && int'(key[c]) > top_key) top_key = key[c];
+    end
+
+    exp_cand = -1;
+    if (top_key >= 0) begin
+      for (int c = 0; c < NUM_CAND; c++) begin
+        if (exp_cand < 0 && elig[c] && key[c] == top_key && m_after_last[top_key][c]) exp_cand = c;
+      end
+      for (int c = 0; c < NUM_CAND; c++) begin
+        if (exp_cand < 0 && elig[c] && key[c] == top_key) exp_cand = c;
+      end
+    end
+
+    if (exp_cand < 0) exp_req = (req_valid[REQ_SCRUB] && u_dut.u_admit.quota_ok[SRC_SCRUB]) ? REQ_SCRUB : -1;
+    else if (exp_cand == CAND_PROF) exp_req = REQ_PROF;
+    else exp_req = pick_wr[exp_cand] ? REQ_WR + exp_cand : exp_cand;
+
+    winner = -1;
+    for (int r = 0; r < NUM_REQ; r++) if (req_valid[r] && req_ready[r]) winner = r;
+    order_checked++;
+    if (winner != exp_req) begin
+      fail($sformatf("order: requester %0d granted, model expects %0d (key %0d)", winner, exp_req,
+                     top_key));
+    end
+
+    // A candidate with guaranteed tokens never loses to one without
+    if (winner >= 0 && winner != REQ_SCRUB) begin
+      int win_cand;
+      win_cand = (winner == REQ_PROF) ? CAND_PROF : winner % NUM_PORTS;
+      for (int c = 0; c < NUM_CAND; c++) begin
+        if (elig[c] && guar[c] && !guar[win_cand])
+          fail($sformatf("order: candidate %0d with guaranteed tokens lost to %0d", c, win_cand));
+      end
+    end
+
+    if (exp_cand >= 0) begin
+      level_grants[level[exp_cand]]++;
+      if (watch_cand >= 0 && elig[watch_cand]) begin
+        if (exp_cand == watch_cand) watch_gap = 0;
+        else watch_gap++;
+        if (watch_gap > watch_gap_max) watch_gap_max = watch_gap;
+      end
+      for (int c = 0; c < NUM_CAND; c++) begin
+        if (c == exp_cand) m_passed[c] = 0;
+        else if (elig[c] && m_passed[c] < PASS_LIMIT && guar[c] == guar[exp_cand] &&
+                 key[c] < top_key)
+          m_passed[c]++;
+        m_after_last[top_key][c] = c > exp_cand;
+      end
+    end
+    if (winner == int'(run_req)) begin
+      run_len++;
+      if (run_len > run_max) run_max = run_len;
+    end else begin
+      run_len = 0;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (exp_req == p) m_last_wr[p] = 0;
+      if (exp_req == REQ_WR + p) m_last_wr[p] = 1;
+    end
+  endtask
+
+  // Registered state of the unit that the model follows: the hint and the
+  // rank select are sampled a cycle late and clear in reset
+  task automatic order_clock();
+    if (!rst_n) begin
+      m_hint_q  = '0;
+      m_mask_ok = 0;
+      for (int p = 0; p < NUM_PORTS; p++) m_last_wr[p] = 0;
+      for (int c = 0; c < NUM_CAND; c++) begin
+        m_passed[c] = 0;
+        for (int k = 0; k < KEYS; k++) m_after_last[k][c] = 1;
+      end
+    end else begin
+      m_hint_q  = batch_hint;
+      m_mask_ok = 1;
+    end
+  endtask
+
+  task automatic order_config(int unsigned guar_rate, int unsigned max_rate);
+    config_base();
+    for (int i = 0; i < POOL; i++) pool[i] = pool[i] & LINE_ADDR_W'(24'hffffff);
+    cfg.misc.rank_offline = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg.port_qos[p].rate_guar = 9'(guar_rate);
+      cfg.port_qos[p].rate_max  = 9'(max_rate);
+      cfg.port_qos[p].burst     = 8'd16;
+      cfg.port_qos[p].quota_res = '0;
+      cfg.port_qos[p].quota_max = 6'(ENTRIES / 4);
+    end
+    for (int r = 0; r < NUM_REQ; r++) begin
+      valid_pct[r]  = 0;
+      rank_force[r] = -1;
+    end
+    excl_pct    = 0;
+    pwrite_pct  = 0;
+    retire_pct  = '{100, 100};
+    hint_change = 0;
+    watch_cand  = -1;
+    run_req     = NUM_REQ;
+  endtask
+
+  task automatic order_start();
+    do_reset(2);
+    order_reset_stats();
+    order_on    = 1;
+    generate_on = 1;
+  endtask
+
+  task automatic order_stop(string name);
+    drain();
+    order_on = 0;
+    $display("%s: %0d cycles checked, grants by level: none %0d, next %0d, current %0d, raised %0d",
+             name, order_checked, level_grants[LEVEL_NONE], level_grants[LEVEL_NEXT],
+             level_grants[LEVEL_CUR], level_grants[LEVEL_RAISED]);
+    for (int r = 0; r < NUM_REQ; r++) rank_force[r] = -1;
+    hint_change = 0;
+    watch_cand  = -1;
+  endtask
+
+  // Random hints over random rates, quotas and streams, checked every cycle
+  // against the model
+  task automatic batch_order_phase();
+    config_base();
+    for (int i = 0; i < POOL; i++) pool[i] = pool[i] & LINE_ADDR_W'(24'hffffff);
+    cfg.misc.rank_offline = '0;
+    for (int r = 0; r < NUM_REQ; r++) begin
+      valid_pct[r]  = $urandom_range(30, 100);
+      rank_force[r] = -1;
+    end
+    excl_pct    = 0;
+    pwrite_pct  = 30;
+    retire_pct  = '{60, 40};
+    hint_change = 5;
+    watch_cand  = -1;
+    run_req     = NUM_REQ;
+    order_start();
+    run(8000);
+    order_stop("batch order phase");
+    if (level_grants[LEVEL_NONE] == 0 || level_grants[LEVEL_NEXT] == 0 ||
+        level_grants[LEVEL_CUR] == 0)
+      fail("batch order phase: a batch level was never granted");
+  endtask
+
+  // Port 1 has guaranteed tokens and heads that never match. Port 2 has only
+  // maximum-rate tokens and heads of the current batch. Port 1 must keep 95%
+  // of its guaranteed share, and port 2 takes the rest of the cycles.
+  task automatic guaranteed_first_phase();
+    longint      start         [NUM_PORTS];
+    int unsigned cycles;
+    real         guaranteed;
+    real         got;
+    cycles = 10000;
+    order_config(64, 64);
+    cfg.port_qos[2].rate_guar = 9'd0;
+    cfg.port_qos[2].rate_max  = 9'd511;
+    batch_hint                = '{cur_write: 1'b0, cur_rank: 1'b0, next_write: 1'b0, next_rank: 1'b0};
+    valid_pct[1]              = 100;
+    valid_pct[REQ_WR+1]       = 100;
+    rank_force[1]             = 1;
+    rank_force[REQ_WR+1]      = 1;
+    valid_pct[2]              = 100;
+    rank_force[2]             = 0;
+    order_start();
+    run(200);
+    for (int p = 0; p < NUM_PORTS; p++) start[p] = granted_lines[p];
+    run(cycles);
+    guaranteed = real'(cycles) * 64.0 / 256.0;
+    got        = real'(granted_lines[1] - start[1]);
+    $display("guaranteed-first phase: port 1 charged %0.0f lines, guaranteed %0.0f, port 2 %0d",
+             got, guaranteed, granted_lines[2] - start[2]);
+    if (got < 0.95 * guaranteed)
+      fail("guaranteed-first phase: port 1 below 95% of its guaranteed share");
+    if (ENTRIES >= 16 && real'(granted_lines[2] - start[2]) < 0.95 * (real'(cycles) - got))
+      fail("guaranteed-first phase: port 2 did not take the remaining cycles");
+    order_stop("guaranteed-first phase");
+  endtask
+
+  // Only port 0's read head matches the current batch while every other
+  // stream requests. A grant must go out every cycle, port 0 must be
+  // granted back to back as its head changes, and the other ports are
+  // raised after PASS_LIMIT lost grants each.
+  task automatic sustain_phase();
+    longint      grants_before;
+    longint      port0_before;
+    int unsigned cycles;
+    real         grants;
+    real         port0;
+    if (ENTRIES < 16) begin
+      $display("sustain phase: skipped at %0d entries, quotas bound the rate", ENTRIES);
+      return;
+    end
+    cycles = 4000;
+    order_config(256, 256);
+    cfg.port_qos[0].quota_max = 6'(ENTRIES / 2);
+    batch_hint = '{cur_write: 1'b0, cur_rank: 1'b0, next_write: 1'b1, next_rank: 1'b1};
+    valid_pct[0]  = 100;
+    rank_force[0] = 0;
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      valid_pct[p]         = 100;
+      rank_force[p]        = 1;
+      valid_pct[REQ_WR+p]  = 100;
+      rank_force[REQ_WR+p] = 0;
+    end
+    run_req = 0;
+    order_start();
+    run(300);
+    grants_before = 0;
+    for (int r = 0; r < NUM_REQ; r++) grants_before += accept_count[r];
+    port0_before = accept_count[0];
+    run(cycles);
+    grants = 0;
+    for (int r = 0; r < NUM_REQ; r++) grants += accept_count[r];
+    grants = grants - grants_before;
+    port0  = real'(accept_count[0] - port0_before);
+    $display("sustain phase: %0.0f grants in %0d cycles, port 0 reads %0.0f, longest run %0d",
+             grants, cycles, port0, run_max);
+    if (grants != cycles) fail("sustain phase: a cycle without a grant");
+    if (port0 < 0.8 * cycles) fail("sustain phase: matching head below 80% of the grants");
+    if (run_max < PASS_LIMIT) fail("sustain phase: matching head not granted back to back");
+    order_stop("sustain phase");
+  endtask
+
+  // Port 3 offers only writes to a rank outside both batches while ports 0
+  // to 2 always match. Port 3 may lose at most PASS_LIMIT grants and then
+  // take a turn among the raised candidates.
+  task automatic guard_phase();
+    longint      port3_before;
+    longint      grants_before;
+    int unsigned cycles;
+    real         grants;
+    real         port3;
+    cycles = 4000;
+    order_config(256, 256);
+    batch_hint = '{cur_write: 1'b0, cur_rank: 1'b0, next_write: 1'b1, next_rank: 1'b0};
+    for (int p = 0; p < 3; p++) begin
+      valid_pct[p]         = 100;
+      rank_force[p]        = 0;
+      valid_pct[REQ_WR+p]  = 100;
+      rank_force[REQ_WR+p] = 0;
+    end
+    valid_pct[REQ_WR+3]  = 100;
+    rank_force[REQ_WR+3] = 1;
+    watch_cand           = 3;
+    order_start();
+    run(300);
+    grants_before = 0;
+    for (int r = 0; r < NUM_REQ; r++) grants_before += accept_count[r];
+    port3_before = accept_count[REQ_WR+3];
+    run(cycles);
+    grants = 0;
+    for (int r = 0; r < NUM_REQ; r++) grants += accept_count[r];
+    grants = grants - grants_before;
+    port3  = real'(accept_count[REQ_WR+3] - port3_before);
+    $display("guard phase: port 3 granted %0.0f of %0.0f lines, longest wait %0d grants", port3,
+             grants, watch_gap_max);
+    if (watch_gap_max > PASS_LIMIT + NUM_CAND - 1)
+      fail("guard phase: port 3 waited beyond its pass limit");
+    if (port3 < grants / real'(PASS_LIMIT + NUM_CAND))
+      fail("guard phase: port 3 below its turn after the pass limit");
+    order_stop("guard phase");
+  endtask
+
+  // ==========================================================================
   // Test sequence
   // ==========================================================================
   initial begin
@@ -906,6 +1277,10 @@ module tdmc_admit_tb;
       inject[r]       = 0;
     end
     force_retire = 0;
+    order_on     = 0;
+    hint_change  = 0;
+    batch_hint   = '0;
+    for (int r = 0; r < NUM_REQ; r++) rank_force[r] = -1;
     config_base();
     reset_model();
     repeat (4) @(posedge clk);
@@ -956,6 +1331,11 @@ module tdmc_admit_tb;
           "share, partial-write flood, no rate caps: skipped at %0d entries, quotas bound the rate",
           ENTRIES);
     end
+
+    batch_order_phase();
+    guaranteed_first_phase();
+    sustain_phase();
+    guard_phase();
 
     $display("tdmc_admit_tb: %0d inserts, %0d drops, %0d exclusive discards, %0d chained", inserts,
              drops, discards, chained);
