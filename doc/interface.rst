@@ -696,25 +696,43 @@ count as writes. Each head has the level given below.
 
 Each port forwards one head: the one of higher level, or, when both streams
 have a head of equal level, the two streams in turn (the write stream first
-after reset). The candidates are the ports whose forwarded head has a quota
-entry and tokens, and the profiler while it has a request and an entry. A
-candidate is ordered first by standing (guaranteed tokens before maximum-rate
-tokens only, with the profiler at the lower standing) and then by level.
-Candidates of equal standing and level take turns in port order, the profiler
-last, and each pair of standing and level keeps its own turn. The later lines
-of an exclusive write follow their first line without arbitration, and the
-scrubber keeps its rule.
+after reset). The candidates are the ports that have a head, a quota entry and
+tokens, and the profiler while it has a request and an entry. They are ordered
+by the keys below, most significant first, and candidates with equal keys take
+turns in port order, the profiler last, each key keeping its own turn.
 
-A candidate that requests and loses a grant to a candidate of its own standing
-with a higher level counts the loss. After 16 counted losses it takes level 3,
-above every batch, until it is granted, and its count clears on the grant. A
-port whose heads never match either batch therefore waits at most 16 grants of
-better-matching candidates of its standing and then takes turns with the
-other raised candidates. Losses to a higher standing are not counted, because
-the token buckets bound them. The preference never admits a request without
-tokens and an entry and never reorders standings, so guaranteed shares are
-unaffected. Admission still grants one line every cycle in which a candidate
-requests.
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Key
+     - Order
+   * - Standing
+     - guaranteed tokens before maximum-rate tokens only. The profiler has
+       the lower standing.
+   * - Round
+     - at the guaranteed standing, a port not yet granted in the current round
+       before one that has been. A grant at this standing marks its port as
+       granted, unless no other requesting port of the standing is left
+       unmarked, in which case every mark is cleared and a new round begins.
+   * - Level
+     - the level of the forwarded head, or 3 for a raised candidate of the
+       maximum-rate standing (below)
+
+At the maximum-rate standing, a candidate that requests and loses a grant to a
+candidate of that standing with a higher key counts the loss. After 16 counted
+losses it is raised until it is granted, and its count clears on the grant. A
+candidate whose heads never match either batch therefore waits at most 16
+grants of better-matching candidates of its standing and then takes turns with
+the other raised candidates.
+
+The rounds give every port of the guaranteed standing one grant per round, as
+plain turns would, so the preference only reorders grants within a round and
+takes nothing from a guaranteed share. The preference never admits a request
+without tokens and an entry. The later lines of an exclusive write follow
+their first line without arbitration, and the scrubber is granted only when no
+candidate requests. The preference adds no stage and no idle cycle to
+admission.
 
 DRAM commands
 =============

@@ -29,15 +29,18 @@ module tdmc_admit
   localparam int unsigned NUM_CAND = NUM_PORTS + 1;
   localparam int unsigned CAND_PROF = NUM_PORTS;
 
-  // Arbitration key: standing above batch match level
+  // Arbitration key: standing, turn in the round, batch match level
   localparam int unsigned LEVEL_W = 2;
-  localparam int unsigned KEY_W = 1 + LEVEL_W;
+  localparam int unsigned KEY_W = 2 + LEVEL_W;
+  localparam int unsigned KEY_GUAR = KEY_W - 1;
+  localparam int unsigned KEY_FRESH = KEY_W - 2;
   localparam logic [LEVEL_W-1:0] LEVEL_NONE = 2'd0;
   localparam logic [LEVEL_W-1:0] LEVEL_NEXT = 2'd1;
   localparam logic [LEVEL_W-1:0] LEVEL_CUR = 2'd2;
   localparam logic [LEVEL_W-1:0] LEVEL_RAISED = 2'd3;
 
-  // Grants lost to a better batch match before a candidate is raised
+  // Grants lost to a better batch match before a candidate of the
+  // maximum-rate standing is raised
   localparam int unsigned PASS_LIMIT = 16;
   localparam int unsigned PASS_W = $clog2(PASS_LIMIT + 1);
 
@@ -219,14 +222,18 @@ module tdmc_admit
   // ==========================================================================
   // Candidates
   // ==========================================================================
-  // A candidate that has lost PASS_LIMIT grants to better-matching candidates
-  // of its own standing is raised above every match until it is granted, so
-  // a port whose heads never match the batches still gets its turn.
+  // Ports with guaranteed tokens are served in rounds: a port granted in the
+  // current round waits until every other requesting port of the standing
+  // has been granted, so the preference reorders grants only within a round
+  // and every guaranteed share stays as it was. At the maximum-rate
+  // standing a candidate that has lost PASS_LIMIT grants to better-matching
+  // candidates is raised above every match until it is granted.
   logic [NUM_CAND-1:0]              cand_request;
   logic [NUM_CAND-1:0][  KEY_W-1:0] cand_key;
   logic [NUM_CAND-1:0][LEVEL_W-1:0] cand_level;
   logic [NUM_CAND-1:0][ PASS_W-1:0] passed_q;
   logic [NUM_CAND-1:0]              passed_full;
+  logic [NUM_CAND-1:0]              served_q;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CAND; c++) begin
@@ -235,11 +242,11 @@ module tdmc_admit
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       cand_request[p] = port_valid[p] & quota_ok[p] & (tokens_guar[p] | tokens_max[p]);
       cand_level[p]   = passed_full[p] ? LEVEL_RAISED : port_level[p];
-      cand_key[p]     = {tokens_guar[p], cand_level[p]};
+      cand_key[p]     = {tokens_guar[p], ~(tokens_guar[p] & served_q[p]), cand_level[p]};
     end
     cand_request[CAND_PROF] = req_valid[REQ_PROF] & quota_ok[SRC_PROF];
     cand_level[CAND_PROF]   = passed_full[CAND_PROF] ? LEVEL_RAISED : prof_level;
-    cand_key[CAND_PROF]     = {1'b0, cand_level[CAND_PROF]};
+    cand_key[CAND_PROF]     = {1'b0, 1'b1, cand_level[CAND_PROF]};
   end
 
   // ==========================================================================
@@ -291,10 +298,11 @@ module tdmc_admit
   assign req_ready = win;
 
   // ==========================================================================
-  // Pass counts
+  // Rounds and pass counts
   // ==========================================================================
-  logic             arb_win;
-  logic [KEY_W-1:0] win_key;
+  logic                arb_win;
+  logic [   KEY_W-1:0] win_key;
+  logic [NUM_CAND-1:0] round_left;
 
   always_comb begin
     win_key = '0;
@@ -305,6 +313,22 @@ module tdmc_admit
 
   assign arb_win = accept & (|cand_grant);
 
+  // Requesting ports of the guaranteed standing still owed a grant this round
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CAND; c++) begin
+      round_left[c] = cand_request[c] & cand_key[c][KEY_GUAR] & cand_key[c][KEY_FRESH] &
+          ~cand_grant[c];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      served_q <= '0;
+    end else if (arb_win && win_key[KEY_GUAR]) begin
+      served_q <= (|round_left) ? (served_q | cand_grant) : '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       passed_q <= '0;
@@ -312,8 +336,8 @@ module tdmc_admit
       for (int unsigned c = 0; c < NUM_CAND; c++) begin
         if (cand_grant[c]) begin
           passed_q[c] <= '0;
-        end else if (cand_request[c] && !passed_full[c] &&
-                     cand_key[c][KEY_W-1] == win_key[KEY_W-1] && cand_key[c] < win_key) begin
+        end else if (cand_request[c] && !passed_full[c] && !cand_key[c][KEY_GUAR] &&
+                     !win_key[KEY_GUAR] && cand_key[c] < win_key) begin
           passed_q[c] <= passed_q[c] + PASS_W'(1);
         end
       end

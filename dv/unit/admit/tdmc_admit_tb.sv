@@ -896,8 +896,9 @@ module tdmc_admit_tb;
   // Batch preference model
   // ==========================================================================
   // The order is modelled from the specification: standing (guaranteed
-  // tokens first), then batch level (raised, current, next, none), then turns
-  // kept per standing and level. Token and quota eligibility is read from the
+  // tokens first), then for the guaranteed standing the ports not yet granted
+  // in the round, then batch level (raised, current, next, none), then turns
+  // kept per key. Token and quota eligibility is read from the
   // unit, because the share and reservation phases check those rules. Every
   // phase that turns the model on starts from a reset.
   localparam int unsigned NUM_CAND = NUM_PORTS + 1;
@@ -908,13 +909,14 @@ module tdmc_admit_tb;
   localparam int unsigned LEVEL_CUR = 2;
   localparam int unsigned LEVEL_RAISED = 3;
   localparam int unsigned LEVELS = 4;
-  localparam int unsigned KEYS = 2 * LEVELS;
+  localparam int unsigned KEYS = 4 * LEVELS;
 
   bit          order_on;
   batch_hint_t m_hint_q;
   bit          m_mask_ok;
   bit          m_last_wr           [NUM_PORTS];
   int unsigned m_passed            [ NUM_CAND];
+  bit          m_served            [ NUM_CAND];
   bit          m_after_last        [     KEYS] [NUM_CAND];
   longint      order_checked;
   longint      level_grants        [   LEVELS];
@@ -993,7 +995,7 @@ module tdmc_admit_tb;
     top_key = -1;
     for (int c = 0; c < NUM_CAND; c++) begin
       if (m_passed[c] == PASS_LIMIT) level[c] = LEVEL_RAISED;
-      key[c] = (guar[c] ? LEVELS : 0) + level[c];
+      key[c] = (guar[c] ? 2 * LEVELS : 0) + ((guar[c] && m_served[c]) ? 0 : LEVELS) + level[c];
       if (elig[c] && int'(key[c]) > top_key) top_key = key[c];
     end
 
@@ -1036,9 +1038,17 @@ module tdmc_admit_tb;
         else watch_gap++;
         if (watch_gap > watch_gap_max) watch_gap_max = watch_gap;
       end
+      if (guar[exp_cand]) begin
+        bit left;
+        left = 0;
+        for (int c = 0; c < NUM_CAND; c++)
+          if (c != exp_cand && elig[c] && guar[c] && !m_served[c]) left = 1;
+        for (int c = 0; c < NUM_CAND; c++)
+          m_served[c] = left ? (m_served[c] || c == exp_cand) : 0;
+      end
       for (int c = 0; c < NUM_CAND; c++) begin
         if (c == exp_cand) m_passed[c] = 0;
-        else if (elig[c] && m_passed[c] < PASS_LIMIT && guar[c] == guar[exp_cand] &&
+        else if (elig[c] && m_passed[c] < PASS_LIMIT && !guar[c] && !guar[exp_cand] &&
                  key[c] < top_key)
           m_passed[c]++;
         m_after_last[top_key][c] = c > exp_cand;
@@ -1065,6 +1075,7 @@ module tdmc_admit_tb;
       for (int p = 0; p < NUM_PORTS; p++) m_last_wr[p] = 0;
       for (int c = 0; c < NUM_CAND; c++) begin
         m_passed[c] = 0;
+        m_served[c] = 0;
         for (int k = 0; k < KEYS; k++) m_after_last[k][c] = 1;
       end
     end else begin
@@ -1173,9 +1184,9 @@ module tdmc_admit_tb;
   endtask
 
   // Only port 0's read head matches the current batch while every other
-  // stream requests. A grant must go out every cycle, port 0 must be
-  // granted back to back as its head changes, and the other ports are
-  // raised after PASS_LIMIT lost grants each.
+  // stream requests, every port at the maximum-rate standing. A grant must
+  // go out every cycle, port 0 must be granted back to back as its head
+  // changes, and the other ports are raised after PASS_LIMIT lost grants.
   task automatic sustain_phase();
     longint      grants_before;
     longint      port0_before;
@@ -1187,7 +1198,7 @@ module tdmc_admit_tb;
       return;
     end
     cycles = 4000;
-    order_config(256, 256);
+    order_config(0, 256);
     cfg.port_qos[0].quota_max = 6'(ENTRIES / 2);
     batch_hint = '{cur_write: 1'b0, cur_rank: 1'b0, next_write: 1'b1, next_rank: 1'b1};
     valid_pct[0]  = 100;
@@ -1218,16 +1229,18 @@ module tdmc_admit_tb;
   endtask
 
   // Port 3 offers only writes to a rank outside both batches while ports 0
-  // to 2 always match. Port 3 may lose at most PASS_LIMIT grants and then
-  // take a turn among the raised candidates.
-  task automatic guard_phase();
+  // to 2 always match. Port 3 may lose at most its pass limit in grants and
+  // then take a turn among the raised candidates. With guaranteed tokens the
+  // rounds give port 3 one grant in four.
+  task automatic guard_phase(string name, int unsigned guar_rate, int unsigned limit,
+                             real min_share);
     longint      port3_before;
     longint      grants_before;
     int unsigned cycles;
     real         grants;
     real         port3;
     cycles = 4000;
-    order_config(256, 256);
+    order_config(guar_rate, 256);
     batch_hint = '{cur_write: 1'b0, cur_rank: 1'b0, next_write: 1'b1, next_rank: 1'b0};
     for (int p = 0; p < 3; p++) begin
       valid_pct[p]         = 100;
@@ -1248,13 +1261,12 @@ module tdmc_admit_tb;
     for (int r = 0; r < NUM_REQ; r++) grants += accept_count[r];
     grants = grants - grants_before;
     port3  = real'(accept_count[REQ_WR+3] - port3_before);
-    $display("guard phase: port 3 granted %0.0f of %0.0f lines, longest wait %0d grants", port3,
+    $display("%s: port 3 granted %0.0f of %0.0f lines, longest wait %0d grants", name, port3,
              grants, watch_gap_max);
-    if (watch_gap_max > PASS_LIMIT + NUM_CAND - 1)
-      fail("guard phase: port 3 waited beyond its pass limit");
-    if (port3 < grants / real'(PASS_LIMIT + NUM_CAND))
-      fail("guard phase: port 3 below its turn after the pass limit");
-    order_stop("guard phase");
+    if (watch_gap_max > limit + NUM_CAND - 1)
+      fail($sformatf("%s: port 3 waited beyond its pass limit", name));
+    if (port3 < min_share * grants) fail($sformatf("%s: port 3 below its share", name));
+    order_stop(name);
   endtask
 
   // ==========================================================================
@@ -1335,7 +1347,8 @@ module tdmc_admit_tb;
     batch_order_phase();
     guaranteed_first_phase();
     sustain_phase();
-    guard_phase();
+    guard_phase("guard phase, maximum-rate standing", 0, PASS_LIMIT, 1.0 / (PASS_LIMIT + NUM_CAND));
+    guard_phase("guard phase, guaranteed standing", 256, 0, 0.95 / NUM_PORTS);
 
     $display("tdmc_admit_tb: %0d inserts, %0d drops, %0d exclusive discards, %0d chained", inserts,
              drops, discards, chained);

@@ -4,8 +4,8 @@
 ROOT      ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 ADMIT_DIR := $(ROOT)/build/admit
 SEEDS     ?= 1
-# Cycle watchdog, twice the longest passing run (105,100 clk cycles)
-WATCHDOG  ?= 210000
+# Cycle watchdog, twice the longest passing run (109,400 clk cycles)
+WATCHDOG  ?= 220000
 VFLAGS    := --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
              --top-module tdmc_admit_tb -CFLAGS -O0 \
              --output-split 4000 --output-split-cfuncs 2000 --output-groups 0 \
