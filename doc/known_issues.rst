@@ -89,6 +89,15 @@ requirements ask.
    * - Rank batching
      - The scheduler batches by direction only. SCHED_BATCH.RANK_BATCH and
        GUAR_FLOOR are held but have no effect (review rows R13 and R14).
+   * - Admission batch preference
+     - The scheduler's batch hint is still the direction of its mode on the
+       rank of the last CAS, with the other direction as the next batch.
+       With that hint the preference lowers ``test_perf_stream`` from 68.3%
+       and 66.7% to 62.0% (8 Gb) and 60.6% (16 Gb), seed 25, and the worst
+       share of ``test_perf_share`` from 86.4% and 85.8% to 83.5% and 81.5%
+       (seed 32) and from 88.5% and 85.6% to 85.2% and 83.0% (seed 33).
+       ``test_dr11_partial_share`` is unchanged (0.0724 against 0.0726 lines
+       a cycle, seed 18).
    * - Paired refresh windows
      - Refreshes of both ranks are issued in one window, but the window is
        not steered to a read/write turnaround.
