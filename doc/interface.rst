@@ -727,8 +727,8 @@ grants of better-matching candidates of its standing and then takes turns with
 the other raised candidates.
 
 The rounds give every port of the guaranteed standing one grant per round, as
-plain turns would, so the preference only reorders grants within a round and
-takes nothing from a guaranteed share. The preference never admits a request
+plain turns would, so the preference only reorders grants within a round. The
+preference never admits a request
 without tokens and an entry. The later lines of an exclusive write follow
 their first line without arbitration, and the scrubber is granted only when no
 candidate requests. The preference adds no stage and no idle cycle to

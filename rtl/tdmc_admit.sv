@@ -225,9 +225,9 @@ module tdmc_admit
   // Ports with guaranteed tokens are served in rounds: a port granted in the
   // current round waits until every other requesting port of the standing
   // has been granted, so the preference reorders grants only within a round
-  // and every guaranteed share stays as it was. At the maximum-rate
-  // standing a candidate that has lost PASS_LIMIT grants to better-matching
-  // candidates is raised above every match until it is granted.
+  // and each port keeps its turns. At the maximum-rate standing a candidate
+  // that has lost PASS_LIMIT grants to better-matching candidates is raised
+  // above every match until it is granted.
   logic [NUM_CAND-1:0]              cand_request;
   logic [NUM_CAND-1:0][  KEY_W-1:0] cand_key;
   logic [NUM_CAND-1:0][LEVEL_W-1:0] cand_level;
