@@ -33,6 +33,10 @@ module tdmc_sched
   localparam int unsigned KEY_W = CLASS_W + 1;
   localparam logic [KEY_W-1:0] KEY_URGENT = {1'b1, {CLASS_W{1'b0}}};
 
+  // ACT and PRE order: urgent, top-class and inheriting entries by key,
+  // then the next batch, then age
+  localparam int unsigned ROW_KEY_W = KEY_W + 2;
+
   // ==========================================================================
   // Entry state
   // ==========================================================================
@@ -62,9 +66,12 @@ module tdmc_sched
   logic       [          1:0][    ENTRY_W-1:0] retire_idx;
   logic                                        insert_pred_valid;
   logic                                        mode_write;
+  logic       [   RANK_W-1:0]                  cur_rank;
+  logic                                        next_write;
+  logic       [   RANK_W-1:0]                  next_rank;
+  logic                                        batch_end_valid;
   // verilator lint_off UNUSEDSIGNAL
   // Read by the coverage points only
-  logic                                        batch_end_valid;
   batch_end_e                                  batch_end_cause;
   // verilator lint_on UNUSEDSIGNAL
   logic       [MAX_RANKS-1:0]                  rank_block;
@@ -176,74 +183,108 @@ module tdmc_sched
   // ==========================================================================
   // Stage 1: eligibility
   // ==========================================================================
-  logic [ENTRIES-1:0]            s1_cas;
-  logic [ENTRIES-1:0]            s1_act;
-  logic [ENTRIES-1:0]            s1_pre;
-  logic [ENTRIES-1:0]            s1_write;
-  logic [ENTRIES-1:0][KEY_W-1:0] s1_key;
-  logic [ENTRIES-1:0]            s1_ap;
-  logic [ENTRIES-1:0]            s1_final;
+  logic [ENTRIES-1:0]                s1_cas;
+  logic [ENTRIES-1:0]                s1_act;
+  logic [ENTRIES-1:0]                s1_pre;
+  logic [ENTRIES-1:0]                s1_write;
+  logic [ENTRIES-1:0][    KEY_W-1:0] s1_key;
+  logic [ENTRIES-1:0][ROW_KEY_W-1:0] s1_row_key;
+  logic [ENTRIES-1:0]                s1_ap;
+  logic [ENTRIES-1:0]                s1_final;
 
-  logic [ENTRIES-1:0][KEY_W-1:0] key;
-  logic [ENTRIES-1:0]            pressing;
-  logic [ENTRIES-1:0]            cas_ready;
-  logic [ENTRIES-1:0]            pre_need;
-  logic [ENTRIES-1:0]            act_need;
-  logic [ENTRIES-1:0]            in_mode;
-  logic [ENTRIES-1:0]            pre_blocked;
-  logic [ENTRIES-1:0]            withheld;
-  logic [ENTRIES-1:0]            other_hit;
-  logic [ENTRIES-1:0]            auto_pre;
+  logic [ENTRIES-1:0][    KEY_W-1:0] key;
+  logic [ENTRIES-1:0][ROW_KEY_W-1:0] row_key;
+  logic [ENTRIES-1:0]                pressing;
+  logic [ENTRIES-1:0]                lead;
+  logic [ENTRIES-1:0]                cas_ready;
+  logic [ENTRIES-1:0]                pre_need;
+  logic [ENTRIES-1:0]                act_need;
+  logic [ENTRIES-1:0]                in_cur;
+  logic [ENTRIES-1:0]                in_next;
+  logic [ENTRIES-1:0]                pre_blocked;
+  logic [ENTRIES-1:0]                pre_guarded;
+  logic [ENTRIES-1:0]                withheld;
+  logic [ENTRIES-1:0]                other_hit;
+  logic [ENTRIES-1:0]                cur_hit_waits;
+  logic [ENTRIES-1:0]                next_younger;
+  logic [ENTRIES-1:0]                prepare;
+  logic [ENTRIES-1:0]                auto_pre;
+  logic [ENTRIES-1:0]                cur_legal;
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      key[i]       = urgent[i] ? KEY_URGENT : {1'b0, cls[i]};
-      pressing[i]  = urgent[i] || (cls[i] == CLASS_W'(CLASS_TOP));
+      logic entry_write;
+      entry_write = want_write[i];
+      key[i] = urgent[i] ? KEY_URGENT : {1'b0, cls[i]};
+      pressing[i] = urgent[i] || (cls[i] == CLASS_W'(CLASS_TOP));
+      lead[i] = pressing[i] || blocks_read[i];
       cas_ready[i] = ready[i] && row_hit[i];
-      pre_need[i]  = ready[i] && row_open[i] && !row_hit[i];
-      act_need[i]  = ready[i] && !row_open[i];
-      in_mode[i]   = (want_write[i] == mode_write);
+      pre_need[i] = ready[i] && row_open[i] && !row_hit[i];
+      act_need[i] = ready[i] && !row_open[i];
+      in_cur[i]    = (want_read[i] || want_write[i]) && (entry_write == mode_write) &&
+          (entry[i].addr.rank == cur_rank);
+      in_next[i]   = (want_read[i] || want_write[i]) && (entry_write == next_write) &&
+          (entry[i].addr.rank == next_rank);
+      row_key[i] = lead[i] ? {2'b10, key[i]} : {1'b0, in_next[i], {KEY_W{1'b0}}};
+      cur_legal[i] = cas_ready[i] && in_cur[i] && !rank_block[entry[i].addr.rank] &&
+          (entry_write ? bank.wr_ok[entry_bank[i]] : bank.rd_ok[entry_bank[i]]);
     end
   end
 
   // An entry j ranks above i on the same bank when its key is higher, or
-  // equal and j is older. Hits above a row miss hold its PRE back, and an
-  // urgent or top-class miss holds back the CASs of the hits below it until
-  // its PRE has issued, so a stream of hits cannot keep tRTP running. In
-  // the same way a pressing hit holds back the CASs below it to the other
-  // rank, which would otherwise keep the rank switch gap running. Rows
-  // are opened and closed only for the current direction, because a row
-  // opened for the other one would be closed again before its CAS.
+  // equal and j is older. An urgent or top-class miss holds back the CASs
+  // of the hits below it until its PRE has issued, so a stream of hits
+  // cannot keep tRTP running. A PRE never closes a row that a queued entry
+  // of the current or next batch hits, unless an urgent or top-class entry
+  // needs the bank, and then only below a current-batch hit that ranks
+  // above it.
   logic [ENTRIES-1:0][ENTRIES-1:0] blocks_pre;
+  logic [ENTRIES-1:0][ENTRIES-1:0] guards_pre;
   logic [ENTRIES-1:0][ENTRIES-1:0] holds_cas;
   logic [ENTRIES-1:0][ENTRIES-1:0] hits_too;
+  logic [ENTRIES-1:0][ENTRIES-1:0] cur_hits;
+  logic [ENTRIES-1:0][ENTRIES-1:0] next_older;
 
   for (genvar i = 0; i < ENTRIES; i++) begin : g_row
     for (genvar j = 0; j < ENTRIES; j++) begin : g_col
       if (i == j) begin : g_self
         assign blocks_pre[i][j] = 1'b0;
+        assign guards_pre[i][j] = 1'b0;
         assign holds_cas[i][j]  = 1'b0;
         assign hits_too[i][j]   = 1'b0;
+        assign cur_hits[i][j]   = 1'b0;
+        assign next_older[i][j] = 1'b0;
       end else begin : g_other
         logic same_bank;
-        logic other_rank;
         logic above;
 
         assign same_bank = (entry_bank[j] == entry_bank[i]);
-        assign other_rank = (entry[j].addr.rank != entry[i].addr.rank);
         assign above = (key[j] > key[i]) || ((key[j] == key[i]) && older[j][i]);
 
-        assign blocks_pre[i][j] = same_bank && cas_ready[j] && in_mode[j] && above;
-        assign holds_cas[i][j]  = above && in_mode[j] && pressing[j] &&
-            ((same_bank && pre_need[j]) ||
-             (other_rank && cas_ready[j] && !rank_block[entry[j].addr.rank]));
+        assign blocks_pre[i][j] = same_bank && cas_ready[j] && in_cur[j] && above;
+        assign guards_pre[i][j] = same_bank && row_hit[j] && (in_cur[j] || in_next[j]);
+        assign holds_cas[i][j] = same_bank && above && in_cur[j] && pressing[j] && pre_need[j];
         assign hits_too[i][j] = same_bank && row_hit[j];
+        assign cur_hits[i][j] = same_bank && row_hit[j] && in_cur[j];
+        assign next_older[i][j] = same_bank && ready[j] && in_next[j] && older[j][i];
       end
     end
 
-    assign pre_blocked[i] = |blocks_pre[i];
-    assign withheld[i]    = |holds_cas[i];
-    assign other_hit[i]   = |hits_too[i];
+    assign pre_blocked[i]   = |blocks_pre[i];
+    assign pre_guarded[i]   = pressing[i] ? pre_blocked[i] : |guards_pre[i];
+    assign withheld[i]      = |holds_cas[i];
+    assign other_hit[i]     = |hits_too[i];
+    assign cur_hit_waits[i] = |cur_hits[i];
+    assign next_younger[i]  = |next_older[i];
+  end
+
+  // Rows are prepared for urgent, top-class and inheriting entries, for the
+  // oldest entry of the next batch in each bank, and for entries of the
+  // current batch whose bank has no hit of the batch waiting.
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      prepare[i] = lead[i] || (in_next[i] && !next_younger[i]) || (in_cur[i] && !cur_hit_waits[i]);
+    end
   end
 
   always_comb begin
@@ -258,21 +299,23 @@ module tdmc_sched
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s1_cas   <= '0;
-      s1_act   <= '0;
-      s1_pre   <= '0;
-      s1_write <= '0;
-      s1_key   <= '0;
-      s1_ap    <= '0;
-      s1_final <= '0;
+      s1_cas     <= '0;
+      s1_act     <= '0;
+      s1_pre     <= '0;
+      s1_write   <= '0;
+      s1_key     <= '0;
+      s1_row_key <= '0;
+      s1_ap      <= '0;
+      s1_final   <= '0;
     end else begin
-      s1_cas   <= cas_ready & ~withheld;
-      s1_act   <= act_need & in_mode;
-      s1_pre   <= pre_need & in_mode & ~pre_blocked;
-      s1_write <= want_write;
-      s1_key   <= key;
-      s1_ap    <= auto_pre;
-      s1_final <= final_cas;
+      s1_cas     <= cas_ready & ~withheld;
+      s1_act     <= act_need & prepare;
+      s1_pre     <= pre_need & prepare & ~pre_guarded;
+      s1_write   <= want_write;
+      s1_key     <= key;
+      s1_row_key <= row_key;
+      s1_ap      <= auto_pre;
+      s1_final   <= final_cas;
     end
   end
 
@@ -284,6 +327,7 @@ module tdmc_sched
   logic [ENTRIES-1:0][ SRC_W-1:0] entry_src;
   logic [ENTRIES-1:0]             top_class;
   logic [ENTRIES-1:0][RANK_W-1:0] entry_rank;
+  logic [ENTRIES-1:0]             hit_ready;
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -292,6 +336,7 @@ module tdmc_sched
       entry_src[i]   = entry[i].src;
       top_class[i]   = (cls[i] == CLASS_W'(CLASS_TOP));
       entry_rank[i]  = entry[i].addr.rank;
+      hit_ready[i]   = ready[i] && row_hit[i];
     end
   end
 
@@ -304,16 +349,32 @@ module tdmc_sched
       .wm_low         (csr.cfg.sched.wm_low),
       .min_batch      (csr.cfg.sched.min_batch),
       .wr_idle_exit   (csr.cfg.sched.wr_idle_exit),
+      .rank_batch     (csr.cfg.sched.rank_batch),
+      .guar_floor     (csr.cfg.sched.guar_floor),
       .port_qos       (csr.cfg.port_qos),
       .prof_quota     (csr.cfg.misc.prof_quota),
+      .cwl            (csr.cfg.timing.cwl),
+      .t_wtr_l        (csr.cfg.timing.t_wtr_l),
+      .t_rtw          (csr.cfg.timing.t_rtw),
+      .t_rtrs         (csr.cfg.timing.t_rtrs),
       .rd_issuable    (rd_issuable),
       .wr_issuable    (wr_issuable),
+      .hit_ready      (hit_ready),
       .src            (entry_src),
+      .rank           (entry_rank),
       .urgent         (urgent),
       .top_class      (top_class),
       .blocks_read    (blocks_read),
+      .cur_legal      (cur_legal),
+      .rank_block     (rank_block),
       .cas_issued     (cmd.cas.valid),
+      .cas_write      (cmd.cas.write),
+      .cas_rank       (cmd.cas.rank),
+      .cas_src        (cmd.cas.tag.src),
       .mode_write     (mode_write),
+      .cur_rank       (cur_rank),
+      .next_write     (next_write),
+      .next_rank      (next_rank),
       .batch_end_valid(batch_end_valid),
       .batch_end_cause(batch_end_cause)
   );
@@ -361,7 +422,8 @@ module tdmc_sched
 
   tdmc_sched_pick #(
       .ENTRIES(ENTRIES),
-      .KEY_W  (KEY_W)
+      .KEY_W(KEY_W),
+      .ROW_KEY_W(ROW_KEY_W)
   ) u_pick (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -370,6 +432,7 @@ module tdmc_sched
       .s1_pre      (s1_pre),
       .s1_write    (s1_write),
       .s1_key      (s1_key),
+      .s1_row_key  (s1_row_key),
       .s1_ap       (s1_ap),
       .s1_final    (s1_final),
       .entry       (entry),
@@ -379,6 +442,8 @@ module tdmc_sched
       .rd_ok       (bank.rd_ok),
       .wr_ok       (bank.wr_ok),
       .mode_write  (mode_write),
+      .cur_rank    (cur_rank),
+      .batch_end   (batch_end_valid),
       .rank_block  (rank_block),
       .prea_sel    (prea_sel),
       .prea_rank   (prea_rank),
@@ -413,33 +478,21 @@ module tdmc_sched
     end
   end
 
-  assign retire_valid[0]    = cas_retire;
-  assign retire_idx[0]      = cas_q.tag.entry;
-  assign retire_valid[1]    = cancel_valid;
-  assign retire_idx[1]      = cancel_idx;
+  assign retire_valid[0] = cas_retire;
+  assign retire_idx[0] = cas_q.tag.entry;
+  assign retire_valid[1] = cancel_valid;
+  assign retire_idx[1] = cancel_idx;
   assign queue.retire_valid = retire_valid;
-  assign queue.retire_idx   = retire_idx;
+  assign queue.retire_idx = retire_idx;
 
   // ==========================================================================
   // Batch hint for admission
   // ==========================================================================
-  // Batches are formed by direction only, so the next batch is the other
-  // direction on the rank of the last CAS.
-  logic [RANK_W-1:0] last_cas_rank;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      last_cas_rank <= '0;
-    end else if (cmd.cas.valid) begin
-      last_cas_rank <= cmd.cas.rank;
-    end
-  end
-
   assign batch_hint = '{
           cur_write: mode_write,
-          cur_rank: last_cas_rank,
-          next_write: !mode_write,
-          next_rank: last_cas_rank
+          cur_rank: cur_rank,
+          next_write: next_write,
+          next_rank: next_rank
       };
 
   // ==========================================================================

@@ -4,20 +4,22 @@
 module tdmc_sched_pick
   import tdmc_pkg::*;
 #(
-    parameter int unsigned ENTRIES = NUM_ENTRIES,
-    parameter int unsigned KEY_W   = CLASS_W + 1
+    parameter int unsigned ENTRIES   = NUM_ENTRIES,
+    parameter int unsigned KEY_W     = CLASS_W + 1,
+    parameter int unsigned ROW_KEY_W = KEY_W + 2
 ) (
     input logic clk,
     input logic rst_n,
 
     // First stage results
-    input logic [ENTRIES-1:0]            s1_cas,
-    input logic [ENTRIES-1:0]            s1_act,
-    input logic [ENTRIES-1:0]            s1_pre,
-    input logic [ENTRIES-1:0]            s1_write,
-    input logic [ENTRIES-1:0][KEY_W-1:0] s1_key,
-    input logic [ENTRIES-1:0]            s1_ap,
-    input logic [ENTRIES-1:0]            s1_final,
+    input logic [ENTRIES-1:0]                s1_cas,
+    input logic [ENTRIES-1:0]                s1_act,
+    input logic [ENTRIES-1:0]                s1_pre,
+    input logic [ENTRIES-1:0]                s1_write,
+    input logic [ENTRIES-1:0][    KEY_W-1:0] s1_key,
+    input logic [ENTRIES-1:0][ROW_KEY_W-1:0] s1_row_key,
+    input logic [ENTRIES-1:0]                s1_ap,
+    input logic [ENTRIES-1:0]                s1_final,
 
     // Entry payload
     input entry_t [ENTRIES-1:0]              entry,
@@ -31,6 +33,8 @@ module tdmc_sched_pick
 
     // Mode and maintenance
     input logic                     mode_write,
+    input logic     [   RANK_W-1:0] cur_rank,
+    input logic                     batch_end,
     input logic     [MAX_RANKS-1:0] rank_block,
     input logic                     prea_sel,
     input logic     [   RANK_W-1:0] prea_rank,
@@ -51,7 +55,6 @@ module tdmc_sched_pick
   logic     [ENTRIES-1:0]                  act_cand;
   logic     [ENTRIES-1:0]                  pre_cand;
   logic     [ENTRIES-1:0]                  cas_bonus;
-  logic     [ENTRIES-1:0]                  row_bonus;
   logic     [ENTRIES-1:0]                  cas_win;
   logic     [ENTRIES-1:0]                  act_win;
   logic     [ENTRIES-1:0]                  pre_win;
@@ -87,14 +90,13 @@ module tdmc_sched_pick
       bank[i] = flat_bank(entry[i].addr.rank, entry[i].addr.bg, entry[i].addr.ba);
       urgent = s1_key[i][KEY_W-1];
       cas_cand[i]  = s1_cas[i] && !picked_prev[i] && (s1_write[i] == mode_write) &&
-          !rank_block[entry[i].addr.rank] && (s1_write[i] ? wr_ok[bank[i]] : rd_ok[bank[i]]);
+          (entry[i].addr.rank == cur_rank) && !rank_block[entry[i].addr.rank] && (s1_write[i] ? wr_ok[bank[i]] : rd_ok[bank[i]]);
       act_cand[i]  = s1_act[i] && !picked_prev[i] && !rank_block[entry[i].addr.rank] &&
           act_ok[bank[i]];
       pre_cand[i]  = s1_pre[i] && !picked_prev[i] && !rank_block[entry[i].addr.rank] &&
           pre_ok[bank[i]];
       cas_bonus[i] = !urgent && (entry[i].addr.rank == last_rank) && (s1_write[i] == last_write) &&
           (entry[i].addr.bg != last_bg);
-      row_bonus[i] = !urgent && (s1_write[i] == mode_write);
     end
   end
 
@@ -113,9 +115,8 @@ module tdmc_sched_pick
         assign cas_beats[i][j] = beats(
             s1_key[i], s1_key[j], cas_bonus[i], cas_bonus[j], older[i][j]
         );
-        assign row_beats[i][j] = beats(
-            s1_key[i], s1_key[j], row_bonus[i], row_bonus[j], older[i][j]
-        );
+        assign row_beats[i][j] = (s1_row_key[i] != s1_row_key[j]) ?
+            (s1_row_key[i] > s1_row_key[j]) : older[i][j];
       end
     end
 
@@ -181,7 +182,8 @@ module tdmc_sched_pick
   // Picks of one cycle against each other
   // ==========================================================================
   // Maintenance and PREA win their rank for the cycle. A PRE is dropped when
-  // it names the bank of this cycle's ACT or CAS.
+  // it names the bank of this cycle's ACT or CAS. No CAS goes in the cycle a
+  // batch ends, and the gate sits here, off the arbitration path.
   always_comb begin
     logic act_clash;
     logic cas_clash;
@@ -191,7 +193,7 @@ module tdmc_sched_pick
         (prea_sel && (prea_rank == cas_d.rank));
 
     act_go = act_d.valid && !act_clash;
-    cas_go = cas_d.valid && !cas_clash;
+    cas_go = cas_d.valid && !cas_clash && !batch_end;
     pre_go = pre_d.valid && !prea_sel && !(mnt_sel && mnt_sel_cmd.rank_mask[pre_d.rank]) &&
         !(act_d.valid && ({act_d.rank, act_d.bg, act_d.ba} == {pre_d.rank, pre_d.bg, pre_d.ba})) &&
         !(cas_d.valid && ({cas_d.rank, cas_d.bg, cas_d.ba} == {pre_d.rank, pre_d.bg, pre_d.ba}));
