@@ -223,7 +223,7 @@ package tdmc_csr_pkg;
     value.sched.escal_time     = 12'd256;
     value.sched.page_policy    = PAGE_ADAPTIVE;
     value.sched.rank_batch     = 8'd32;
-    value.sched.guar_floor     = 8'd25;
+    value.sched.guar_floor     = 8'd32;
 
     value.refresh.ref_en       = 1'b1;
     value.refresh.postpone_max = 4'd8;
