@@ -32,6 +32,8 @@ bind tdmc_sched tdmc_sched_chk #(
     .cas              (cmd.cas),
     .mnt              (cmd.mnt),
     .rank_block       (rank_block),
+    .batch_write      (mode_write),
+    .batch_rank       (cur_rank),
     .init_req         (maint_init.req),
     .init_cmd         (maint_init.cmd),
     .init_gnt         (maint_init.gnt),

@@ -40,6 +40,8 @@ module tdmc_sched_chk
     input cas_cmd_t                       cas,
     input mnt_cmd_t                       mnt,
     input logic     [MAX_RANKS-1:0]       rank_block,
+    input logic                           batch_write,
+    input logic     [   RANK_W-1:0]       batch_rank,
 
     // Maintenance sources
     input logic                     init_req,
@@ -345,5 +347,26 @@ module tdmc_sched_chk
   else $error("bus idle with a read result outstanding");
 
   // verilator lint_on UNUSEDSIGNAL
+
+  // ==========================================================================
+  // CAS from the current batch
+  // ==========================================================================
+  logic              batch_write_q;
+  logic [RANK_W-1:0] batch_rank_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      batch_write_q <= 1'b0;
+      batch_rank_q  <= '0;
+    end else begin
+      batch_write_q <= batch_write;
+      batch_rank_q  <= batch_rank;
+    end
+  end
+
+  a_cas_in_batch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cas.valid || ((cas.write == batch_write_q) && (cas.rank == batch_rank_q)))
+  else $error("CAS outside the batch it was picked in");
 
 endmodule
