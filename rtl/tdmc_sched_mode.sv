@@ -74,11 +74,13 @@ module tdmc_sched_mode
   logic [    PAIRS-1:0]                has_work;
   logic [    PAIRS-1:0][    CNT_W-1:0] ready_count;
   logic [    PAIRS-1:0]                lead_ready;
+  logic [    PAIRS-1:0]                urgent_ready;
   logic [    PAIRS-1:0]                lead_work;
   logic [NUM_PORTS-1:0][MAX_RANKS-1:0] port_other_rank;
   logic                                batch_legal;
 
   logic [          7:0]                batch_cas;
+  logic [          7:0]                dir_cas;
   logic [          7:0]                batch_cycles;
   logic [          7:0]                wr_idle;
   logic [          1:0]                idle;
@@ -117,6 +119,7 @@ module tdmc_sched_mode
       has_work        <= '0;
       ready_count     <= '0;
       lead_ready      <= '0;
+      urgent_ready    <= '0;
       lead_work       <= '0;
       port_other_rank <= '0;
       batch_legal     <= 1'b0;
@@ -142,10 +145,12 @@ module tdmc_sched_mode
         logic             any;
         logic             lead_hit;
         logic             lead_any;
-        sum      = '0;
-        any      = 1'b0;
-        lead_hit = 1'b0;
-        lead_any = 1'b0;
+        logic             urgent_hit;
+        sum        = '0;
+        any        = 1'b0;
+        lead_hit   = 1'b0;
+        lead_any   = 1'b0;
+        urgent_hit = 1'b0;
         for (int i = 0; i < ENTRIES; i++) begin
           logic member;
           logic lead;
@@ -155,12 +160,14 @@ module tdmc_sched_mode
           any = any || member;
           sum = sum + CNT_W'(member && hit_ready[i]);
           lead_hit = lead_hit || (member && hit_ready[i] && lead);
+          urgent_hit = urgent_hit || (member && hit_ready[i] && urgent[i]);
           lead_any = lead_any || (member && lead);
         end
-        has_work[p]    <= any;
-        ready_count[p] <= sum;
-        lead_ready[p]  <= lead_hit;
-        lead_work[p]   <= lead_any;
+        has_work[p]     <= any;
+        urgent_ready[p] <= urgent_hit;
+        ready_count[p]  <= sum;
+        lead_ready[p]   <= lead_hit;
+        lead_work[p]    <= lead_any;
       end
 
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -250,15 +257,19 @@ module tdmc_sched_mode
   logic batch_done_pressing;
   logic mark_ok;
 
-  // CASs of the batch, counting the one on the DFI this cycle
+  // CASs of the batch and of the direction, counting the one on the DFI
+  // this cycle. The pressing rules count the direction, so that rank
+  // switches inside it cannot hold off a turn for an urgent entry.
   logic [8:0] batch_count;
+  logic [8:0] dir_count;
 
   assign batch_count = 9'(batch_cas) + 9'(cas_issued);
+  assign dir_count   = 9'(dir_cas) + 9'(cas_issued);
 
   always_comb begin
     logic low_mark;
-    batch_done = (batch_count >= 9'(min_batch));
-    mark_ok = by_rule || batch_done;
+    batch_done = (dir_count >= 9'(min_batch));
+    mark_ok = by_rule || (batch_count >= 9'(min_batch));
     low_mark = mark_ok && (wr_reserved <= CNT_W'(wm_low)) && (rd_total != '0) &&
         !wr_urgent[1] && !wr_blocking[1];
 
@@ -272,17 +283,20 @@ module tdmc_sched_mode
   // ==========================================================================
   // Batch exits
   // ==========================================================================
-  logic                    other_rank;
-  logic                    rd_rank;
-  logic                    wr_rank;
-  logic                    end_valid;
-  batch_end_e              end_cause;
-  logic                    end_write;
-  logic       [RANK_W-1:0] end_rank;
-  logic                    end_rule;
-  logic                    settled;
-  logic                    idle_pick_valid;
-  logic       [       1:0] idle_pick;
+  logic                       other_rank;
+  logic                       rd_rank;
+  logic                       wr_rank;
+  logic                       end_valid;
+  batch_end_e                 end_cause;
+  logic                       end_write;
+  logic       [   RANK_W-1:0] end_rank;
+  logic                       end_rule;
+  logic                       settled;
+  logic                       idle_pick_valid;
+  logic       [          1:0] idle_pick;
+  logic       [MAX_RANKS-1:0] guar_ranks;
+  logic       [   RANK_W-1:0] guar_first;
+  logic       [   RANK_W-1:0] guar_rank;
 
   // Reads go first to the rank written least recently, writes stay on the
   // rank of the batch when it has writes.
@@ -291,6 +305,20 @@ module tdmc_sched_mode
     rd_rank = has_work[pair(~last_wr_rank, 1'b0)] ? ~last_wr_rank : last_wr_rank;
     wr_rank = has_work[pair(cur_rank, 1'b1)] ? cur_rank : other_rank;
     settled = (settle == '0);
+  end
+
+  // Ranks where a port below its rate has ready work in the other direction.
+  // Reads after a write batch go to the other rank when they can, to skip
+  // the write-to-read gap, and writes after reads stay on the rank.
+  always_comb begin
+    guar_ranks = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (below_rate[p]) begin
+        guar_ranks = guar_ranks | port_other_rank[p];
+      end
+    end
+    guar_first = mode_write ? other_rank : cur_rank;
+    guar_rank  = guar_ranks[guar_first] ? guar_first : ~guar_first;
   end
 
   // The pair with the most ready entries other than the batch, reads first
@@ -319,11 +347,9 @@ module tdmc_sched_mode
   end
 
   always_comb begin
-    logic                 lead_other_dir;
-    logic [   RANK_W-1:0] lead_rank;
-    logic                 guar_exit;
-    logic [MAX_RANKS-1:0] guar_ranks;
-    logic [   RANK_W-1:0] guar_first;
+    logic              lead_other_dir;
+    logic [RANK_W-1:0] lead_rank;
+    logic              guar_exit;
 
     end_valid = 1'b0;
     end_cause = BATCH_END_NONE;
@@ -334,17 +360,7 @@ module tdmc_sched_mode
     lead_other_dir = lead_work[pair(1'b0, !mode_write)] || lead_work[pair(1'b1, !mode_write)];
     lead_rank = lead_work[pair(cur_rank, !mode_write)] ? cur_rank : other_rank;
 
-    guar_ranks = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (below_rate[p]) begin
-        guar_ranks = guar_ranks | port_other_rank[p];
-      end
-    end
-    guar_exit  = settled && (batch_cycles >= guar_floor) && (guar_ranks != '0);
-
-    // Reads after a write batch go to the other rank when they can, to skip
-    // the write-to-read gap. Writes after reads stay on the rank.
-    guar_first = mode_write ? other_rank : cur_rank;
+    guar_exit = settled && (batch_cycles >= guar_floor) && (guar_ranks != '0);
 
     if (!mode_write && to_write) begin
       end_valid = 1'b1;
@@ -375,11 +391,15 @@ module tdmc_sched_mode
       end else begin
         end_cause = BATCH_END_WM_LOW;
       end
-    end else if (lead_ready[pair(
+    end else if ((urgent_ready[pair(
+            other_rank, mode_write
+        )] && !urgent_ready[pair(
+            cur_rank, mode_write
+        )]) || (lead_ready[pair(
             other_rank, mode_write
         )] && !lead_ready[pair(
             cur_rank, mode_write
-        )]) begin
+        )])) begin
       end_valid = 1'b1;
       end_rank  = other_rank;
       end_cause = BATCH_END_PRESSING;
@@ -400,7 +420,7 @@ module tdmc_sched_mode
     end else if (guar_exit) begin
       end_valid = 1'b1;
       end_write = !mode_write;
-      end_rank  = guar_ranks[guar_first] ? guar_first : ~guar_first;
+      end_rank  = guar_rank;
       end_cause = BATCH_END_GUAR;
     end else if (settled && (idle == 2'd2) && idle_pick_valid) begin
       end_valid = 1'b1;
@@ -438,6 +458,9 @@ module tdmc_sched_mode
       end else if (lead_work[pair(1'b0, !mode_write)] || lead_work[pair(1'b1, !mode_write)]) begin
         next_write <= !mode_write;
         next_rank  <= lead_work[pair(cur_rank, !mode_write)] ? cur_rank : other_rank;
+      end else if (guar_ranks != '0) begin
+        next_write <= !mode_write;
+        next_rank  <= guar_rank;
       end else if (turn) begin
         next_write <= !mode_write;
         next_rank  <= mode_write ? rd_rank : wr_rank;
@@ -472,6 +495,7 @@ module tdmc_sched_mode
       mode_write   <= 1'b0;
       cur_rank     <= '0;
       batch_cas    <= '0;
+      dir_cas      <= '0;
       batch_cycles <= '0;
       wr_idle      <= '0;
       idle         <= '0;
@@ -486,12 +510,20 @@ module tdmc_sched_mode
         batch_cas    <= '0;
         batch_cycles <= '0;
         idle         <= '0;
-        settle       <= settle_load;
-        first_cas    <= 1'b0;
-        by_rule      <= end_rule || ((end_write == mode_write) && by_rule);
+        if (end_write != mode_write) begin
+          dir_cas <= '0;
+        end else if (cas_issued && (dir_cas != '1)) begin
+          dir_cas <= dir_cas + 8'd1;
+        end
+        settle    <= settle_load;
+        first_cas <= 1'b0;
+        by_rule   <= end_rule || ((end_write == mode_write) && by_rule);
       end else begin
         if (cas_issued && (batch_cas != '1)) begin
           batch_cas <= batch_cas + 8'd1;
+        end
+        if (cas_issued && (dir_cas != '1)) begin
+          dir_cas <= dir_cas + 8'd1;
         end
         if (batch_cycles != '1) begin
           batch_cycles <= batch_cycles + 8'd1;
