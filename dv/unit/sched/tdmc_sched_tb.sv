@@ -125,6 +125,7 @@ module tdmc_sched_tb
   longint      max_wait_line;
   int unsigned completed;
   int unsigned insert_gap_pct;
+  int unsigned class_limit = 4;
   int unsigned err_pct;
   longint      last_result_due;
 
@@ -136,6 +137,42 @@ module tdmc_sched_tb
 
   // Age tracking of selected serials
   longint      wait_of         [int unsigned];
+
+  // Batch trace: runs of CAS to one rank and direction, batch ends seen on
+  // the scheduler, and the rows the command stream has left open
+  typedef struct {
+    int unsigned rank;
+    bit          write;
+    int unsigned len;
+    longint      first;
+    longint      last;
+    int unsigned left_same;
+    int unsigned left_other;
+  } run_t;
+
+  typedef struct {
+    longint      at;
+    batch_end_e  cause;
+    bit          write;
+    int unsigned rank;
+    longint      began;
+  } batch_ev_t;
+
+  run_t        runs            [$];
+  run_t        run_now;
+  bit          run_open;
+  batch_ev_t   batch_evs       [$];
+  longint      batch_began;
+  bit          ref_open        [NUM_BANKS];
+  int unsigned ref_row         [NUM_BANKS];
+  longint      pre_seen        [NUM_BANKS][$];
+  longint      act_seen        [NUM_BANKS][$];
+  int unsigned act_row_seen    [NUM_BANKS][$];
+  longint      cas_at          [int unsigned];
+  int unsigned deficit_ref     [NUM_PORTS];
+  bit          act_unused      [NUM_BANKS];
+  int unsigned act_total;
+  int unsigned act_wasted;
 
   function automatic void check(bit cond, string what);
     if (!cond) begin
@@ -224,6 +261,8 @@ module tdmc_sched_tb
     cfg_bus.cfg.sched.age_thresh   = 12'd400;
     cfg_bus.cfg.sched.escal_time   = 12'd200;
     cfg_bus.cfg.sched.page_policy  = PAGE_OPEN;
+    cfg_bus.cfg.sched.rank_batch   = 8'd32;
+    cfg_bus.cfg.sched.guar_floor   = 8'd32;
     for (int p = 0; p < NUM_PORTS; p++) begin
       cfg_bus.cfg.port_qos[p].quota_max = 6'(ENTRIES);
     end
@@ -367,9 +406,165 @@ module tdmc_sched_tb
     completed++;
   endfunction
 
+  // Live entries of a rank and direction, for the run bookkeeping
+  function automatic int unsigned live_of(int unsigned rank, bit write);
+    int unsigned n;
+    n = 0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (rec[i].live && (rec[i].req.rank == rank) && (want_write_ref(i) == write)) begin
+        n++;
+      end
+    end
+    for (int k = 0; k < pending_q.size(); k++) begin
+      if ((pending_q[k].rank == rank) &&
+          ((pending_q[k].op == OP_WRITE) || (pending_q[k].op == OP_FILL)) == write) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  function automatic bit want_write_ref(int idx);
+    return (rec[idx].req.op == OP_WRITE) || (rec[idx].req.op == OP_FILL) ||
+        (((rec[idx].req.op == OP_PWRITE) || (rec[idx].req.op == OP_SCRUB)) && rec[idx].read_done);
+  endfunction
+
+  // An entry the testbench counts as ready: live, its predecessor done, not
+  // waiting for its read result, and its row open
+  function automatic bit ready_ref(int idx);
+    int fb;
+    if (!rec[idx].live) begin
+      return 1'b0;
+    end
+    if ((rec[idx].pred_serial >= 0) && !done_serial.exists(rec[idx].pred_serial)) begin
+      return 1'b0;
+    end
+    if (rec[idx].read_done && !rec[idx].result_seen) begin
+      return 1'b0;
+    end
+    fb = int'(rec[idx].req.rank) * 16 + int'(rec[idx].req.bg) * 4 + int'(rec[idx].req.ba);
+    return ref_open[fb] && (ref_row[fb] == rec[idx].req.row);
+  endfunction
+
+  task automatic trace_batches();
+    // Deficit of the testbench's own, one line = 256
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bit other;
+      other = 1'b0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (ready_ref(i) && (rec[i].req.src == p) && (want_write_ref(i) != u_sched.mode_write)) begin
+          other = 1'b1;
+        end
+      end
+      if (other) begin
+        deficit_ref[p] += cfg_bus.cfg.port_qos[p].rate_guar;
+      end
+      if (cmd.cas.valid && (int'(cmd.cas.tag.src) == p)) begin
+        deficit_ref[p] = (deficit_ref[p] > 256) ? deficit_ref[p] - 256 : 0;
+      end
+      if (deficit_ref[p] > 4096) begin
+        deficit_ref[p] = 4096;
+      end
+    end
+
+    if (u_sched.batch_end_valid) begin
+      batch_ev_t ev;
+      ev.at    = cycle;
+      ev.cause = u_sched.batch_end_cause;
+      ev.write = u_sched.mode_write;
+      ev.rank  = int'(u_sched.cur_rank);
+      ev.began = batch_began;
+      batch_evs.push_back(ev);
+      batch_began = cycle + 1;
+      if (ev.cause == BATCH_END_GUAR) begin
+        bit any;
+        any = 1'b0;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          for (int i = 0; i < ENTRIES; i++) begin
+            if (ready_ref(i) && (rec[i].req.src == p) && (want_write_ref(i) != ev.write) &&
+                (deficit_ref[p] + 3 * cfg_bus.cfg.port_qos[p].rate_guar >= 256)) begin
+              any = 1'b1;
+            end
+          end
+        end
+        check(any, "guaranteed-rate exit with no port below its rate holding ready work");
+        check(cycle - ev.began >= longint'(cfg_bus.cfg.sched.guar_floor), $sformatf(
+              "guaranteed-rate exit %0d cycles into the batch, floor %0d", cycle - ev.began,
+              cfg_bus.cfg.sched.guar_floor));
+      end
+    end
+
+    if (cmd.cas.valid) begin
+      int unsigned rank;
+      bit          write;
+      rank  = int'(cmd.cas.rank);
+      write = cmd.cas.write;
+      cas_at[rec[int'(cmd.cas.tag.entry)].serial] = cycle;
+      if (run_open && ((run_now.rank != rank) || (run_now.write != write))) begin
+        runs.push_back(run_now);
+        run_open = 1'b0;
+      end
+      if (!run_open) begin
+        run_now.rank  = rank;
+        run_now.write = write;
+        run_now.len   = 0;
+        run_now.first = cycle;
+        run_open      = 1'b1;
+      end
+      run_now.len++;
+      run_now.last       = cycle;
+      run_now.left_same  = live_of(rank, write) - 1;
+      run_now.left_other = live_of(1 - rank, write);
+    end
+
+    // Open rows as the command stream leaves them
+    if (cmd.act.valid) begin
+      int fb;
+      fb = int'(cmd.act.rank) * 16 + int'(cmd.act.bg) * 4 + int'(cmd.act.ba);
+      ref_open[fb] = 1'b1;
+      ref_row[fb]  = int'(cmd.act.row);
+      act_unused[fb] = 1'b1;
+      act_total++;
+      act_seen[fb].push_back(cycle);
+      act_row_seen[fb].push_back(int'(cmd.act.row));
+    end
+    if (cmd.pre.valid) begin
+      for (int fb = 0; fb < NUM_BANKS; fb++) begin
+        if ((fb / 16 == int'(cmd.pre.rank)) &&
+            (cmd.pre.all || (fb % 16 == int'(cmd.pre.bg) * 4 + int'(cmd.pre.ba)))) begin
+          ref_open[fb] = 1'b0;
+          pre_seen[fb].push_back(cycle);
+          if (act_unused[fb] && !cmd.pre.all) begin
+            act_wasted++;
+          end
+          act_unused[fb] = 1'b0;
+        end
+      end
+    end
+    if (cmd.cas.valid) begin
+      act_unused[int'(cmd.cas.rank) * 16 + int'(cmd.cas.bg) * 4 + int'(cmd.cas.ba)] = 1'b0;
+    end
+    if (cmd.cas.valid && cmd.cas.ap) begin
+      ref_open[int'(cmd.cas.rank) * 16 + int'(cmd.cas.bg) * 4 + int'(cmd.cas.ba)] = 1'b0;
+    end
+  endtask
+
+  function automatic void clear_trace();
+    runs.delete();
+    run_open = 1'b0;
+    batch_evs.delete();
+    cas_at.delete();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      pre_seen[b].delete();
+      act_seen[b].delete();
+      act_row_seen[b].delete();
+    end
+  endfunction
+
   task automatic monitor();
     bit retire0_seen;
     retire0_seen = 1'b0;
+    trace_batches();
 
     if (cmd.cas.valid) begin
       int   idx;
@@ -637,6 +832,16 @@ module tdmc_sched_tb
     last_result_due = 0;
     max_wait        = 0;
     completed       = 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      ref_open[b]   = 1'b0;
+      ref_row[b]    = 0;
+      act_unused[b] = 1'b0;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      deficit_ref[p] = 0;
+    end
+    batch_began = cycle;
+    clear_trace();
   endtask
 
   task automatic apply_reset(int unsigned cycles_low);
@@ -720,7 +925,7 @@ module tdmc_sched_tb
         bank_no % 4,
         $urandom % rows,
         $urandom % cols,
-        $urandom % 4,
+        $urandom % class_limit,
         $urandom % NUM_PORTS
     );
     if (draw < pct_rmw) begin
@@ -781,6 +986,8 @@ module tdmc_sched_tb
   // Random mix with chained lines, RMWs, scrubs and refresh
   task automatic test_random(int unsigned count, int unsigned rows, int unsigned cols);
     begin_phase($sformatf("random mix %0d", count));
+    act_total      = 0;
+    act_wasted     = 0;
     insert_gap_pct = 20;
     err_pct        = 20;
     for (int i = 0; i < count; i++) begin
@@ -790,6 +997,13 @@ module tdmc_sched_tb
     $display("[tb]   completed %0d, longest wait %0d cycles, refreshes %0d", completed, max_wait,
              ref_count);
     check(max_wait <= age_bound, $sformatf("wait %0d past the age bound %0d", max_wait, age_bound));
+    // A row opened and closed again before any CAS is a wasted ACT. Top-class
+    // and urgent entries may close rows, so the share is checked only when
+    // every entry is of class 0.
+    $display("[tb]   %0d ACT, %0d closed by a PRE before any CAS", act_total, act_wasted);
+    if (class_limit == 1) begin
+      check(act_wasted * 50 <= act_total, "more than 2% of ACTs closed before any CAS");
+    end
   endtask
 
   // Lone write, then a read of the same line with nothing else queued
@@ -967,6 +1181,273 @@ module tdmc_sched_tb
     wait_until_idle(20000);
   endtask
 
+  // ==========================================================================
+  // Batch tests
+  // ==========================================================================
+  // Settle time of a batch as the specification gives it, in cycles
+  function automatic longint settle_ref(bit was_write, bit now_write, bit same_rank);
+    int gap;
+    if (was_write && !now_write && same_rank) begin
+      gap = int'(cfg_bus.cfg.timing.cwl) + 4 + int'(cfg_bus.cfg.timing.t_wtr_l);
+    end else if (!was_write && now_write) begin
+      gap = int'(cfg_bus.cfg.timing.t_rtw);
+    end else begin
+      gap = int'(cfg_bus.cfg.timing.t_rtrs);
+    end
+    return longint'((gap + 3) / 4 + 2);
+  endfunction
+
+  // Read hits on both ranks: every run that ends while both ranks still
+  // have reads holds exactly RANK_BATCH CAS
+  task automatic test_batch_length();
+    int unsigned full;
+    begin_phase("rank batch length");
+    if (RANKS < 2) begin
+      $display("[tb]   one rank, no rank batches to check");
+      return;
+    end
+    cfg_bus.cfg.sched.rank_batch = 8'd12;
+    insert_gap_pct = 0;
+    clear_trace();
+    for (int i = 0; i < 192; i++) begin
+      pending_q.push_back(make_req(OP_READ, i % 2, (i / 2) % 2, 0, 5, (i / 4) % 128, 1, i % 4));
+    end
+    wait_until_idle(20000);
+    if (run_open) begin
+      runs.push_back(run_now);
+      run_open = 1'b0;
+    end
+    full = 0;
+    foreach (runs[k]) begin
+      if ((runs[k].left_same > 0) && (runs[k].left_other > 0)) begin
+        check(runs[k].len == 12, $sformatf(
+              "run %0d on rank %0d held %0d CAS with both ranks busy, RANK_BATCH 12", k,
+              runs[k].rank, runs[k].len));
+        full++;
+      end else begin
+        check(runs[k].len <= 12 || (runs[k].left_other == 0), $sformatf(
+              "run %0d on rank %0d held %0d CAS past RANK_BATCH", k, runs[k].rank, runs[k].len));
+      end
+    end
+    $display("[tb]   %0d runs, %0d ended by length", runs.size(), full);
+    check(full >= 10, "fewer than ten runs ended by length");
+    cfg_bus.cfg.sched.rank_batch = 8'd32;
+  endtask
+
+  // Rank 0 reads need a new row every time, rank 1 reads hit. A batch that
+  // has had no legal CAS ends after its settle time, never before.
+  task automatic test_batch_idle();
+    int unsigned idle_exits;
+    begin_phase("idle batch exit after the turnaround");
+    if (RANKS < 2) begin
+      $display("[tb]   one rank, the idle exit is checked by the guarded-row test");
+      return;
+    end
+    insert_gap_pct = 0;
+    clear_trace();
+    for (int i = 0; i < 240; i++) begin
+      if (i % 4 == 0) begin
+        pending_q.push_back(make_req(OP_READ, 0, 2, 1, 20 + (i / 4) % 2 + 2 * (i / 8), 3, 1, 0));
+      end else begin
+        pending_q.push_back(make_req(OP_READ, 1, i % 2, 0, 5, i % 128, 1, 1));
+      end
+    end
+    wait_until_idle(40000);
+    idle_exits = 0;
+    for (int k = 0; k < batch_evs.size(); k++) begin
+      if (batch_evs[k].cause == BATCH_END_IDLE) begin
+        bit     was_write;
+        longint need;
+        idle_exits++;
+        was_write = (k > 0) ? batch_evs[k-1].write : 1'b0;
+        need = (k > 0) ? settle_ref(was_write, batch_evs[k].write,
+                                    batch_evs[k-1].rank == batch_evs[k].rank) : 0;
+        check(batch_evs[k].at - batch_evs[k].began >= need + 2, $sformatf(
+              "idle exit %0d cycles into its batch, settle %0d plus two", batch_evs[k].at -
+              batch_evs[k].began, need));
+        foreach (runs[r]) begin
+          if ((runs[r].rank == batch_evs[k].rank) && (runs[r].write == batch_evs[k].write) &&
+              (runs[r].last < batch_evs[k].at) && (runs[r].last >= batch_evs[k].at - 2)) begin
+            check(1'b0, $sformatf("idle exit at %0d with a CAS of the batch at %0d",
+                                  batch_evs[k].at, runs[r].last));
+          end
+        end
+      end
+    end
+    $display("[tb]   %0d batch ends, %0d idle exits", batch_evs.size(), idle_exits);
+    check(idle_exits > 0, "rank 0 row misses never gave way to rank 1 hits");
+  endtask
+
+  // A top-class read on the other rank ends a long read batch as soon as its
+  // row is open
+  task automatic test_batch_urgent_rank();
+    int unsigned top_serial;
+    longint      bound;
+    begin_phase("top-class read on the other rank");
+    if (RANKS < 2) begin
+      $display("[tb]   one rank, no other rank");
+      return;
+    end
+    cfg_bus.cfg.sched.rank_batch = 8'd0;
+    insert_gap_pct = 0;
+    clear_trace();
+    top_serial = next_serial + 60;
+    for (int i = 0; i < 300; i++) begin
+      if (i == 60) begin
+        pending_q.push_back(make_req(OP_READ, 1, 1, 2, 9, 4, CLASS_TOP, 2));
+      end
+      pending_q.push_back(make_req(OP_READ, 0, i % 2, 0, 5, i % 128, 0, 0));
+    end
+    wait_until_idle(20000);
+    // Insert to stage 1, ACT, tRCD, the registered exit and the rank switch
+    bound = 3 + 1 + longint'((cfg_bus.cfg.timing.t_rcd + 3) / 4) + 3 + 1 +
+        longint'((cfg_bus.cfg.timing.t_rtrs + 3) / 4) + 4;
+    $display("[tb]   top-class read waited %0d cycles, bound %0d",
+             wait_of.exists(top_serial) ? wait_of[top_serial] : -1, bound);
+    check(wait_of.exists(top_serial) && (wait_of[top_serial] <= bound),
+          "top-class read on the other rank waited past its bound");
+    cfg_bus.cfg.sched.rank_batch = 8'd32;
+  endtask
+
+  // Port 1 holds write hits while port 0 streams reads: its exit comes only
+  // after GUAR_FLOOR cycles of the read batch
+  task automatic test_batch_guar(int unsigned floor);
+    int unsigned guar_exits;
+    longint      first_read;
+    longint      first_write;
+    begin_phase($sformatf("guaranteed-rate exit, floor %0d", floor));
+    cfg_bus.cfg.sched.guar_floor = 8'(floor);
+    cfg_bus.cfg.sched.rank_batch = 8'd0;
+    cfg_bus.cfg.port_qos[1].rate_guar = 9'd128;
+    insert_gap_pct = 0;
+    clear_trace();
+    first_read = -1;
+    first_write = -1;
+    for (int i = 0; i < 400; i++) begin
+      if ((i % 50) == 5) begin
+        pending_q.push_back(make_req(OP_WRITE, 0, 0, 1, 6, i % 128, 0, 1));
+      end
+      pending_q.push_back(make_req(OP_READ, 0, 0, 0, 5, i % 128, 0, 0));
+    end
+    wait_until_idle(40000);
+    guar_exits = 0;
+    foreach (batch_evs[k]) begin
+      if (batch_evs[k].cause == BATCH_END_GUAR) begin
+        guar_exits++;
+      end
+    end
+    $display("[tb]   %0d guaranteed-rate exits of %0d batch ends", guar_exits, batch_evs.size());
+    check(guar_exits > 0, "port 1 below its rate never ended a read batch");
+    cfg_bus.cfg.port_qos[1].rate_guar = 9'd0;
+    cfg_bus.cfg.sched.guar_floor = 8'd32;
+    cfg_bus.cfg.sched.rank_batch = 8'd32;
+  endtask
+
+  // Entries A (older) and B of the next batch share a bank with different
+  // rows. The bank opens A's row first and no PRE closes it before A's CAS.
+  // The rows open while the current batch still issues.
+  task automatic test_prepare_order();
+    int unsigned cur_rank;
+    int unsigned a_serial;
+    int unsigned b_serial;
+    int          fb;
+    bit          next_write;
+    begin_phase("preparation order of the next batch");
+    cur_rank = RANKS - 1;
+    next_write = (RANKS < 2);
+    cfg_bus.cfg.sched.rank_batch = 8'd0;
+    insert_gap_pct = 0;
+    clear_trace();
+    fb = 1;
+    for (int i = 0; i < 8; i++) begin
+      pending_q.push_back(make_req(OP_READ, cur_rank, 0, 0, 5, i, 0, 0));
+    end
+    a_serial = next_serial + 8;
+    b_serial = next_serial + 9;
+    pending_q.push_back(make_req(next_write ? OP_WRITE : OP_READ, 0, 0, 1, 100, 1, 0, 1));
+    pending_q.push_back(make_req(next_write ? OP_WRITE : OP_READ, 0, 0, 1, 200, 2, 0, 1));
+    for (int i = 8; i < 200; i++) begin
+      pending_q.push_back(make_req(OP_READ, cur_rank, 0, 0, 5, i % 128, 0, 0));
+    end
+    wait_until_idle(20000);
+    check(act_seen[fb].size() >= 2, "bank of A and B activated fewer than twice");
+    if (act_seen[fb].size() >= 1) begin
+      check(act_row_seen[fb][0] == 100, $sformatf("first row opened in the bank is %0d, not A's",
+                                                  act_row_seen[fb][0]));
+      check(cas_at.exists(a_serial), "A never issued");
+      if (cas_at.exists(a_serial)) begin
+        foreach (pre_seen[fb][k]) begin
+          check(!((pre_seen[fb][k] > act_seen[fb][0]) && (pre_seen[fb][k] < cas_at[a_serial])),
+                "A's row closed before A's CAS");
+        end
+        check(cas_at.exists(b_serial) && (cas_at[b_serial] > cas_at[a_serial]), "B before A");
+      end
+      if (RANKS > 1) begin
+        bit later_cas;
+        later_cas = 1'b0;
+        foreach (runs[r]) begin
+          if ((runs[r].rank == cur_rank) && (runs[r].last > act_seen[fb][0])) begin
+            later_cas = 1'b1;
+          end
+        end
+        if (run_open && (run_now.rank == cur_rank) && (run_now.last > act_seen[fb][0])) begin
+          later_cas = 1'b1;
+        end
+        check(later_cas, "A's row was not opened while the current batch issued");
+      end
+    end
+    cfg_bus.cfg.sched.rank_batch = 8'd32;
+  endtask
+
+  // A read miss of the current batch shares a bank with write hits of the
+  // next batch. Its PRE waits for the writes unless the read turns urgent.
+  task automatic test_pre_guard();
+    int unsigned miss_serial;
+    int unsigned write_first;
+    longint      last_write;
+    longint      first_pre;
+    int          fb;
+    begin_phase("no PRE under a queued next-batch hit");
+    insert_gap_pct = 0;
+    clear_trace();
+    fb = 1;
+    write_first = next_serial + 20;
+    for (int i = 0; i < 20; i++) begin
+      pending_q.push_back(make_req(OP_READ, 0, 0, 0, 5, i, 0, 0));
+    end
+    for (int i = 0; i < 3; i++) begin
+      pending_q.push_back(make_req(OP_WRITE, 0, 0, 1, 7, 10 + i, 0, 1));
+    end
+    miss_serial = next_serial + 23 + 10;
+    for (int i = 20; i < 160; i++) begin
+      if (i == 30) begin
+        pending_q.push_back(make_req(OP_READ, 0, 0, 1, 8, 1, 0, 2));
+      end
+      pending_q.push_back(make_req(OP_READ, 0, 0, 0, 5, i % 128, 0, 0));
+    end
+    wait_until_idle(20000);
+    last_write = -1;
+    for (int unsigned s = write_first; s < write_first + 3; s++) begin
+      check(cas_at.exists(s), $sformatf("write serial %0d never issued", s));
+      if (cas_at.exists(s) && (cas_at[s] > last_write)) begin
+        last_write = cas_at[s];
+      end
+    end
+    first_pre = -1;
+    foreach (pre_seen[fb][k]) begin
+      if ((first_pre < 0) && (act_seen[fb].size() > 0) && (pre_seen[fb][k] > act_seen[fb][0])) begin
+        first_pre = pre_seen[fb][k];
+      end
+    end
+    $display("[tb]   last write hit %0d, first PRE of the bank %0d, read miss waited %0d",
+             last_write, first_pre, wait_of.exists(miss_serial) ? wait_of[miss_serial] : -1);
+    check((first_pre < 0) || (first_pre > last_write) ||
+          (wait_of.exists(miss_serial) &&
+           (wait_of[miss_serial] >= longint'(cfg_bus.cfg.sched.age_thresh))),
+          "PRE closed a row with queued next-batch hits for a non-urgent entry");
+    check(wait_of.exists(miss_serial), "read miss never issued");
+  endtask
+
   initial begin
     void'($value$plusargs("dump=%d", dump_at));
     if (!$value$plusargs("seed=%d", seed)) begin
@@ -1000,10 +1481,21 @@ module tdmc_sched_tb
     test_blocking_write(0);
     test_hit_flood();
 
+    test_batch_length();
+    test_batch_idle();
+    test_batch_urgent_rank();
+    test_batch_guar(32);
+    test_batch_guar(96);
+    test_prepare_order();
+    test_pre_guard();
+
     ref_period = 3000;
     ref_next   = cycle + 100;
     test_random(3000, 4, 8);
     test_random(2000, 64, 128);
+    class_limit = 1;
+    test_random(2000, 16, 32);
+    class_limit = 4;
 
     begin_phase("reset in mid traffic");
     for (int i = 0; i < 300; i++) begin
