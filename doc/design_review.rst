@@ -20,8 +20,9 @@ Each fault is listed below with its severity, its fix and the test or run
 that covers it. Rows R1 to R12 come from the first review, M1 to M4 from the
 message model, P1 to P7 and L1 to L4 from the pipeline model with the entry
 index chosen at the grant and at the insert, S1 to S5 from the second
-reading, and R13 to R17 from the review of rank batching, the ZQCS limit, the
-run-time DBI switch and the PHY master rules.
+reading, R13 to R17 from the review of rank batching, the ZQCS limit, the
+run-time DBI switch and the PHY master rules, and R18 to R22 from the review
+of batch preparation, the batch exits and admission.
 
 .. list-table::
    :header-rows: 1
@@ -135,64 +136,6 @@ run-time DBI switch and the PHY master rules.
        while a top-class request targets the rank, and top-class requests go
        first after REF.
      - ``test_rc5_refresh_latency_bound`` at 8 Gb, 16 Gb not yet written
-   * - R13
-     - A top-class read is chained behind a write on rank 0. The write batch
-       ends at the minimum batch, the next batch reads rank 1 for about 25
-       CAS, and a forced refresh of rank 0 can follow. The read waits about
-       50 cycles plus tRFC beyond unloaded, against 30 plus tRFC.
-     - high
-     - An urgent, top-class or inheriting entry ends the rank batch once it
-       is legal, and the next batch starts on its rank and direction. Rank
-       batching is not in the scheduler yet (see the known issues), so the
-       case cannot arise in the current design, where the read costs one
-       turnaround through priority inheritance.
-     - ``test_perf_latency`` (read-after-write phase at 8 Gb and 16 Gb)
-   * - R14
-     - While streaming, every port is below its guaranteed rate while the
-       other direction runs, so each batch ends at the minimum batch. Port
-       0's slow row-miss flood cuts every batch. Batches of 8 give 77% at
-       16 Gb and batches of 16 give 84%.
-     - high
-     - A port below its rate may end a batch only after SCHED_BATCH.GUAR_FLOOR
-       CAS, and its deficit counts only cycles in which it has work in the
-       other direction. Not in the scheduler yet (see the known issues).
-     - ``test_perf_stream``, ``test_perf_share`` (both print the lost-slot
-       table)
-   * - R15
-     - Read DBI is enabled at run time while MR0 still holds CL 22, and the
-       read-to-write and rank-switch gaps were converted from CL once. Read
-       data and the next write's data collide on the bus for 2 nCK.
-     - high
-     - The base CL and the read DBI adder are held apart (TIM_LAT.CL and
-       RD_DBI_ADD). A change of a DBI enable holds admission, drains,
-       precharges and writes MR0 and MR5 to each rank, then switches the
-       encode and decode settings and every value derived from the read
-       latency in one cycle.
-     - ``test_dbi_switch`` (the rank and PHY models check the read latency
-       against MR0 and MR5), ``make -f dv/unit/dbi/unit.mk run``
-   * - R16
-     - A PHY master request with both ranks at eight postponed refreshes
-       holds the bus past the refresh deadline. A state_sel 1 request naming
-       the profiler's rank stops its clock or refreshes it in mid-hold
-       without notice.
-     - high
-     - Before the acknowledge every owed refresh is issued and enough are
-       pulled in for the longest mastership of the type (PHYMSTR_MAX). A
-       profiled rank taken into self-refresh marks the run invalid
-       (PROF_STATUS.INVALID, interrupt bit 7).
-     - ``test_phy_handshakes``, ``test_profiler``,
-       ``make -f dv/unit/maint/unit.mk run`` (PHY master credit and state_sel
-       1 checks)
-   * - R17
-     - A ZQCS forced at its limit just before a forced REF adds the block,
-       tRP and tZQCS to the REF's cost, about 57 cycles plus tRFC for a
-       top-class read against 30 plus tRFC.
-     - medium
-     - A due ZQCS is deferred for at most ZQ_LIMIT.LIMIT cycles, and a limit
-       that expires within ZQ_LIMIT.GUARD of a REF of the rank moves the
-       ZQCS to the middle of the refresh interval.
-     - ``test_zq_top_class``, ``make -f dv/unit/maint/unit.mk run`` (forced
-       ZQCS guard check)
    * - R11
      - Port 0's row-miss partial writes hold six of eight shared RMW slots
        through a whole write batch, and the other ports' partial writes
@@ -384,23 +327,25 @@ run-time DBI switch and the PHY master rules.
        CAS, and a forced refresh of rank 0 can follow. The read waits about
        50 cycles plus tRFC beyond unloaded, against 30 plus tRFC.
      - high
-     - An urgent, top-class or inheriting entry ends the rank batch once it
-       is legal, and the next batch starts on its rank and direction. Rank
-       batching is not in the scheduler yet (see the known issues), so the
-       case cannot arise in the current design, where the read costs one
-       turnaround through priority inheritance.
-     - ``test_perf_latency`` (read-after-write phase at 8 Gb and 16 Gb)
+     - An urgent, top-class or inheriting entry ends the rank batch once its
+       row is open, and the next batch starts on its rank and direction
+       (exits PRESSING, WR_URGENT and WR_BLOCKING of the interface
+       specification).
+     - ``test_perf_latency`` (read-after-write phase at 8 Gb and 16 Gb),
+       ``test_dr12_class_behind_write``, ``make -f dv/unit/sched/unit.mk run``
+       (top-class read on the other rank)
    * - R14
      - While streaming, every port is below its guaranteed rate while the
        other direction runs, so each batch ends at the minimum batch. Port
        0's slow row-miss flood cuts every batch. Batches of 8 give 77% at
        16 Gb and batches of 16 give 84%.
      - high
-     - A port below its rate may end a batch only after SCHED_BATCH.GUAR_FLOOR
-       CAS, and its deficit counts only cycles in which it has work in the
-       other direction. Not in the scheduler yet (see the known issues).
+     - A port below its rate may end a batch only after
+       SCHED_BATCH.GUAR_FLOOR cycles (default 32), and its deficit grows
+       only in cycles in which it has a ready entry in the other direction.
      - ``test_perf_stream``, ``test_perf_share`` (both print the lost-slot
-       table)
+       table), ``make -f dv/unit/sched/unit.mk run`` (guaranteed-rate exit
+       phases)
    * - R15
      - Read DBI is enabled at run time while MR0 still holds CL 22, and the
        read-to-write and rank-switch gaps were converted from CL once. Read
@@ -436,6 +381,64 @@ run-time DBI switch and the PHY master rules.
        ZQCS to the middle of the refresh interval.
      - ``test_zq_top_class``, ``make -f dv/unit/maint/unit.mk run`` (forced
        ZQCS guard check)
+   * - R18
+     - The watermark calls write mode, and no write is legal during the
+       read-to-write gap. The idle exit returns to reads, a read restarts
+       the gap, and the bus carries one read every three cycles and no
+       write. A top-class read behind a write to its own line is blocked
+       again by each new write.
+     - high
+     - The idle exit counts only after the batch's settle time (its own
+       turnaround or rank switch) and never reverses a direction set by a
+       direction rule or a pressing exit before the batch's first CAS.
+     - ``make -f dv/unit/sched/unit.mk run`` (idle exit phase),
+       ``test_dr12_class_behind_write``, ``test_perf_latency``,
+       ``test_perf_stream`` (lost-slot table)
+   * - R19
+     - A top-class read's bank was just opened by port 0 to another row,
+       and its ACT is due in the cycle the forced-refresh block starts. The
+       block, tRP and tRFC cost 209 cycles against 200 at 8 Gb and 289
+       against 280 at 16 Gb.
+     - high
+     - The block lasts the longest of tRAS after the last ACT, CWL + 4 + tWR
+       after the last write and tRTP after the last read, not their sum. The
+       rule that lets the REF go first for a top-class read that needs a row
+       change belongs to the refresh unit and is not in this design yet.
+     - ``test_rc5_refresh_latency_bound``, ``test_perf_latency``
+   * - R20
+     - Port 0 floods write misses into one bank group and stays below its
+       rate, so its guaranteed-rate exit ends every read batch after 25 CAS.
+       The write batch that follows holds only its slow misses and lasts
+       about 137 cycles, and the other ports get 25 lines in 168 cycles.
+     - high
+     - The floor is counted in cycles, a port's deficit grows only in cycles
+       in which it has a ready entry in the other direction, and toward the
+       low watermark each source's writes count only up to its QUOTA_RES.
+     - ``test_perf_share``, ``test_dr11_partial_share``,
+       ``make -f dv/unit/sched/unit.mk run`` (guaranteed-rate exit phases)
+   * - R21
+     - Two ports per rank stream to the same four banks with different rows,
+       each alternating reads and writes. Eight streams share 48 entries, so
+       a batch holds about 14 lines, which gives 90% before refresh and 83%
+       after it at 16 Gb.
+     - high
+     - Each port offers its read and write heads to admission, which
+       prefers, within the token buckets and quotas, heads of the current or
+       next batch. The scheduler drives both batches on ``batch_hint``.
+     - ``test_perf_stream`` at 8 Gb and 16 Gb with the lost-slot table,
+       ``test_perf_share``
+   * - R22
+     - Next-batch entries A (row 100) and younger B (row 200) share a bank.
+       A's row opens, B's PRE closes it after tRAS and A's row opens again.
+       About five of the nine ACTs that tFAW allows in a window are wasted in
+       random traffic, and stream banks are closed when their batch starts.
+     - high
+     - Preparation opens at most one row per bank, that of the bank's oldest
+       ready entry of the next batch, and no PRE closes a row with a queued
+       hit of the current or next batch unless an urgent or top-class entry
+       needs the bank.
+     - ``make -f dv/unit/sched/unit.mk run`` (preparation order and PRE
+       guard phases), ``test_perf_random``
 
 Same-line storm alignments
 ==========================

@@ -801,28 +801,148 @@ No command is placed on the DFI while ``dfi_dram_clk_disable`` is high.
 Scheduling
 ----------
 
-The scheduler prefers, in order: urgent entries oldest first, a higher class,
-row hits, the rank and direction of the last CAS with a different bank group,
-and age. It runs in read or write mode with the watermarks of SCHED_WM. Pages
-are kept open with auto-precharge chosen by CTRL.PAGE_POLICY. ACT and PRE are
-issued only for entries of the current direction. While a read is urgent or of
-the top class, a switch to write mode waits for MIN_BATCH read CASs. Write mode
-is left at the low watermark only when a read can issue, and for lack of writes
-only when no write is queued. An urgent or top-class entry that needs another
-row of a bank holds back lower-priority CASs to the open row until its PRE has
-issued, and one that needs the other rank holds back lower-priority CASs to
-the current rank.
+The scheduler issues CAS in batches. A batch is a rank and a direction, and
+every CAS comes from the current batch. ACT and PRE are not bound to the
+batch. They open rows for the next batch while the current one runs, so both
+ranks activate at once. Pages are kept open with auto-precharge chosen by
+CTRL.PAGE_POLICY.
 
-Batches are formed by direction only. The SCHED_BATCH fields are held for rank
-batching and the guaranteed-rate batch exit, which the scheduler does not yet
-perform, so they do not change the schedule.
+Within the current batch the CAS pick prefers, in order: urgent entries oldest
+first, a higher class, the rank and direction of the last CAS with a different
+bank group, and age. An entry is ready when it waits on no predecessor and no
+read result, its rank is not blocked for maintenance, and its row is open. A
+pressing entry is one that is urgent, of class 3, or a write, RMW or scrub
+that blocks a waiting read through the chain (an inheriting entry).
+
+Direction rules
+~~~~~~~~~~~~~~~
+
+The direction follows the watermarks of SCHED_WM. The counts below take only
+entries that could issue in that direction (predecessor done, a partial write
+counting as a read before its read CAS and as a write once merged), and each
+source counts at most QUOTA_MAX entries. Toward WM_LOW each source's writes
+count only up to its QUOTA_RES. The scrubber counts at most one entry and the
+profiler at most PROF_CTRL.QUOTA.
+
+A read batch is followed by a write batch when the counted writes reach
+WM_HIGH, when no read is counted, when a write is urgent or when a write
+blocks a waiting read. While a read is urgent or of class 3, the last two
+wait until MIN_BATCH CAS have been issued since the direction last changed.
+A write batch is followed by a read batch when the counted writes fall to
+WM_LOW while a read is counted and no write is urgent or blocking, when no
+write has been counted for WR_IDLE_EXIT cycles, or when a read is urgent or
+of class 3 and MIN_BATCH CAS have been issued since the direction last
+changed. The watermark rules (WM_HIGH and WM_LOW) do not end a batch that a
+rank, idle or guaranteed-rate exit opened until that batch has issued
+MIN_BATCH CAS.
+
+Batch exits
+~~~~~~~~~~~
+
+A batch ends on the first exit of the table below that applies, in the order
+given. ``batch_end_cause`` names the exit in the cycle that ``batch_end_valid``
+is high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 46 36
+
+   * - Cause
+     - Condition
+     - Next batch
+   * - NO_READ, WR_URGENT, WR_BLOCKING, WM_HIGH
+     - a read batch meets a write rule above
+     - writes, on the rank of a pressing write if there is one, otherwise on
+       the batch's rank if it has writes, otherwise the other rank
+   * - PRESSING, WR_IDLE, WM_LOW
+     - a write batch meets a read rule above
+     - reads, on the rank of a pressing read if there is one, otherwise on
+       the rank written least recently if it has reads
+   * - PRESSING
+     - an urgent entry of the batch's direction on the other rank is ready
+       and the batch has no ready urgent entry, or a pressing entry of the
+       batch's direction on the other rank is ready and the batch has no
+       ready pressing entry
+     - the other rank, same direction
+   * - EMPTY
+     - the batch's rank has no issuable entry of its direction and the other
+       rank has one
+     - the other rank, same direction
+   * - LENGTH
+     - the batch has issued RANK_BATCH CAS and the other rank has an issuable
+       entry of its direction
+     - the other rank, same direction
+   * - GUAR
+     - the batch is GUAR_FLOOR cycles old and past its settle time, and a
+       port below its guaranteed rate has a ready entry in the other
+       direction
+     - the other direction, on a rank where such a port has a ready entry,
+       preferring the batch's rank after a read batch and the other rank
+       after a write batch
+   * - IDLE
+     - past its settle time the batch has had no legal CAS for two cycles, and
+       another rank and direction has a ready entry
+     - the rank and direction with the most ready entries, reads first from
+       the rank written least recently
+
+The idle exit never reverses a direction chosen by a direction rule or a
+pressing exit before that batch has issued its first CAS. RANK_BATCH 0 turns
+the length exit off. In the cycle a batch ends no CAS is picked, so a batch
+that ends by length holds exactly RANK_BATCH CAS.
+
+The settle time of a batch, in cycles, is ``ceil(G/4) + 2``, with ``G`` equal to
+CWL + 4 + T_WTR_L after a write batch on the same rank, T_RTW after a read
+batch, and T_RTRS otherwise.
+
+A port's guaranteed-rate deficit grows by RATE_GUAR/256 of a line in every
+cycle in which the port has a ready entry in the direction opposite to the
+current batch, falls by one line with each CAS of the port, and is held
+between 0 and 16 lines. The port is below its rate while the deficit is at
+least one line.
+
+Next batch and row preparation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The next batch is the one the exits are expected to choose. A pressing entry
+outside the current batch names it, preferring the same direction on the
+other rank. Otherwise a port below its guaranteed rate with a ready entry in
+the other direction names the batch its exit would choose. Otherwise a read
+batch is expected to turn to writes when the
+other rank has no issuable read or the counted writes have reached WM_HIGH,
+and a write batch to turn to reads when the other rank has no issuable write
+or the writes counted toward WM_LOW, less the ready writes of the batch's
+rank, are at WM_LOW or below. A batch that turns picks its rank as the
+direction rules do. A batch that does not turn is followed by the other rank
+in the same direction.
+
+ACT and PRE go, in order of preference, to pressing entries (urgent first,
+then by class, then age), to the next batch's entries, and to the current
+batch's entries whose bank has no hit of the current batch waiting, oldest
+first within each group. Entries of any other batch are not prepared. In
+each bank only the oldest ready entry of the next batch is prepared. A PRE never closes a row that a queued entry of the
+current or the next batch hits. An urgent or class-3 entry may close such a
+row, unless a ready hit of the current batch with a higher key, or the same
+key and older, is queued. An urgent or class-3 entry that needs another row
+holds back lower-ranked CASs of the current batch to the open row until its
+PRE has issued.
+
+The current and next batch are offered to admission on ``batch_hint``
+(``cur_write``, ``cur_rank``, ``next_write``, ``next_rank``).
+
+Age cap
+~~~~~~~
 
 The age cap margin is ``(ENTRIES + 2 x MIN_BATCH) x slot + 2 x ceil(tRFC/4) +
 ceil(max(tXS, tXSDLL)/4) + 8`` cycles, where ``slot = ceil((max(tRAS, AL + CWL
 + 4 + tWR) + tRP + tRCD + tFAW + T_RTW + AL + CWL + 4 + tWTR_L)/4) + 4``. At
 DDR4-3200 with 8 Gb devices, 48 entries and MIN_BATCH 8 the slot is 50 cycles
-and the margin 3744 cycles. The bound is derived by reasoning and checked by
-an assertion in simulation. It is not yet proved.
+and the margin 3744 cycles. Rank batches leave the margin unchanged. An urgent
+entry is pressing, so it ends a batch of its direction on the other rank as
+soon as it is ready, ACT and PRE serve it ahead of every preparation, and a
+change of direction for it waits for MIN_BATCH CAS as before. A rank switch
+costs less than the turnaround already counted in each slot. The bound is
+derived by reasoning and checked by an assertion in simulation. It is not yet
+proved.
 
 An entry's earliest CAS is three cycles after it is queued. A request chained
 behind another can issue its CAS three cycles after its predecessor's final
