@@ -438,7 +438,9 @@ of batch preparation, the batch exits and admission.
        hit of the current or next batch unless an urgent or top-class entry
        needs the bank.
      - ``make -f dv/unit/sched/unit.mk run`` (preparation order and PRE
-       guard phases), ``test_perf_random``
+       guard phases), ``unit_sched_prep`` (ACTs closed before any CAS in a
+       class-0 random mix, failing, see the known issues),
+       ``test_perf_random``
 
 Same-line storm alignments
 ==========================

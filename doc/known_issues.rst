@@ -17,24 +17,22 @@ failure and does not fail CI. The reason given is what the failing run showed.
    * - Test
      - Reason
    * - ``test_perf_stream``
-     - Utilization 68.3% at 8 Gb and 66.7% at 16 Gb against the 85% target
-       (seed 25, 64,000-cycle windows). The largest losses are row misses
-       with no other legal CAS (12.8%) and rank switches (8.0%). Rank
-       batching with a guaranteed-rate exit was built and tried twice. The
-       better attempt reached 73.5% and 71.9%, but it lowered
-       ``test_perf_random`` to 51.8% and made ``test_rc5_refresh_latency_bound``
-       fail (229 cycles against 204), so it was not kept.
-   * - ``test_dr11_partial_share``
-     - Port 1 gets 0.073 partial lines a cycle against 95% of its guaranteed
-       0.125 while port 0 floods partial row misses. Each read or write phase
-       lasts over 100 cycles, so a partial write takes longer than the
-       67-cycle round trip the share needs. The rank-batching attempt above,
-       which may end a phase for a port below its rate, gave 0.18.
-   * - ``test_perf_share``
-     - The worst of ports 1 to 3 gets 86.4% (8 Gb) and 85.8% (16 Gb) of its
-       guaranteed 0.125 lines a cycle while port 0 floods row misses into one
-       bank group, against 95% (seed 32). The guaranteed-rate batch exit is
-       not in the scheduler.
+     - Utilization below the 85% target in both attempts with rank batches
+       and next-batch preparation (seed 25, 64,000-cycle windows). The first
+       attempt, the scheduler alone, reached 65.4% at 8 Gb and 63.7% at
+       16 Gb. The second added the urgent-first pressing exit, guaranteed-rate
+       exits aimed at the cheaper rank and admission's batch preference, and
+       reached 59.7% and 58.4%. In the first attempt, against the
+       direction-only scheduler, row misses fell from 12.8% to 1.7% and rank
+       switches from 8.0% to 3.3%, but the batch exits cost turnarounds
+       (9.2% in all), waits after a direction change (6.2%) and slots with a
+       ready CAS outside the batch (8.9%). Its losses are listed in section
+       1.1.
+   * - ``unit_sched_prep``
+     - 370 of 2,335 ACTs (15.8%) in a class-0 random mix are closed by a PRE
+       before any CAS to their row (seed 1), against a target near zero. Rows
+       opened for the next batch lose their guard when the expected next
+       batch changes, and urgent entries may close any row.
    * - ``test_phy_handshakes``
      - A REF, ZQCS or the PREA ahead of them can reach the DFI while
        ``dfi_ctrlupd_req`` waits for ``dfi_ctrlupd_ack`` to fall (seed 42,
@@ -46,6 +44,53 @@ failure and does not fail CI. The reason given is what the failing run showed.
        short timing set (seed 44). ZQCS is issued within its limit, but a
        ZQCS that falls due is issued soon after, not held back by the
        top-class stream until the limit.
+
+Streaming losses of the first attempt
+-------------------------------------
+
+The CAS slots that ``test_perf_stream`` lost with the scheduler alone (seed
+25), as a share of the window, are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Cause
+     - 8 Gb
+     - 16 Gb
+   * - Read-to-write turnaround
+     - 4.6
+     - 4.6
+   * - Write-to-read turnaround
+     - 4.6
+     - 4.7
+   * - Rank switch
+     - 3.3
+     - 3.2
+   * - Same bank group (tCCD_L)
+     - 0.6
+     - 0.7
+   * - Row miss, no other legal CAS
+     - 1.7
+     - 1.6
+   * - tFAW and tRRD
+     - 1.4
+     - 1.3
+   * - Refresh and ZQ
+     - 3.4
+     - 5.5
+   * - No queued work
+     - 0.0
+     - 0.0
+   * - Mode-switch wait
+     - 6.2
+     - 6.3
+   * - Other
+     - 8.9
+     - 8.6
+   * - Used
+     - 65.4
+     - 63.7
 
 Missed targets
 ==============
@@ -60,17 +105,18 @@ measured it.
    * - Target
      - Status
    * - Streaming utilization 85%
-     - Missed after two attempts. 68.3% (8 Gb) and 66.7% (16 Gb),
-       ``test_perf_stream``. The best figure of an attempt not kept is 73.5%.
+     - Missed after two attempts with rank batches: 65.4% (8 Gb) and 63.7%
+       (16 Gb) for the scheduler alone, 59.7% and 58.4% with admission's
+       batch preference, ``test_perf_stream``.
    * - Random utilization 55%
-     - Met: 62.2% (8 Gb) and 60.7% (16 Gb), ``test_perf_random``.
+     - Met: 60.1% (8 Gb) and 59.4% (16 Gb), ``test_perf_random``.
    * - 95% of the guaranteed share under a port-0 flood
-     - Missed: 86.4% (8 Gb) and 85.8% (16 Gb) for full lines,
-       ``test_perf_share``, and 0.073 of 0.119 lines a cycle for partial
+     - Met: 103.6% (8 Gb) and 98.9% (16 Gb) for full lines,
+       ``test_perf_share``, and 0.213 lines a cycle against 0.119 for partial
        writes, ``test_dr11_partial_share``.
    * - Latency-class bound
-     - Met: worst 185 cycles against 202 (8 Gb) and 254 against 282 (16 Gb)
-       under the flood, 167 and 247 for a read of a line just written on rank
+     - Met: worst 185 cycles against 202 (8 Gb) and 248 against 282 (16 Gb)
+       under the flood, 171 and 243 for a read of a line just written on rank
        0, ``test_perf_latency``. ``test_zq_top_class`` misses it in the short
        timing set, see above.
 
@@ -86,9 +132,17 @@ requirements ask.
 
    * - Item
      - Limit
-   * - Rank batching
-     - The scheduler batches by direction only. SCHED_BATCH.RANK_BATCH and
-       GUAR_FLOOR are held but have no effect (review rows R13 and R14).
+   * - Rank batches
+     - Rank batches and next-batch preparation are built, but streaming stays
+       below its target (see above). The rank-batch and preparation logic has
+       not been through ``make synth`` or ``make formal``, so its timing at
+       400 MHz and the scheduler proofs are not yet checked against it. The
+       unit testbench checks the length, idle and pressing rank exits at
+       product size only, because the proof size has one rank.
+   * - Refresh ahead of a row change
+     - The refresh unit has no rule that lets the REF go first for a
+       top-class read that needs a row change on a rank whose forced-refresh
+       window is open (review row R19).
    * - Paired refresh windows
      - Refreshes of both ranks are issued in one window, but the window is
        not steered to a read/write turnaround.

@@ -1471,6 +1471,21 @@ module tdmc_sched_tb
     apply_reset(4);
     bring_up();
 
+    // Wasted preparation alone, as its own test
+    if ($test$plusargs("prep_waste")) begin
+      class_limit = 1;
+      ref_period  = 3000;
+      ref_next    = cycle + 100;
+      test_random(2000, 16, 32);
+      begin_phase("summary");
+      if (errors == 0) begin
+        $display("[tb] PASS ENTRIES=%0d RANKS=%0d BANKS=%0d seed=%0d", ENTRIES, RANKS, BANKS, seed);
+      end else begin
+        $display("[tb] FAIL %0d errors", errors);
+      end
+      $finish;
+    end
+
     test_stream(1'b0);
     test_stream(1'b1);
     test_lone_write();
@@ -1493,9 +1508,6 @@ module tdmc_sched_tb
     ref_next   = cycle + 100;
     test_random(3000, 4, 8);
     test_random(2000, 64, 128);
-    class_limit = 1;
-    test_random(2000, 16, 32);
-    class_limit = 4;
 
     begin_phase("reset in mid traffic");
     for (int i = 0; i < 300; i++) begin

@@ -18,7 +18,7 @@ SCHED_VFLAGS := --binary --timing --assert -j 2 --x-assign fast --x-initial uniq
 
 SCHED_SRCS := $(shell grep -v '^//' $(SCHED_FILES)) dv/unit/sched/unit.mk dv/unit/tdmc_unit_watchdog.sv
 
-.PHONY: run run-full build clean
+.PHONY: run run-full run-prep build clean
 
 build: $(SCHED_BUILD)/full/sim $(SCHED_BUILD)/proof/sim
 
@@ -49,6 +49,15 @@ run-full: $(SCHED_BUILD)/full/sim
 	      > $(SCHED_BUILD)/full_$$s.log 2>&1 || true; \
 	  grep -E '^\[tb\] (PASS|FAIL)|Error' $(SCHED_BUILD)/full_$$s.log | head -5; \
 	  grep -q '^\[tb\] PASS' $(SCHED_BUILD)/full_$$s.log; \
+	done
+
+# ACTs closed before any CAS in a class-0 random mix, at product size
+run-prep: $(SCHED_BUILD)/full/sim
+	@set -e; for s in $(SCHED_SEEDS); do \
+	  $(SCHED_BUILD)/full/sim +seed=$$s +prep_waste +verilator+rand+reset+2 +verilator+seed+$$s \
+	      > $(SCHED_BUILD)/prep_$$s.log 2>&1 || true; \
+	  grep -E '^\[tb\] (PASS|FAIL)|ACT,|Error' $(SCHED_BUILD)/prep_$$s.log | head -5; \
+	  grep -q '^\[tb\] PASS' $(SCHED_BUILD)/prep_$$s.log; \
 	done
 
 clean:

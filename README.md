@@ -78,21 +78,24 @@ in `doc/known_issues.rst` are counted on the line above it.
 
 ## Measured results
 
-The performance figures below were measured by `make test` on the Verilator
-testbench, with DDR4-3200 22-22-22 timings, two ranks, read and write DBI on and
-refresh running. The requirement's target is given beside each.
+The performance figures below were measured on the Verilator testbench built
+by `make -f dv/tb.mk tb`, each test run as `make -f dv/tb.mk sim` runs it with
+the seed that `dv/tests/top.list` gives, with DDR4-3200 22-22-22 timings, two
+ranks, read and write DBI on and refresh running. The requirement's target is
+given beside each.
 
 | Figure | Measured | Target | Test |
 | --- | --- | --- | --- |
-| Utilization, four ports streaming 2 KB bursts | 68.3% (8 Gb), 66.7% (16 Gb) | 85% | `test_perf_stream` |
-| Utilization, random 64-byte accesses, 70% reads | 62.2% (8 Gb), 60.7% (16 Gb) | 55% | `test_perf_random` |
-| Worst share of ports 1 to 3 under a port-0 row-miss flood | 86.4% (8 Gb), 85.8% (16 Gb) of guaranteed | 95% | `test_perf_share` |
-| Partial-write share of port 1 under a port-0 flood | 0.073 lines a cycle | 0.119 | `test_dr11_partial_share` |
-| Worst top-class read under the flood | 185 cycles (8 Gb), 254 (16 Gb) | 202, 282 | `test_perf_latency` |
+| Utilization, four ports streaming 2 KB bursts | 59.7% (8 Gb), 58.4% (16 Gb) | 85% | `test_perf_stream` |
+| Utilization, random 64-byte accesses, 70% reads | 60.1% (8 Gb), 59.4% (16 Gb) | 55% | `test_perf_random` |
+| Worst share of ports 1 to 3 under a port-0 row-miss flood | 103.6% (8 Gb), 98.9% (16 Gb) of guaranteed | 95% | `test_perf_share` |
+| Partial-write share of port 1 under a port-0 flood | 0.213 lines a cycle | 0.119 | `test_dr11_partial_share` |
+| Worst top-class read under the flood | 185 cycles (8 Gb), 248 (16 Gb) | 202, 282 | `test_perf_latency` |
+| Worst top-class read of a line just written on rank 0 | 171 cycles (8 Gb), 243 (16 Gb) | 202, 282 | `test_perf_latency` |
 | Unloaded top-class read, AR to last R beat, refresh off | 31.0 cycles mean | | `test_perf_latency` |
 
-The streaming and share targets are missed. `doc/known_issues.rst` lists them
-with every other failing test and every limit.
+The streaming target is missed. `doc/known_issues.rst` lists it with every
+other failing test and every limit.
 
 The CAS slots lost in the measurement windows, by cause, are listed below as a
 share of all slots. The causes are derived in the testbench from the DRAM
@@ -100,17 +103,17 @@ command trace and the programmed timings.
 
 | Cause | stream 8 Gb | stream 16 Gb | random 8 Gb | random 16 Gb |
 | --- | --- | --- | --- | --- |
-| Read-to-write turnaround | 0.9 | 0.9 | 0.9 | 0.8 |
-| Write-to-read turnaround | 0.4 | 0.4 | 1.1 | 1.0 |
-| Rank switch | 8.0 | 7.8 | 13.5 | 13.1 |
-| Same bank group (tCCD_L) | 0.6 | 0.6 | 1.6 | 1.6 |
-| Row miss, no other legal CAS | 12.8 | 12.8 | 9.6 | 9.2 |
-| tFAW and tRRD | 0.0 | 0.0 | 3.8 | 3.7 |
-| Refresh and ZQ | 4.4 | 6.5 | 4.1 | 6.4 |
+| Read-to-write turnaround | 5.2 | 5.0 | 1.9 | 1.5 |
+| Write-to-read turnaround | 4.9 | 5.5 | 1.2 | 1.2 |
+| Rank switch | 2.1 | 2.0 | 6.4 | 6.4 |
+| Same bank group (tCCD_L) | 1.5 | 1.3 | 2.3 | 2.2 |
+| Row miss, no other legal CAS | 4.3 | 4.0 | 6.3 | 6.3 |
+| tFAW and tRRD | 0.4 | 0.4 | 2.9 | 3.1 |
+| Refresh and ZQ | 3.4 | 5.5 | 3.7 | 5.5 |
 | No queued work | 0.0 | 0.0 | 0.0 | 0.0 |
-| Mode-switch wait | 1.5 | 1.4 | 3.3 | 3.4 |
-| Other | 3.0 | 2.9 | 0.0 | 0.0 |
-| Used | 68.3 | 66.7 | 62.2 | 60.7 |
+| Mode-switch wait | 10.0 | 9.4 | 3.8 | 3.1 |
+| Other | 8.4 | 8.5 | 11.4 | 11.3 |
+| Used | 59.7 | 58.4 | 60.1 | 59.4 |
 
 ### Synthesis
 
