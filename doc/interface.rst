@@ -968,7 +968,8 @@ direction rules do. A batch that does not turn is followed by the other rank
 in the same direction.
 
 ACT and PRE go, in order of preference, to pressing entries (urgent first,
-then by class, then age), to the next batch's entries, and to the current
+then by class, then those of the current batch, then those of the next
+batch, then age), to the next batch's entries, and to the current
 batch's entries whose bank has no hit of the current batch waiting, oldest
 first within each group. Entries of any other batch are not prepared. In
 each bank only the oldest ready entry of the next batch is prepared. A PRE never closes a row that a queued entry of the

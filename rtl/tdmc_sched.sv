@@ -33,9 +33,11 @@ module tdmc_sched
   localparam int unsigned KEY_W = CLASS_W + 1;
   localparam logic [KEY_W-1:0] KEY_URGENT = {1'b1, {CLASS_W{1'b0}}};
 
-  // ACT and PRE order: urgent, top-class and inheriting entries by key,
-  // then the next batch, then age
-  localparam int unsigned ROW_KEY_W = KEY_W + 2;
+  // ACT and PRE order: urgent, top-class and inheriting entries by key, the
+  // current batch's first, then the next batch, then age. Without the batch
+  // order among equal keys, an urgent read and an older urgent write of one
+  // bank can open and close each other's rows forever.
+  localparam int unsigned ROW_KEY_W = KEY_W + 3;
 
   // ==========================================================================
   // Entry state
@@ -225,7 +227,8 @@ module tdmc_sched
           (entry[i].addr.rank == cur_rank);
       in_next[i]   = (want_read[i] || want_write[i]) && (entry_write == next_write) &&
           (entry[i].addr.rank == next_rank);
-      row_key[i] = lead[i] ? {2'b10, key[i]} : {1'b0, in_next[i], {KEY_W{1'b0}}};
+      row_key[i] = lead[i] ? {1'b1, key[i], in_cur[i], in_next[i]} :
+          {1'b0, {KEY_W{1'b0}}, in_next[i], 1'b0};
       cur_legal[i] = cas_ready[i] && in_cur[i] && !rank_block[entry[i].addr.rank] &&
           (entry_write ? bank.wr_ok[entry_bank[i]] : bank.rd_ok[entry_bank[i]]);
     end

@@ -6,7 +6,7 @@ module tdmc_sched_pick
 #(
     parameter int unsigned ENTRIES   = NUM_ENTRIES,
     parameter int unsigned KEY_W     = CLASS_W + 1,
-    parameter int unsigned ROW_KEY_W = KEY_W + 2
+    parameter int unsigned ROW_KEY_W = KEY_W + 3
 ) (
     input logic clk,
     input logic rst_n,
