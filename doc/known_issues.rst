@@ -138,7 +138,10 @@ requirements ask.
        not been through ``make synth`` or ``make formal``, so its timing at
        400 MHz and the scheduler proofs are not yet checked against it. The
        unit testbench checks the length, idle and pressing rank exits at
-       product size only, because the proof size has one rank.
+       product size only, because the proof size has one rank. The top-level
+       figures were measured before the ACT and PRE order among pressing
+       entries of equal key was made to favour the current batch. Only the
+       scheduler unit testbench has run with that order.
    * - Refresh ahead of a row change
      - The refresh unit has no rule that lets the REF go first for a
        top-class read that needs a row change on a rank whose forced-refresh
