@@ -159,6 +159,8 @@
     cfg = base_cfg();
     ccmd = '0;
     prof_hold = '0;
+    insert_valid = 1'b0;
+    insert_entry = '0;
     dfi_phymstr_req = 1'b0;
     dfi_phymstr_cs_state = '0;
     dfi_phymstr_state_sel = 1'b0;
@@ -212,6 +214,21 @@
     random_traffic(5000);
     `CHECK(zq_seen[0] >= 2 && zq_seen[1] >= 2, "too few ZQCS")
     `CHECK(ctrlupd_total >= 2, "too few controller updates")
+
+    // An update the PHY acknowledges for longer than a refresh can wait gives
+    // way at the last moment of the forced window, and every REF stays in time
+    base_forced[0] = ctrl_cut;
+    cfg.dfi.ctrlupd_max <= 12'd4095;
+    ctrlupd_ack_len = 1 << 30;
+    ctrlupd_ack_tail = 10;
+    set_traffic(1, 1, 1, 1);
+    wait_cycles(6 * 1024);
+    `CHECK(ctrl_cut > base_forced[0], "no controller update gave way to a forced refresh")
+    ctrlupd_ack_len = 20;
+    ctrlupd_ack_tail = 0;
+    cfg.dfi.ctrlupd_max <= 12'd1023;
+    set_traffic(0, 0, 0, 0);
+    wait_cycles(2000);
 
     // Power-down and self-refresh
     cfg.refresh.zq_en <= 1'b0;
@@ -481,6 +498,56 @@
            "no ZQCS under a constant top-class stream")
     cfg.refresh.zq_en <= 1'b0;
     set_traffic(0, 0, 0, 0);
+    wait_cycles(400);
+
+    // A top-class read that needs a row change in an open window lets the
+    // REF go first, and one that hits the open row does not
+    $display("[%0d] REF ahead of a top-class row change", cyc);
+    set_traffic(1, 0, 1, 0);
+    for (int hit = 1; hit >= 0; hit--) begin
+      int bank;
+      guard = 0;
+      bank  = -1;
+      while (guard < 20 * REFI_CYC) begin
+        @(posedge clk);
+        guard++;
+        if (tb_window(0) && !maint_ref.block[0] && open_mask[0] != 0 &&
+            next_tick[0] - cyc > LEAD_SPEC + 40) begin
+          for (int b = 0; b < 16; b++) if (bank < 0 && open_mask[0][b]) bank = b;
+          break;
+        end
+      end
+      `CHECK(bank >= 0, "no open refresh window with a bank open on rank 0")
+      if (bank >= 0) begin
+        insert_entry <= '0;
+        insert_entry.op <= OP_READ;
+        insert_entry.cls <= CLASS_W'(CLASS_TOP);
+        insert_entry.addr.rank <= '0;
+        insert_entry.addr.bg <= BG_W'(bank >> 2);
+        insert_entry.addr.ba <= BA_W'(bank);
+        insert_entry.addr.row <= hit ? open_row[0][bank] : ~open_row[0][bank];
+        insert_valid <= 1'b1;
+        @(posedge clk);
+        insert_valid <= 1'b0;
+        wait_cycles(4);
+        if (hit) begin
+          `CHECK(!maint_ref.block[0], "REF moved ahead by a top-class row hit")
+        end else begin
+          `CHECK(maint_ref.block[0], "REF not moved ahead of a top-class row change")
+        end
+        while (maint_ref.block[0]) @(posedge clk);
+      end
+    end
+    set_traffic(0, 0, 0, 0);
+    wait_cycles(400);
+
+    // PHY master response limit, flagged when the preparation runs past it
+    cfg.dfi.phymstr_resp <= 16'd2;
+    phymstr_hold(2'd0, 2'b00, 1'b0, 20);
+    `CHECK(phymstr_late, "PHY master preparation past PHYMSTR_RESP not flagged")
+    cfg.dfi.phymstr_resp <= 16'd2000;
+    phymstr_hold(2'd0, 2'b00, 1'b0, 20);
+    `CHECK(!phymstr_late, "PHYMSTR_RESP.LATE set within the response limit")
     wait_cycles(400);
 
     // DFI init timeout
