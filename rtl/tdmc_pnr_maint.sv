@@ -19,9 +19,16 @@ module tdmc_pnr_maint
     input cas_cmd_t cmd_cas,
     input mnt_cmd_t cmd_mnt,
 
+    // Queue inserts and bank state
+    input logic                              insert_valid,
+    input entry_t                            insert_entry,
+    input logic   [NUM_BANKS-1:0]            bank_open,
+    input logic   [NUM_BANKS-1:0][ROW_W-1:0] bank_open_row,
+
     // Refresh maintenance
     output logic     [MAX_RANKS-1:0] maint_ref_block,
     output logic     [MAX_RANKS-1:0] maint_ref_close,
+    output logic                     maint_ref_hold,
     output logic                     maint_ref_req,
     output mnt_cmd_t                 maint_ref_cmd,
     input  logic                     maint_ref_gnt,
@@ -32,6 +39,7 @@ module tdmc_pnr_maint
     // Initialization maintenance
     output logic     [MAX_RANKS-1:0] maint_init_block,
     output logic     [MAX_RANKS-1:0] maint_init_close,
+    output logic                     maint_init_hold,
     output logic                     maint_init_req,
     output mnt_cmd_t                 maint_init_cmd,
     input  logic                     maint_init_gnt,
@@ -52,6 +60,7 @@ module tdmc_pnr_maint
     output logic                 init_error,
     output logic                 mr_busy,
     output logic                 phymstr_active,
+    output logic                 phymstr_late,
 
     // DBI switch
     input  logic       wr_dbi_prog,
@@ -121,6 +130,10 @@ module tdmc_pnr_maint
   logic                 mstr_ready;
   logic [MAX_RANKS-1:0] clk_stop_ok;
   logic                 clk_ready;
+  logic                 upd_defer;
+  logic                 upd_stop;
+  logic [MAX_RANKS-1:0] ref_forced;
+  logic                 ctrlupd_req;
 
   assign csr_bus.cfg            = cfg;
   assign csr_bus.cmd            = csr_cmd;
@@ -132,6 +145,7 @@ module tdmc_pnr_maint
   // Maintenance
   assign maint_ref_block        = maint_ref.block;
   assign maint_ref_close        = maint_ref.close;
+  assign maint_ref_hold         = maint_ref.hold;
   assign maint_ref_req          = maint_ref.req;
   assign maint_ref_cmd          = maint_ref.cmd;
   assign maint_ref.gnt          = maint_ref_gnt;
@@ -140,6 +154,7 @@ module tdmc_pnr_maint
   assign maint_ref.closed       = maint_ref_closed;
   assign maint_init_block       = maint_init.block;
   assign maint_init_close       = maint_init.close;
+  assign maint_init_hold        = maint_init.hold;
   assign maint_init_req         = maint_init.req;
   assign maint_init_cmd         = maint_init.cmd;
   assign maint_init.gnt         = maint_init_gnt;
@@ -153,23 +168,30 @@ module tdmc_pnr_maint
   tdmc_refresh #(
       .RANKS(RANKS)
   ) u_refresh (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .csr        (csr_bus.unit),
-      .cmd        (cmd.sink),
-      .maint      (maint_ref.source),
-      .init_done  (init_done),
-      .prof_hold  (prof_hold),
-      .rank_sref  (rank_sref),
-      .rank_pdown (rank_pdown),
-      .zq_done    (zq_done),
-      .mstr_active(mstr_active),
-      .mstr_prep  (mstr_prep),
-      .mstr_sr    (mstr_sr),
-      .mstr_type  (mstr_type),
-      .mstr_ready (mstr_ready),
-      .clk_ready  (clk_ready),
-      .clk_stop_ok(clk_stop_ok)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .csr          (csr_bus.unit),
+      .cmd          (cmd.sink),
+      .maint        (maint_ref.source),
+      .init_done    (init_done),
+      .prof_hold    (prof_hold),
+      .rank_sref    (rank_sref),
+      .rank_pdown   (rank_pdown),
+      .zq_done      (zq_done),
+      .mstr_active  (mstr_active),
+      .mstr_prep    (mstr_prep),
+      .mstr_sr      (mstr_sr),
+      .mstr_type    (mstr_type),
+      .mstr_ready   (mstr_ready),
+      .clk_ready    (clk_ready),
+      .clk_stop_ok  (clk_stop_ok),
+      .insert_valid (insert_valid),
+      .insert_entry (insert_entry),
+      .bank_open    (bank_open),
+      .bank_open_row(bank_open_row),
+      .upd_defer    (upd_defer),
+      .upd_stop     (upd_stop),
+      .ref_forced   (ref_forced)
   );
 
   // ==========================================================================
@@ -191,6 +213,10 @@ module tdmc_pnr_maint
       .init_error           (init_error),
       .mr_busy              (mr_busy),
       .phymstr_active       (phymstr_active),
+      .phymstr_late         (phymstr_late),
+      .upd_defer            (upd_defer),
+      .upd_stop             (upd_stop),
+      .ref_forced           (ref_forced),
       .wr_dbi_prog          (wr_dbi_prog),
       .rd_dbi_prog          (rd_dbi_prog),
       .cl_base              (cl_base),
@@ -218,7 +244,7 @@ module tdmc_pnr_maint
       .dfi_phyupd_req       (dfi_phyupd_req),
       .dfi_phyupd_type      (dfi_phyupd_type),
       .dfi_phyupd_ack       (dfi_phyupd_ack),
-      .dfi_ctrlupd_req      (dfi_ctrlupd_req),
+      .ctrlupd_req          (ctrlupd_req),
       .dfi_ctrlupd_ack      (dfi_ctrlupd_ack)
   );
 
@@ -250,6 +276,8 @@ module tdmc_pnr_maint
       .dfi_odt             (dfi_odt),
       .dfi_reset_n         (dfi_reset_n),
       .dfi_dram_clk_disable(dfi_dram_clk_disable),
+      .ctrlupd_req         (ctrlupd_req),
+      .dfi_ctrlupd_req     (dfi_ctrlupd_req),
       .dfi_wrdata_en       (dfi_wrdata_en),
       .dfi_wrdata          (dfi_wrdata),
       .dfi_wrdata_mask     (dfi_wrdata_mask),

@@ -41,6 +41,7 @@ module tdmc_pnr_sched
     // Refresh maintenance
     input  logic     [MAX_RANKS-1:0] maint_ref_block,
     input  logic     [MAX_RANKS-1:0] maint_ref_close,
+    input  logic                     maint_ref_hold,
     input  logic                     maint_ref_req,
     input  mnt_cmd_t                 maint_ref_cmd,
     output logic                     maint_ref_gnt,
@@ -51,6 +52,7 @@ module tdmc_pnr_sched
     // Initialization maintenance
     input  logic     [MAX_RANKS-1:0] maint_init_block,
     input  logic     [MAX_RANKS-1:0] maint_init_close,
+    input  logic                     maint_init_hold,
     input  logic                     maint_init_req,
     input  mnt_cmd_t                 maint_init_cmd,
     output logic                     maint_init_gnt,
@@ -107,6 +109,7 @@ module tdmc_pnr_sched
   // Maintenance
   assign maint_ref.block        = maint_ref_block;
   assign maint_ref.close        = maint_ref_close;
+  assign maint_ref.hold         = maint_ref_hold;
   assign maint_ref.req          = maint_ref_req;
   assign maint_ref.cmd          = maint_ref_cmd;
   assign maint_ref_gnt          = maint_ref.gnt;
@@ -115,6 +118,7 @@ module tdmc_pnr_sched
   assign maint_ref_closed       = maint_ref.closed;
   assign maint_init.block       = maint_init_block;
   assign maint_init.close       = maint_init_close;
+  assign maint_init.hold        = maint_init_hold;
   assign maint_init.req         = maint_init_req;
   assign maint_init.cmd         = maint_init_cmd;
   assign maint_init_gnt         = maint_init.gnt;

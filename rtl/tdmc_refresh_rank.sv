@@ -179,7 +179,10 @@ module tdmc_refresh_rank
   // ZQ calibration
   // ==========================================================================
   logic                     zq_start;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the bound checker only
   logic                     zq_force_go;
+  // verilator lint_on UNUSEDSIGNAL
   logic                     zq_recent;
   logic signed [DEBT_W-1:0] postpone_less;
   logic                     ref_soon;
