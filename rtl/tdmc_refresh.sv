@@ -172,7 +172,10 @@ module tdmc_refresh
   logic    [MAX_RANKS-1:0] rank_ready;
   logic    [MAX_RANKS-1:0] rank_upd_defer;
   logic    [MAX_RANKS-1:0] rank_upd_stop;
+  // verilator lint_off UNUSEDSIGNAL
+  // Ranks above RANKS are unused in the one-rank build
   logic    [MAX_RANKS-1:0] top_conflict_q;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
