@@ -13,6 +13,7 @@ rtl/chk/tdmc_scrub_chk.sv
 rtl/chk/tdmc_timing_chk.sv
 rtl/chk/tdmc_wpath_chk.sv
 rtl/chk/tdmc_coding_chk.sv
+rtl/chk/tdmc_axi_order_chk.sv
 rtl/chk/tdmc_admit_bind.sv
 rtl/chk/tdmc_csr_bind.sv
 rtl/chk/tdmc_datapath_bind.sv
@@ -26,3 +27,4 @@ rtl/chk/tdmc_sched_bind.sv
 rtl/chk/tdmc_scrub_bind.sv
 rtl/chk/tdmc_timing_bind.sv
 rtl/chk/tdmc_coding_bind.sv
+rtl/chk/tdmc_axi_order_bind.sv

@@ -135,7 +135,7 @@ module tdmc_sched_chk
     xs_max = (cfg.timing.t_xsdll > cfg.timing.t_xs) ? 20'(cfg.timing.t_xsdll) :
         20'(cfg.timing.t_xs);
     age_cap = 20'(cfg.sched.age_thresh) + slot * (20'(ENTRIES) + 20'(2 * cfg.sched.min_batch)) +
-        ((20'(cfg.timing.t_rfc) + 20'd3) >> 1) + ((xs_max + 20'd3) >> 2) + 20'd8;
+        (((20'(cfg.timing.t_rfc) + 20'd3) >> 2) << 1) + ((xs_max + 20'd3) >> 2) + 20'd8;
   end
 
   logic [ENTRIES-1:0][ENTRIES-1:0] older_col;
