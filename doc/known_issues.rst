@@ -110,13 +110,19 @@ requirements ask.
        pulled in.
    * - Age cap
      - The margin in the specification is derived by reasoning and checked by
-       a simulation assertion. It is not proved. ``make formal-prove`` leaves
-       the unbounded age-cap proof undecided at its 900-second limit, and
-       the cap at the proof size (at least 112 cycles) lies beyond any depth
-       that bounded checking of the scheduler reaches in minutes.
+       ``a_age_cap`` in simulation. It is not proved, bounded or unbounded.
+       The cap at the proof size is at least 112 cycles, beyond the 32
+       cycles that bounded checking of the scheduler reaches in 8 minutes,
+       and no invariant for an unbounded proof has been written. The
+       unbounded task (``make formal-prove``) was undecided at 900 seconds
+       before the scheduler gained rank and direction batches and has not
+       been run on the batch scheduler.
    * - Completion proof
      - Completion and per-ID order of AXI transactions with their data have
-       no formal proof. They rest on the simulation tests only.
+       no formal proof, and no proof harness has been written. Completion
+       and order are concurrent assertions in simulation
+       (``tdmc_axi_order_chk``, bound into every port), and the read data is
+       checked by the testbench scoreboard.
    * - Timing proof
      - ``make formal`` proves every scheduler timing rule to depth 32 with
        two banks of one bank group, and to depth 20 with one bank in each of

@@ -11,6 +11,7 @@ bind tdmc_port tdmc_axi_order_chk u_order_chk (
     .awvalid(s_axi_awvalid),
     .awready(s_axi_awready),
     .awid   (s_axi_awid),
+    .awlen  (s_axi_awlen),
     .wvalid (s_axi_wvalid),
     .wready (s_axi_wready),
     .rvalid (s_axi_rvalid),

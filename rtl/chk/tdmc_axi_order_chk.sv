@@ -18,6 +18,7 @@ module tdmc_axi_order_chk
     input logic                 awvalid,
     input logic                 awready,
     input logic [ AXI_ID_W-1:0] awid,
+    input logic [AXI_LEN_W-1:0] awlen,
     input logic                 wvalid,
     input logic                 wready,
     input logic                 rvalid,
@@ -41,21 +42,22 @@ module tdmc_axi_order_chk
   // ==========================================================================
   // Outstanding transactions per ID
   // ==========================================================================
-  logic                                ar_fire;
-  logic                                aw_fire;
-  logic                                w_fire;
-  logic                                r_fire;
-  logic                                r_done;
-  logic                                b_done;
-  logic [      IDS-1:0][  COUNT_W-1:0] rd_count;
-  logic [      IDS-1:0][  COUNT_W-1:0] wr_count;
-  logic [      IDS-1:0][    PTR_W-1:0] rd_head;
-  logic [      IDS-1:0][    PTR_W-1:0] rd_tail;
-  logic [      IDS-1:0][AXI_LEN_W-1:0] rd_beat;
-  logic [AXI_LEN_W-1:0]                rd_len       [IDS][DEPTH];
-  logic [         15:0]                rd_total;
-  logic [         15:0]                wr_total;
-  logic [         31:0]                stall_cycles;
+  logic                                       ar_fire;
+  logic                                       aw_fire;
+  logic                                       w_fire;
+  logic                                       r_fire;
+  logic                                       r_done;
+  logic                                       b_done;
+  logic        [      IDS-1:0][  COUNT_W-1:0] rd_count;
+  logic        [      IDS-1:0][  COUNT_W-1:0] wr_count;
+  logic        [      IDS-1:0][    PTR_W-1:0] rd_head;
+  logic        [      IDS-1:0][    PTR_W-1:0] rd_tail;
+  logic        [      IDS-1:0][AXI_LEN_W-1:0] rd_beat;
+  logic        [AXI_LEN_W-1:0]                rd_len       [IDS][DEPTH];
+  logic        [         15:0]                rd_total;
+  logic        [         15:0]                wr_total;
+  logic        [         31:0]                stall_cycles;
+  logic signed [         15:0]                w_owed;
 
   assign ar_fire = arvalid && arready;
   assign aw_fire = awvalid && awready;
@@ -113,14 +115,22 @@ module tdmc_axi_order_chk
   // ==========================================================================
   // Progress
   // ==========================================================================
-  // A response held back by the master's ready, or a write burst whose data
-  // the master has not sent, does not count as a stall of the controller.
+  // A response held back by the master's ready, or write data that the
+  // master owes and does not send, does not count as a stall of the
+  // controller. W beats may come ahead of their AW, so the count is signed.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_owed <= '0;
+    end else begin
+      w_owed <= w_owed + (aw_fire ? 16'(awlen) + 16'sd1 : 16'sd0) - (w_fire ? 16'sd1 : 16'sd0);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stall_cycles <= '0;
     end else if (((rd_total == '0) && (wr_total == '0)) || r_fire || b_done || w_fire ||
-                 (rvalid && !rready) || (bvalid && !bready) || (wr_total != '0 && !wvalid &&
-                  rd_total == '0)) begin
+                 (rvalid && !rready) || (bvalid && !bready) || ((w_owed > 16'sd0) && !wvalid)) begin
       stall_cycles <= '0;
     end else begin
       stall_cycles <= stall_cycles + 32'd1;
