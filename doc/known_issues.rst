@@ -115,8 +115,12 @@ requirements ask.
        cycles that bounded checking of the scheduler reaches in 8 minutes,
        and no invariant for an unbounded proof has been written. The
        unbounded task (``make formal-prove``) was undecided at 900 seconds
-       before the scheduler gained rank and direction batches and has not
-       been run on the batch scheduler.
+       before the scheduler gained rank and direction batches. On the batch
+       scheduler the random simulation of the scheduler harness, part of
+       ``make formal``, fails ``a_age_cap`` on every seed (seed 1 at cycle
+       1085, seed 2 at 895, seed 4 at 621, against a cap of 554 cycles),
+       so ``make formal`` fails. Before the batches all three seeds ran
+       200,000 cycles without a failure. The cause has not been analysed.
    * - Completion proof
      - Completion and per-ID order of AXI transactions with their data have
        no formal proof, and no proof harness has been written. Completion
