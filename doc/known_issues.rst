@@ -114,8 +114,9 @@ requirements ask.
        The cap at the proof size is at least 112 cycles, beyond the 32
        cycles that bounded checking of the scheduler reaches in 8 minutes,
        and no invariant for an unbounded proof has been written. The
-       unbounded task (``make formal-prove``) was undecided at 900 seconds
-       before the scheduler gained rank and direction batches. On the batch
+       unbounded task (``make formal-prove``) is undecided at 900 seconds
+       (timeout, no counterexample), before and after the scheduler gained
+       rank and direction batches. On the batch
        scheduler the random simulation of the scheduler harness, part of
        ``make formal``, fails ``a_age_cap`` on every seed (seed 1 at cycle
        1085, seed 2 at 895, seed 4 at 621, against a cap of 554 cycles),
