@@ -205,12 +205,9 @@ requirements ask.
        and no invariant for an unbounded proof has been written. The
        unbounded task (``make formal-prove``) is undecided at 900 seconds
        (timeout, no counterexample), before and after the scheduler gained
-       rank and direction batches. On the batch
-       scheduler the random simulation of the scheduler harness, part of
-       ``make formal``, fails ``a_age_cap`` on every seed (seed 1 at cycle
-       1085, seed 2 at 895, seed 4 at 621, against a cap of 554 cycles),
-       so ``make formal`` fails. Before the batches all three seeds ran
-       200,000 cycles without a failure. The cause has not been analysed.
+       rank and direction batches. The random simulation of the scheduler
+       harness, part of ``make formal``, holds ``a_age_cap`` for 200,000
+       cycles on seeds 1 to 56.
    * - Completion proof
      - Completion and per-ID order of AXI transactions with their data have
        no formal proof, and no proof harness has been written. Completion
