@@ -148,7 +148,8 @@ package tdmc_pkg;
     BATCH_END_PRESSING    = 4'd7,
     BATCH_END_LENGTH      = 4'd8,
     BATCH_END_IDLE        = 4'd9,
-    BATCH_END_GUAR        = 4'd10
+    BATCH_END_GUAR        = 4'd10,
+    BATCH_END_EMPTY       = 4'd11
   } batch_end_e;
 
   // ==========================================================================
@@ -524,6 +525,27 @@ package tdmc_pkg;
       mask[r] = (r < ranks) && ((r == 0) || two_ranks);
     end
     return mask;
+  endfunction
+
+  // Address map select. A select at or above the line address width picks no
+  // bit and reads as zero.
+  function automatic logic [LINE_ADDR_W-1:0] map_select(logic [MAP_SEL_W-1:0] sel);
+    logic [LINE_ADDR_W-1:0] mask;
+    for (int unsigned k = 0; k < LINE_ADDR_W; k++) begin
+      mask[k] = sel == MAP_SEL_W'(k);
+    end
+    return mask;
+  endfunction
+
+  function automatic logic map_pick(logic [LINE_ADDR_W-1:0] line_addr,
+                                    logic [LINE_ADDR_W-1:0] mask);
+    return |(line_addr & mask);
+  endfunction
+
+  // The rank bit is never hashed
+  function automatic logic [RANK_W-1:0] map_rank(logic [LINE_ADDR_W-1:0] line_addr,
+                                                 logic [LINE_ADDR_W-1:0] rank_mask);
+    return RANK_W'(map_pick(line_addr, rank_mask));
   endfunction
 
   function automatic logic [FLAT_BANK_W-1:0] flat_bank(logic [RANK_W-1:0] rank, logic [BG_W-1:0] bg,
