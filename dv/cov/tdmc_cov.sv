@@ -338,6 +338,7 @@ module tdmc_cov
       bins length = {BATCH_END_LENGTH};
       bins idle = {BATCH_END_IDLE};
       bins guar = {BATCH_END_GUAR};
+      bins empty = {BATCH_END_EMPTY};
     }
   endgroup
 
