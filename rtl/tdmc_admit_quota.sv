@@ -30,15 +30,21 @@ module tdmc_admit_quota
   // Use counts
   // ==========================================================================
   logic [NUM_SRC-1:0][5:0] used_q;
+  logic [NUM_SRC-1:0][5:0] used_kept;
+  logic [NUM_SRC-1:0][5:0] used_taken;
   logic [NUM_SRC-1:0][5:0] used_next;
 
+  // The take arrives at the end of the arbitration path, so both sums are
+  // formed ahead of it and the take only selects one
   always_comb begin
     for (int unsigned s = 0; s < NUM_SRC; s++) begin
       logic [1:0] returned;
       returned = 2'(drop_valid && drop_src == SRC_W'(s))
                + 2'(free_valid[0] && free_src[0] == SRC_W'(s))
                + 2'(free_valid[1] && free_src[1] == SRC_W'(s));
-      used_next[s] = used_q[s] + 6'(take_valid && take_src == SRC_W'(s)) - 6'(returned);
+      used_kept[s] = used_q[s] - 6'(returned);
+      used_taken[s] = used_q[s] + 6'd1 - 6'(returned);
+      used_next[s] = (take_valid && take_src == SRC_W'(s)) ? used_taken[s] : used_kept[s];
     end
   end
 
