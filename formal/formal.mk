@@ -8,8 +8,9 @@ BUILD_DIR ?= $(ROOT)/build/formal
 # Tasks
 # ----------------------------------------------------------------------------
 # The bounded timing tasks come first, so that make -j starts the longest
-# ones ahead of the coding tasks.
-TIMING_TASKS := timing_bmc timing_bg_bmc timing_rank_bmc
+# ones ahead of the coding tasks. The two induction tasks take under a
+# minute each.
+TIMING_TASKS := timing_bmc timing_bg_bmc timing_rank_bmc timing_kind age_inv
 CODING_TASKS := $(foreach mode,secded byteinv wordinv raw,$(mode)_rdbi $(mode)_nordbi)
 PROVE_TASKS  := timing_pdr timing_bg_pdr timing_rank_pdr age_pdr
 

@@ -4,6 +4,8 @@
 ROOT      ?= .
 BUILD_DIR ?= $(ROOT)/build/formal
 SEEDS     ?= 1 2 4
+# Harness parameters of the simulation, for example -GPROFILE=3 -GAGE_THRESH=1
+SIM_PARAMS ?=
 SCHED_DIR := $(ROOT)/formal/sched
 
 SCHED_RTL := $(addprefix $(ROOT)/rtl/,tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv \
@@ -24,7 +26,7 @@ formal-sim: $(BUILD_DIR)/sim/Vtdmc_sched_sim
 $(BUILD_DIR)/sim/Vtdmc_sched_sim: $(SCHED_RTL) $(SIM_FILES)
 	mkdir -p $(BUILD_DIR)/sim
 	verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
-	  --timescale 1ns/1ps --top-module tdmc_sched_sim -MAKEFLAGS "OPT_FAST=-O1" \
+	  --timescale 1ns/1ps --top-module tdmc_sched_sim $(SIM_PARAMS) -MAKEFLAGS "OPT_FAST=-O1" \
 	  -Mdir $(abspath $(BUILD_DIR))/sim $(SCHED_RTL) $(SIM_FILES)
 
 clean:

@@ -81,7 +81,7 @@ module tdmc_sched_formal
   // ==========================================================================
   // Programmed timings in nCK
   // ==========================================================================
-  // Profile 0 is the shortest set. Profile 1 sets each bank, column and
+  // Profile 0 is a short set. Profile 1 sets each bank, column and
   // activate rule above the spacing that the two-stage pick pipeline gives
   // by itself (ACT to CAS 14 nCK, PRE to ACT 11, ACT to PRE 13, CAS to PRE 7),
   // so that the proof depends on the timing engine. With two banks in one
@@ -89,38 +89,50 @@ module tdmc_sched_formal
   // Profile 2 is profile 0 with the bank group, activate window and rank
   // switch rules above one command a cycle (4 nCK), for the layouts with
   // two bank groups or two ranks. Each _S and _L pair rounds to different
-  // cycle counts, so that a command allowed only by the _S rule exists. Its short tXPR brings the first ACT
-  // forward by five cycles, which the bounded depth needs.
-  localparam int T_CL = (PROFILE == 1) ? 10 : 6;
-  localparam int T_CWL = (PROFILE == 1) ? 9 : 5;
+  // cycle counts, so that a command allowed only by the _S rule exists. Its
+  // short tXPR brings the first ACT forward by five cycles, which the bounded
+  // depth needs. Profile 3, for the age proof, keeps CL 6, CWL 5 and one
+  // command a cycle and sets every other timing to 1 nCK except tRC (5). It gives
+  // the smallest age cap and leaves the pick pipeline as the only spacing.
+  function automatic int by_profile(int p0, int p1, int p2, int p3);
+    case (PROFILE)
+      0: return p0;
+      1: return p1;
+      2: return p2;
+      default: return p3;
+    endcase
+  endfunction
+
+  localparam int T_CL = by_profile(6, 10, 6, 6);
+  localparam int T_CWL = by_profile(5, 9, 5, 5);
   localparam int T_AL = 0;
-  localparam int T_RCD = (PROFILE == 1) ? 18 : 6;
-  localparam int T_RP = (PROFILE == 1) ? 16 : 6;
-  localparam int T_RAS = (PROFILE == 1) ? 20 : 12;
-  localparam int T_RC = (PROFILE == 1) ? 44 : 18;
-  localparam int T_RTP = (PROFILE == 1) ? 10 : 4;
-  localparam int T_WR = (PROFILE == 1) ? 10 : 6;
-  localparam int T_CCD_S = (PROFILE == 2) ? 5 : 4;
-  localparam int T_CCD_L = (PROFILE == 0) ? 5 : ((PROFILE == 1) ? 6 : 9);
-  localparam int T_RRD_S = (PROFILE == 2) ? 5 : 4;
-  localparam int T_RRD_L = (PROFILE == 0) ? 5 : ((PROFILE == 1) ? 6 : 9);
-  localparam int T_FAW = (PROFILE == 0) ? 20 : ((PROFILE == 1) ? 96 : 48);
-  localparam int T_WTR_S = (PROFILE == 1) ? 3 : 2;
-  localparam int T_WTR_L = (PROFILE == 0) ? 4 : ((PROFILE == 1) ? 8 : 6);
-  localparam int T_RTW = (PROFILE == 1) ? 14 : 8;
-  localparam int T_RTRS = (PROFILE == 2) ? 3 : 2;
-  localparam int T_RFC = (PROFILE == 1) ? 40 : 24;
-  localparam int T_XS = (PROFILE == 1) ? 48 : 28;
-  localparam int T_XSDLL = (PROFILE == 1) ? 48 : 28;
-  localparam int T_XP = 6;
-  localparam int T_CKE = 4;
-  localparam int T_CKESR = 5;
-  localparam int T_MOD = 8;
-  localparam int T_MRD = 8;
-  localparam int T_ZQCS = 16;
-  localparam int T_ZQOPER = 32;
-  localparam int T_ZQINIT = 32;
-  localparam int T_XPR = (PROFILE == 0) ? 28 : ((PROFILE == 1) ? 48 : 8);
+  localparam int T_RCD = by_profile(6, 18, 6, 1);
+  localparam int T_RP = by_profile(6, 16, 6, 1);
+  localparam int T_RAS = by_profile(12, 20, 12, 1);
+  localparam int T_RC = by_profile(18, 44, 18, 5);
+  localparam int T_RTP = by_profile(4, 10, 4, 1);
+  localparam int T_WR = by_profile(6, 10, 6, 1);
+  localparam int T_CCD_S = by_profile(4, 4, 5, 4);
+  localparam int T_CCD_L = by_profile(5, 6, 9, 4);
+  localparam int T_RRD_S = by_profile(4, 4, 5, 4);
+  localparam int T_RRD_L = by_profile(5, 6, 9, 4);
+  localparam int T_FAW = by_profile(20, 96, 48, 1);
+  localparam int T_WTR_S = by_profile(2, 3, 2, 1);
+  localparam int T_WTR_L = by_profile(4, 8, 6, 1);
+  localparam int T_RTW = by_profile(8, 14, 8, 1);
+  localparam int T_RTRS = by_profile(2, 2, 3, 1);
+  localparam int T_RFC = by_profile(24, 40, 24, 1);
+  localparam int T_XS = by_profile(28, 48, 28, 1);
+  localparam int T_XSDLL = by_profile(28, 48, 28, 1);
+  localparam int T_XP = by_profile(6, 6, 6, 1);
+  localparam int T_CKE = by_profile(4, 4, 4, 1);
+  localparam int T_CKESR = by_profile(5, 5, 5, 1);
+  localparam int T_MOD = by_profile(8, 8, 8, 1);
+  localparam int T_MRD = by_profile(8, 8, 8, 1);
+  localparam int T_ZQCS = by_profile(16, 16, 16, 1);
+  localparam int T_ZQOPER = by_profile(32, 32, 32, 1);
+  localparam int T_ZQINIT = by_profile(32, 32, 32, 1);
+  localparam int T_XPR = by_profile(28, 48, 8, 1);
 
   localparam int WL_BURST = T_CWL + T_AL + 4;
 
@@ -429,9 +441,25 @@ module tdmc_sched_formal
     end
   end
 
+  // Initialization raises CKE in the first cycle and sends nothing else.
+  // The ports open once the rank is up, and the refresh source sends REF,
+  // ZQ calibration and MR writes only, because power-down and self-refresh
+  // need the rank idle and are left out of the age proof.
   if (MNT_GAP != 0) begin : g_mnt_gap
     always_comb begin
-      if (rank_up && (ref_req || init_req)) begin
+      if (rst_n && !rank_up && (since_grant == '1)) begin
+        assume (init_req);
+      end
+      if (rank_up) begin
+        assume (!init_req);
+      end
+      if (!rank_up) begin
+        assume (!insert_valid);
+      end
+      if (ref_req) begin
+        assume (ref_op inside {MNT_REF, MNT_ZQCS, MNT_ZQCL, MNT_MRS});
+      end
+      if (rank_up && ref_req) begin
         assume (ref_block && (since_grant >= 12'(MNT_GAP)));
       end
     end
@@ -700,6 +728,110 @@ module tdmc_sched_formal
     end
   end
 
+`ifdef PROVE_TIMING_KIND
+  // ==========================================================================
+  // Timing engine counters against the command history
+  // ==========================================================================
+  // A counter loaded with w cycles by a command at phase p stays at least
+  // w minus the cycles since, which in nCK reads 4 x counter + age + p >=
+  // 4 x w. A saturated age lies above every rule. LAYOUT 0 only.
+  function automatic int conv(int nck, int phase_from, int phase_to);
+    int span;
+    span = nck + phase_from - phase_to - 1;
+    return (span < 0) ? 0 : span / 4;
+  endfunction
+
+  function automatic logic covers(logic [7:0] count, hist_t age, int phase, int cycles);
+    return (age >= AGE_SAT) || ((4 * int'(count) + int'(age) + phase) >= 4 * cycles);
+  endfunction
+
+  localparam int W_RC = conv(T_RC, PHASE_ACT, PHASE_ACT);
+  localparam int W_RRD_S = conv(T_RRD_S, PHASE_ACT, PHASE_ACT);
+  localparam int W_RRD_L = conv(T_RRD_L, PHASE_ACT, PHASE_ACT);
+  localparam int W_FAW = conv(T_FAW, PHASE_ACT, PHASE_ACT);
+  localparam int W_CCD_S = conv(T_CCD_S, PHASE_CAS, PHASE_CAS);
+  localparam int W_CCD_L = conv(T_CCD_L, PHASE_CAS, PHASE_CAS);
+  localparam int W_WTR_S = conv(WL_BURST + T_WTR_S, PHASE_CAS, PHASE_CAS);
+  localparam int W_WTR_L = conv(WL_BURST + T_WTR_L, PHASE_CAS, PHASE_CAS);
+  localparam int W_RTW = conv(T_RTW, PHASE_CAS, PHASE_CAS);
+
+  if (LAYOUT == 0) begin : g_timing_inv
+    logic       converted = 1'b0;
+    logic [7:0] rrd_s_wait;
+    logic [7:0] rrd_l_wait;
+    logic [7:0] rd_wait;
+    logic [7:0] wr_wait;
+    logic [3:0][7:0] faw_wait;
+    logic [1:0] faw_ptr;
+
+    assign rrd_s_wait = u_timing.g_rank[0].g_used.u_rank.rrd_s_wait;
+    assign rrd_l_wait = u_timing.g_rank[0].g_used.u_rank.rrd_l_wait[0];
+    assign rd_wait    = u_timing.g_rank[0].g_used.u_rank.rd_wait[0];
+    assign wr_wait    = u_timing.g_rank[0].g_used.u_rank.wr_wait[0];
+    assign faw_wait   = u_timing.g_rank[0].g_used.u_rank.faw_wait;
+    assign faw_ptr    = u_timing.g_rank[0].g_used.u_rank.faw_ptr;
+
+    // The converted timings are registered once after reset
+    always_ff @(posedge clk) converted <= rst_n;
+
+    always_comb begin
+      if (converted) begin
+        a_w_rc : assert (int'(u_timing.w_rc) == W_RC);
+        a_w_rrd : assert ((int'(u_timing.w_rrd_s) == W_RRD_S) &&
+                          (int'(u_timing.w_rrd_l) == W_RRD_L));
+        a_w_faw : assert (int'(u_timing.w_faw) == W_FAW);
+        a_w_ccd : assert ((int'(u_timing.w_ccd_s) == W_CCD_S) &&
+                          (int'(u_timing.w_ccd_l) == W_CCD_L));
+        a_w_wtr : assert ((int'(u_timing.w_wtr_s) == W_WTR_S) &&
+                          (int'(u_timing.w_wtr_l) == W_WTR_L));
+        a_w_rtw : assert (int'(u_timing.w_rtw) == W_RTW);
+      end
+      if (rst_n) begin
+
+        a_clear_rank : assert (
+            (u_timing.g_rank[0].g_used.u_rank.rrd_s_clear == (rrd_s_wait == '0)) &&
+            (u_timing.g_rank[0].g_used.u_rank.rrd_l_clear[0] == (rrd_l_wait == '0)) &&
+            (u_timing.g_rank[0].g_used.u_rank.rd_clear[0] == (rd_wait == '0)) &&
+            (u_timing.g_rank[0].g_used.u_rank.wr_clear[0] == (wr_wait == '0)));
+
+        a_inv_rrd : assert (covers(rrd_s_wait, rank_act_age[0], PHASE_ACT, W_RRD_S) &&
+                            covers(rrd_l_wait, bg_act_age[0][0], PHASE_ACT, W_RRD_L));
+        a_inv_rd : assert (covers(rd_wait, rank_rd_age[0], PHASE_CAS, W_CCD_S) &&
+                           covers(rd_wait, bg_rd_age[0][0], PHASE_CAS, W_CCD_L) &&
+                           covers(rd_wait, rank_wr_age[0], PHASE_CAS, W_WTR_S) &&
+                           covers(rd_wait, bg_wr_age[0][0], PHASE_CAS, W_WTR_L));
+        a_inv_wr : assert (covers(wr_wait, rank_wr_age[0], PHASE_CAS, W_CCD_S) &&
+                           covers(wr_wait, bg_wr_age[0][0], PHASE_CAS, W_CCD_L) &&
+                           covers(wr_wait, rank_rd_age[0], PHASE_CAS, W_RTW));
+      end
+    end
+
+    // The window slot at faw_ptr holds the oldest of the last four ACTs
+    for (genvar k = 0; k < 4; k++) begin : g_faw
+      always_comb begin
+        if (rst_n) begin
+          a_clear_faw : assert (u_timing.g_rank[0].g_used.u_rank.faw_clear[k] ==
+                                (faw_wait[k] == '0));
+          a_inv_faw : assert (covers(faw_wait[2'(faw_ptr - 2'(k + 1))], faw_age[0][k], PHASE_ACT,
+                                     W_FAW));
+        end
+      end
+    end
+
+    for (genvar b = 0; b < SLOTS; b++) begin : g_bank
+      localparam int unsigned FB = b;
+      always_comb begin
+        if (rst_n) begin
+          a_clear_bank : assert (u_timing.g_bank[FB].g_used.u_bank.act_clear ==
+                                 (u_timing.g_bank[FB].g_used.u_bank.act_wait == '0));
+          a_inv_act : assert (covers(u_timing.g_bank[FB].g_used.u_bank.act_wait, act_age[b],
+                                     PHASE_ACT, W_RC));
+        end
+      end
+    end
+  end
+`endif
+
   // ==========================================================================
   // Waiting time of every entry
   // ==========================================================================
@@ -752,6 +884,22 @@ module tdmc_sched_formal
     end
   end
 
+`ifdef PROVE_TIMING_KIND
+  always_comb begin
+    if (rst_n) begin
+      a_trc : assert (ok_trc);
+      a_trrd_s : assert (ok_trrd_s);
+      a_trrd_l : assert (ok_trrd_l);
+      a_tfaw : assert (ok_tfaw);
+      a_tccd_s : assert (ok_tccd_s);
+      a_tccd_l : assert (ok_tccd_l);
+      a_twtr_s : assert (ok_twtr_s);
+      a_twtr_l : assert (ok_twtr_l);
+      a_trtw : assert (ok_trtw);
+    end
+  end
+`endif
+
 `ifdef COVER_TIMING
   // ==========================================================================
   // Reach of the bank group, activate window and rank switch rules
@@ -803,10 +951,87 @@ module tdmc_sched_formal
 `endif
 
 `ifdef PROVE_AGE
+  // The timing rules are proved by the timing tasks and assumed here
+  always_comb begin
+    if (rst_n) begin
+      assume (ok_act_closed && ok_trc && ok_trp && ok_trrd_s && ok_trrd_l && ok_tfaw &&
+              ok_act_trfc && ok_tras && ok_trtp && ok_twr && ok_cas_open && ok_trcd &&
+              ok_tccd_s && ok_tccd_l && ok_twtr_s && ok_twtr_l && ok_trtw && ok_trank &&
+              ok_ref_closed && ok_ref_trp && ok_ref_trfc);
+    end
+  end
+
   for (genvar e = 0; e < ENTRIES; e++) begin : g_age_cap
     always_comb begin
       if (rst_n) begin
         a_age_cap : assert (!queued[e] || (wait_cycles[e] <= 12'(AGE_CAP)));
+      end
+    end
+  end
+`endif
+
+`ifdef PROVE_AGE_INV
+  // ==========================================================================
+  // Queue invariants for the age proof
+  // ==========================================================================
+  // The shadow queue and the scheduler's entries agree, the age matrix is a
+  // strict order of the valid entries, a predecessor is queued and older,
+  // and a merge or scrub read waits for its result exactly while the
+  // harness has it outstanding.
+  logic [ENTRIES-1:0] sched_valid;
+  logic [ENTRIES-1:0] sched_waiting;
+  logic [ENTRIES-1:0] sched_pred_wait;
+  logic [ENTRIES-1:0][ENTRIES-1:0] sched_older;
+  logic [ENTRIES-1:0][12:0] sched_age;
+  logic [ENTRIES-1:0] read_on_bus;
+
+  assign sched_valid     = u_sched.valid;
+  assign sched_waiting   = u_sched.waiting;
+  assign sched_pred_wait = u_sched.pred_wait;
+  assign sched_older     = u_sched.older;
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_inv
+    logic [IDX_W-1:0] pred;
+
+    assign sched_age[e] = u_sched.g_entry[e].u_entry.age;
+    assign pred = u_sched.entry[e].pred[IDX_W-1:0];
+    assign read_on_bus[e] = g_shadow[e].read_cas;
+
+    always_comb begin
+      if (rst_n) begin
+        a_inv_queued : assert (queued[e] == (sched_valid[e] || retiring[e]));
+        a_inv_retire : assert (!retiring[e] || !sched_valid[e]);
+        a_inv_op : assert (!queued[e] || (shadow_op[e] == u_sched.entry[e].op));
+        a_inv_wait : assert (!sched_valid[e] || (13'(wait_cycles[e]) <= sched_age[e]));
+        a_inv_read_out : assert (read_out[e] == (sched_waiting[e] && !read_on_bus[e]));
+        a_inv_read_cas : assert (!read_on_bus[e] || sched_waiting[e]);
+        a_inv_read_op : assert (!sched_waiting[e] ||
+                                (u_sched.entry[e].op inside {OP_PWRITE, OP_SCRUB}));
+        a_inv_phase_known : assert (!sched_valid[e] || u_sched.want_read[e] ||
+                                    sched_waiting[e] || u_sched.want_write[e]);
+        a_inv_phase : assert (!sched_valid[e] ||
+                              (u_sched.entry[e].op inside {OP_PWRITE, OP_SCRUB}) ||
+                              (u_sched.want_write[e] ==
+                               (u_sched.entry[e].op inside {OP_WRITE, OP_FILL})));
+        a_inv_stage : assert (!u_sched.s1_cas[e] || u_sched.u_pick.picked_prev[e] ||
+                              (sched_valid[e] && (u_sched.s1_write[e] == u_sched.want_write[e]) &&
+                               (u_sched.s1_final[e] == u_sched.final_cas[e])));
+        a_inv_pred : assert (!sched_pred_wait[e] ||
+                             ((u_sched.entry[e].pred < ENTRY_W'(ENTRIES)) && queued[pred] &&
+                              sched_older[pred][e]));
+        a_inv_self : assert (!sched_older[e][e]);
+      end
+    end
+
+    for (genvar f = 0; f < ENTRIES; f++) begin : g_pair
+      if (e != f) begin : g_other
+        always_comb begin
+          if (rst_n) begin
+            a_inv_order : assert (!(sched_older[e][f] && sched_older[f][e]) &&
+                                  (!(sched_valid[e] && sched_valid[f]) ||
+                                   sched_older[e][f] || sched_older[f][e]));
+          end
+        end
       end
     end
   end

@@ -1,14 +1,18 @@
 // ============================================================================
 // tdmc_sched_sim.sv : random legal drive of the scheduler proof harness
 // ============================================================================
-module tdmc_sched_sim;
+module tdmc_sched_sim
   import tdmc_pkg::*;
+#(
+    parameter int unsigned PROFILE    = 1,
+    parameter int unsigned AGE_THRESH = 4,
+    parameter int unsigned MNT_GAP    = 278
+);
 
   localparam int unsigned ENTRIES = 8;
   localparam int unsigned BANKS = 2;
   localparam int unsigned CYCLES = 200000;
   localparam int unsigned RESULT_LAT = 6;
-  localparam int unsigned MNT_GAP = 278;
 
   logic                            clk = 1'b0;
   logic                            insert_valid;
@@ -44,8 +48,10 @@ module tdmc_sched_sim;
   tdmc_sched_formal #(
       .ENTRIES   (ENTRIES),
       .BANKS     (BANKS),
+      .AGE_THRESH(AGE_THRESH),
       .RESULT_LAT(RESULT_LAT),
-      .MNT_GAP   (MNT_GAP)
+      .MNT_GAP   (MNT_GAP),
+      .PROFILE   (PROFILE)
   ) u_harness (
       .clk              (clk),
       .insert_valid     (insert_valid),
@@ -169,6 +175,7 @@ module tdmc_sched_sim;
     int unsigned seed = 1;
     int unsigned load;
     int unsigned cas_count = 0;
+    int unsigned max_wait = 0;
     void'($value$plusargs("seed=%d", seed));
     process::self().srandom(seed);
     page_policy  = page_policy_e'($urandom_range(2, 0));
@@ -187,6 +194,11 @@ module tdmc_sched_sim;
       #1 clk = 1'b1;
       #1 clk = 1'b0;
       if (u_harness.cmd.cas.valid) cas_count++;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (queued[e] && (int'(u_harness.wait_cycles[e]) > max_wait)) begin
+          max_wait = int'(u_harness.wait_cycles[e]);
+        end
+      end
       load = ((cycle / 5000) % 2 == 0) ? 20 : 80;
       if (rst_n) begin
         drive_insert(load);
@@ -195,7 +207,8 @@ module tdmc_sched_sim;
       end
     end
     if (cas_count == 0) $fatal(1, "no CAS issued");
-    $display("PASS %0d cycles, %0d CAS, page policy %0d", CYCLES, cas_count, page_policy);
+    $display("PASS %0d cycles, %0d CAS, page policy %0d, longest wait %0d cycles", CYCLES,
+             cas_count, page_policy, max_wait);
     $finish;
   end
 
