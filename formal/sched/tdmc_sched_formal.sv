@@ -741,8 +741,8 @@ module tdmc_sched_formal
     return (span < 0) ? 0 : span / 4;
   endfunction
 
-  function automatic logic covers(logic [7:0] count, hist_t age, int phase, int cycles);
-    return (age >= AGE_SAT) || ((4 * int'(count) + int'(age) + phase) >= 4 * cycles);
+  function automatic logic covers(int count, hist_t age, int phase, int cycles);
+    return (age >= AGE_SAT) || ((4 * count + int'(age) + phase) >= 4 * cycles);
   endfunction
 
   localparam int W_RC = conv(T_RC, PHASE_ACT, PHASE_ACT);
@@ -754,6 +754,25 @@ module tdmc_sched_formal
   localparam int W_WTR_S = conv(WL_BURST + T_WTR_S, PHASE_CAS, PHASE_CAS);
   localparam int W_WTR_L = conv(WL_BURST + T_WTR_L, PHASE_CAS, PHASE_CAS);
   localparam int W_RTW = conv(T_RTW, PHASE_CAS, PHASE_CAS);
+  localparam int W_RCD = conv(T_RCD, PHASE_ACT, PHASE_CAS);
+  localparam int W_RAS = conv(T_RAS, PHASE_ACT, PHASE_PRE);
+  localparam int W_RP = conv(T_RP, PHASE_PRE, PHASE_ACT);
+  localparam int W_RTP = conv(T_AL + T_RTP, PHASE_CAS, PHASE_PRE);
+  localparam int W_WRPRE = conv(WL_BURST + T_WR, PHASE_CAS, PHASE_PRE);
+  localparam int W_RP_MNT = conv(T_RP, PHASE_PRE, PHASE_MNT);
+  localparam int W_RC_MNT = conv(T_RC, PHASE_ACT, PHASE_MNT);
+  localparam int W_RFC = conv(T_RFC, PHASE_MNT, PHASE_ACT);
+
+  function automatic int min3(int a, int b, int c);
+    int m;
+    m = (a < b) ? a : b;
+    return (m < c) ? m : c;
+  endfunction
+
+  function automatic logic in_slots(logic [RANK_W-1:0] rank, logic [BG_W-1:0] bg,
+                                    logic [BA_W-1:0] ba);
+    return (rank == '0) && (bg == '0) && (ba < BA_W'(SLOTS));
+  endfunction
 
   if (LAYOUT == 0) begin : g_timing_inv
     logic       converted = 1'b0;
@@ -785,6 +804,12 @@ module tdmc_sched_formal
         a_w_wtr : assert ((int'(u_timing.w_wtr_s) == W_WTR_S) &&
                           (int'(u_timing.w_wtr_l) == W_WTR_L));
         a_w_rtw : assert (int'(u_timing.w_rtw) == W_RTW);
+        a_w_bank : assert ((int'(u_timing.w_rcd) == W_RCD) && (int'(u_timing.w_ras) == W_RAS) &&
+                           (int'(u_timing.w_rp) == W_RP) && (int'(u_timing.w_rtp) == W_RTP) &&
+                           (int'(u_timing.w_wrpre) == W_WRPRE));
+        a_w_mnt : assert ((int'(u_timing.w_rp_mnt) == W_RP_MNT) &&
+                          (int'(u_timing.w_rc_mnt) == W_RC_MNT) &&
+                          (int'(u_timing.w_rfc) == W_RFC));
       end
       if (rst_n) begin
 
@@ -800,6 +825,34 @@ module tdmc_sched_formal
                            covers(rd_wait, bg_rd_age[0][0], PHASE_CAS, W_CCD_L) &&
                            covers(rd_wait, rank_wr_age[0], PHASE_CAS, W_WTR_S) &&
                            covers(rd_wait, bg_wr_age[0][0], PHASE_CAS, W_WTR_L));
+        a_clear_mnt : assert (
+            (u_timing.g_rank[0].g_used.u_rank.prech_clear ==
+             (u_timing.g_rank[0].g_used.u_rank.prech_wait == '0)) &&
+            (u_timing.g_rank[0].g_used.u_rank.busy_clear ==
+             (u_timing.g_rank[0].g_used.u_rank.busy_wait == '0)));
+        a_inv_floor : assert ((ref_age[0] >= hist_t'(4 - PHASE_MNT)) &&
+                              (rank_act_age[0] >= hist_t'(4 - PHASE_ACT)) &&
+                              (bg_act_age[0][0] >= hist_t'(4 - PHASE_ACT)) &&
+                              (rank_rd_age[0] >= hist_t'(4 - PHASE_CAS)) &&
+                              (rank_wr_age[0] >= hist_t'(4 - PHASE_CAS)) &&
+                              (bg_rd_age[0][0] >= hist_t'(4 - PHASE_CAS)) &&
+                              (bg_wr_age[0][0] >= hist_t'(4 - PHASE_CAS)) &&
+                              (faw_age[0][0] >= hist_t'(4 - PHASE_ACT)) &&
+                              (faw_age[0][1] >= hist_t'(4 - PHASE_ACT)) &&
+                              (faw_age[0][2] >= hist_t'(4 - PHASE_ACT)) &&
+                              (faw_age[0][3] >= hist_t'(4 - PHASE_ACT)));
+        a_inv_cke : assert (!(cmd.mnt.valid && (cmd.mnt.op == MNT_CKE)) ||
+                            (!rank_up && u_sched.u_maint.init_granted));
+        a_inv_init : assert (rank_up || ((u_timing.g_rank[0].g_used.u_rank.state == 2'd0) &&
+                                         !cmd.act.valid && !cmd.cas.valid && !cmd.pre.valid));
+        a_inv_ref : assert ((ref_age[0] >= AGE_SAT) ||
+                            ((4 * int'(u_timing.g_rank[0].g_used.u_rank.busy_wait) +
+                              int'(ref_age[0]) + PHASE_MNT) >= 4 * W_RFC));
+        a_inv_cmd : assert (
+            (!cmd.act.valid || in_slots(cmd.act.rank, cmd.act.bg, cmd.act.ba)) &&
+            (!cmd.cas.valid || in_slots(cmd.cas.rank, cmd.cas.bg, cmd.cas.ba)) &&
+            (!cmd.pre.valid || (cmd.pre.rank == '0)) &&
+            (!cmd.pre.valid || cmd.pre.all || in_slots(cmd.pre.rank, cmd.pre.bg, cmd.pre.ba)));
         a_inv_wr : assert (covers(wr_wait, rank_wr_age[0], PHASE_CAS, W_CCD_S) &&
                            covers(wr_wait, bg_wr_age[0][0], PHASE_CAS, W_CCD_L) &&
                            covers(wr_wait, rank_rd_age[0], PHASE_CAS, W_RTW));
@@ -818,14 +871,59 @@ module tdmc_sched_formal
       end
     end
 
-    for (genvar b = 0; b < SLOTS; b++) begin : g_bank
-      localparam int unsigned FB = b;
+    for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
       always_comb begin
         if (rst_n) begin
-          a_clear_bank : assert (u_timing.g_bank[FB].g_used.u_bank.act_clear ==
-                                 (u_timing.g_bank[FB].g_used.u_bank.act_wait == '0));
-          a_inv_act : assert (covers(u_timing.g_bank[FB].g_used.u_bank.act_wait, act_age[b],
-                                     PHASE_ACT, W_RC));
+          a_inv_entry : assert (!(u_sched.valid[e] || u_sched.s1_act[e] || u_sched.s1_pre[e] ||
+                                  u_sched.s1_cas[e]) ||
+                                in_slots(u_sched.entry[e].addr.rank, u_sched.entry[e].addr.bg,
+                                         u_sched.entry[e].addr.ba));
+        end
+      end
+    end
+
+    // While an auto-precharge is pending in the engine, the recorded
+    // precharge lies no later than the end of the last CAS recovery or tRAS.
+    for (genvar b = 0; b < SLOTS; b++) begin : g_bank
+      localparam int unsigned FB = b;
+      logic [7:0] act_wait;
+      logic [7:0] pre_wait;
+      logic [7:0] cas_wait;
+      logic       ap_idle;
+
+      assign act_wait = u_timing.g_bank[FB].g_used.u_bank.act_wait;
+      assign pre_wait = u_timing.g_bank[FB].g_used.u_bank.pre_wait;
+      assign cas_wait = u_timing.g_bank[FB].g_used.u_bank.cas_wait;
+      assign ap_idle  = (u_timing.g_bank[FB].g_used.u_bank.ap_state == 2'd0);
+
+      always_comb begin
+        if (rst_n) begin
+          a_clear_bank : assert (
+              (u_timing.g_bank[FB].g_used.u_bank.act_clear == (act_wait == '0)) &&
+              (u_timing.g_bank[FB].g_used.u_bank.pre_clear == (pre_wait == '0)) &&
+              (u_timing.g_bank[FB].g_used.u_bank.cas_clear == (cas_wait == '0)));
+          a_inv_floor_bank : assert ((act_age[b] >= hist_t'(4 - PHASE_ACT)) &&
+                                     (rd_age[b] >= hist_t'(4 - PHASE_CAS)) &&
+                                     (wr_age[b] >= hist_t'(4 - PHASE_CAS)));
+          a_inv_init_bank : assert (rank_up || (ap_idle && !open[b] && (pre_age[b] >= AGE_SAT) &&
+                                                (act_age[b] >= AGE_SAT) &&
+                                                (rd_age[b] >= AGE_SAT) &&
+                                                (wr_age[b] >= AGE_SAT)));
+          a_inv_open : assert (open[b] == u_timing.g_bank[FB].g_used.u_bank.open);
+          a_inv_act : assert (covers(act_wait, act_age[b], PHASE_ACT, W_RC) &&
+                              (!ap_idle || covers(act_wait, pre_age[b], PHASE_PRE, W_RP)));
+          a_inv_cas : assert (covers(cas_wait, act_age[b], PHASE_ACT, W_RCD));
+          a_inv_pre : assert (covers(pre_wait, act_age[b], PHASE_ACT, W_RAS) &&
+                              covers(pre_wait, rd_age[b], PHASE_CAS, W_RTP) &&
+                              covers(pre_wait, wr_age[b], PHASE_CAS, W_WRPRE));
+          a_inv_prech : assert (
+              covers(int'(u_timing.g_rank[0].g_used.u_rank.prech_wait), act_age[b], PHASE_ACT,
+                     W_RC_MNT) &&
+              (!ap_idle || covers(int'(u_timing.g_rank[0].g_used.u_rank.prech_wait), pre_age[b],
+                                  PHASE_PRE, W_RP_MNT)));
+          a_inv_ap : assert (ap_idle || (!open[b] && (int'(pre_age[b]) >= min3(
+              int'(rd_age[b]) - (T_AL + T_RTP), int'(wr_age[b]) - (WL_BURST + T_WR),
+              int'(act_age[b]) - T_RAS))));
         end
       end
     end
@@ -887,6 +985,18 @@ module tdmc_sched_formal
 `ifdef PROVE_TIMING_KIND
   always_comb begin
     if (rst_n) begin
+      a_act_closed : assert (ok_act_closed);
+      a_trp : assert (ok_trp);
+      a_act_trfc : assert (ok_act_trfc);
+      a_tras : assert (ok_tras);
+      a_trtp : assert (ok_trtp);
+      a_twr : assert (ok_twr);
+      a_cas_open : assert (ok_cas_open);
+      a_trcd : assert (ok_trcd);
+      a_ref_closed : assert (ok_ref_closed);
+      a_ref_trp : assert (ok_ref_trp);
+      a_ref_trfc : assert (ok_ref_trfc);
+      a_trank : assert (ok_trank);
       a_trc : assert (ok_trc);
       a_trrd_s : assert (ok_trrd_s);
       a_trrd_l : assert (ok_trrd_l);
