@@ -8,11 +8,12 @@ BUILD_DIR ?= $(ROOT)/build/formal
 # Tasks
 # ----------------------------------------------------------------------------
 # The bounded timing tasks come first, so that make -j starts the longest
-# ones ahead of the coding tasks. The two induction tasks take under a
-# minute each.
-TIMING_TASKS := timing_bmc timing_bg_bmc timing_rank_bmc timing_kind age_inv
+# ones ahead of the coding tasks. The induction tasks take about two
+# minutes each.
+TIMING_TASKS := timing_bmc timing_bg_bmc timing_rank_bmc timing_kind timing_bg_kind \
+                timing_rank_kind age_inv
 CODING_TASKS := $(foreach mode,secded byteinv wordinv raw,$(mode)_rdbi $(mode)_nordbi)
-PROVE_TASKS  := timing_pdr timing_bg_pdr timing_rank_pdr age_pdr
+PROVE_TASKS  := age_pdr
 
 TIMING_RUNS := $(addprefix sched.,$(TIMING_TASKS))
 PROVE_RUNS  := $(addprefix sched.,$(PROVE_TASKS))

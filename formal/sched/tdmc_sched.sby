@@ -5,15 +5,14 @@
 timing_bmc       timing bmc   one_bg
 timing_bg_bmc    timing bmc   two_bg
 timing_rank_bmc  timing bmc   two_rank
-timing_pdr       timing pdr   one_bg
-timing_bg_pdr    timing pdr   two_bg
-timing_rank_pdr  timing pdr   two_rank
 timing_bg_cover    cover_bg cover
 timing_rank_cover  cover_rank cover
 age_pdr          age pdr
 age_bmc          age_p0 bmc3
 age_inv          age_inv kind
 timing_kind      timing_kind kind
+timing_bg_kind   timing_bg_kind kind
+timing_rank_kind timing_rank_kind kind
 
 [options]
 pdr:  mode prove
@@ -22,15 +21,14 @@ bmc3: mode bmc
 kind: mode prove
 age_inv: depth 6
 timing_kind: depth 4
+timing_bg_kind: depth 4
+timing_rank_kind: depth 4
 age_bmc: depth 250
 cover: mode cover
 cover: depth 20
 timing_bmc: depth 32
 timing_bg_bmc: depth 20
 timing_rank_bmc: depth 20
-timing_pdr: timeout 2400
-timing_bg_pdr: timeout 1500
-timing_rank_pdr: timeout 1500
 age_pdr: timeout 3600
 
 [engines]
@@ -44,7 +42,9 @@ cover: smtbmc yices
 one_bg:   read_slang -D FORMAL -D PROVE_TIMING tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal
 timing_kind: read_slang -D FORMAL -D PROVE_TIMING_KIND tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal
 two_bg:   read_slang -D FORMAL -D PROVE_TIMING tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G LAYOUT=1 -G BANKS=5 -G PROFILE=2
+timing_bg_kind: read_slang -D FORMAL -D PROVE_TIMING_KIND tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G LAYOUT=1 -G BANKS=5 -G PROFILE=2
 two_rank: read_slang -D FORMAL -D PROVE_TIMING tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G LAYOUT=2 -G RANKS=2 -G BANKS=1 -G PROFILE=2
+timing_rank_kind: read_slang -D FORMAL -D PROVE_TIMING_KIND tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G LAYOUT=2 -G RANKS=2 -G BANKS=1 -G PROFILE=2
 cover_bg:   read_slang -D FORMAL -D COVER_TIMING tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G LAYOUT=1 -G BANKS=5 -G PROFILE=2
 cover_rank: read_slang -D FORMAL -D COVER_TIMING tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G LAYOUT=2 -G RANKS=2 -G BANKS=1 -G PROFILE=2
 age:      read_slang -D FORMAL -D PROVE_AGE tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G RESULT_LAT=6 -G MNT_GAP=278

@@ -734,7 +734,7 @@ module tdmc_sched_formal
   // ==========================================================================
   // A counter loaded with w cycles by a command at phase p stays at least
   // w minus the cycles since, which in nCK reads 4 x counter + age + p >=
-  // 4 x w. A saturated age lies above every rule. LAYOUT 0 only.
+  // 4 x w. A saturated age lies above every rule.
   function automatic int conv(int nck, int phase_from, int phase_to);
     int span;
     span = nck + phase_from - phase_to - 1;
@@ -769,93 +769,99 @@ module tdmc_sched_formal
     return (m < c) ? m : c;
   endfunction
 
+  localparam int W_RR_RANK = conv(4 + T_RTRS, PHASE_CAS, PHASE_CAS);
+  localparam int W_RTW_RANK = conv(T_RTW + T_RTRS, PHASE_CAS, PHASE_CAS);
+  localparam int W_WTR_RANK = conv(WTR_RANK, PHASE_CAS, PHASE_CAS);
+
   function automatic logic in_slots(logic [RANK_W-1:0] rank, logic [BG_W-1:0] bg,
                                     logic [BA_W-1:0] ba);
-    return (rank == '0) && (bg == '0) && (ba < BA_W'(SLOTS));
+    logic hit;
+    hit = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      hit = hit || ((rank == slot_rank(s)) && (bg == slot_bg(s)) && (ba == slot_ba(s)));
+    end
+    return hit;
   endfunction
 
-  if (LAYOUT == 0) begin : g_timing_inv
-    logic       converted = 1'b0;
-    logic [7:0] rrd_s_wait;
-    logic [7:0] rrd_l_wait;
-    logic [7:0] rd_wait;
-    logic [7:0] wr_wait;
+  function automatic logic above_floor(hist_t age, int phase);
+    return age >= hist_t'(4 - phase);
+  endfunction
+
+  logic converted = 1'b0;
+
+  // The converted timings are registered once after reset
+  always_ff @(posedge clk) converted <= rst_n;
+
+  always_comb begin
+    if (converted) begin
+      a_w_act : assert ((int'(u_timing.w_rc) == W_RC) && (int'(u_timing.w_rrd_s) == W_RRD_S) &&
+                        (int'(u_timing.w_rrd_l) == W_RRD_L) && (int'(u_timing.w_faw) == W_FAW));
+      a_w_cas : assert ((int'(u_timing.w_ccd_s) == W_CCD_S) &&
+                        (int'(u_timing.w_ccd_l) == W_CCD_L) &&
+                        (int'(u_timing.w_wtr_s) == W_WTR_S) &&
+                        (int'(u_timing.w_wtr_l) == W_WTR_L) && (int'(u_timing.w_rtw) == W_RTW));
+      a_w_rank : assert ((int'(u_timing.w_rr_rank) == W_RR_RANK) &&
+                         (int'(u_timing.w_rtw_rank) == W_RTW_RANK) &&
+                         (int'(u_timing.w_wtr_rank) == W_WTR_RANK));
+      a_w_bank : assert ((int'(u_timing.w_rcd) == W_RCD) && (int'(u_timing.w_ras) == W_RAS) &&
+                         (int'(u_timing.w_rp) == W_RP) && (int'(u_timing.w_rtp) == W_RTP) &&
+                         (int'(u_timing.w_wrpre) == W_WRPRE));
+      a_w_mnt : assert ((int'(u_timing.w_rp_mnt) == W_RP_MNT) &&
+                        (int'(u_timing.w_rc_mnt) == W_RC_MNT) && (int'(u_timing.w_rfc) == W_RFC));
+    end
+    if (rst_n) begin
+      a_inv_cke : assert (!(cmd.mnt.valid && (cmd.mnt.op == MNT_CKE)) ||
+                          (!rank_up && u_sched.u_maint.init_granted));
+      a_inv_init : assert (rank_up || (!cmd.act.valid && !cmd.cas.valid && !cmd.pre.valid));
+      a_inv_cmd : assert (
+          (!cmd.act.valid || in_slots(cmd.act.rank, cmd.act.bg, cmd.act.ba)) &&
+          (!cmd.cas.valid || in_slots(cmd.cas.rank, cmd.cas.bg, cmd.cas.ba)) &&
+          (!cmd.pre.valid || (32'(cmd.pre.rank) < RANKS)) &&
+          (!cmd.pre.valid || cmd.pre.all || in_slots(cmd.pre.rank, cmd.pre.bg, cmd.pre.ba)));
+    end
+  end
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_entry_inv
+    always_comb begin
+      if (rst_n) begin
+        a_inv_entry : assert (!(u_sched.valid[e] || u_sched.s1_act[e] || u_sched.s1_pre[e] ||
+                                u_sched.s1_cas[e]) ||
+                              in_slots(u_sched.entry[e].addr.rank, u_sched.entry[e].addr.bg,
+                                       u_sched.entry[e].addr.ba));
+      end
+    end
+  end
+
+  // Rank counters, per bank group and against the other rank
+  for (genvar r = 0; r < RANKS; r++) begin : g_rank_inv
+    logic [     7:0] rrd_s_wait;
     logic [3:0][7:0] faw_wait;
-    logic [1:0] faw_ptr;
+    logic [     1:0] faw_ptr;
+    int              busy_wait;
 
-    assign rrd_s_wait = u_timing.g_rank[0].g_used.u_rank.rrd_s_wait;
-    assign rrd_l_wait = u_timing.g_rank[0].g_used.u_rank.rrd_l_wait[0];
-    assign rd_wait    = u_timing.g_rank[0].g_used.u_rank.rd_wait[0];
-    assign wr_wait    = u_timing.g_rank[0].g_used.u_rank.wr_wait[0];
-    assign faw_wait   = u_timing.g_rank[0].g_used.u_rank.faw_wait;
-    assign faw_ptr    = u_timing.g_rank[0].g_used.u_rank.faw_ptr;
-
-    // The converted timings are registered once after reset
-    always_ff @(posedge clk) converted <= rst_n;
+    assign rrd_s_wait = u_timing.g_rank[r].g_used.u_rank.rrd_s_wait;
+    assign faw_wait   = u_timing.g_rank[r].g_used.u_rank.faw_wait;
+    assign faw_ptr    = u_timing.g_rank[r].g_used.u_rank.faw_ptr;
+    assign busy_wait  = int'(u_timing.g_rank[r].g_used.u_rank.busy_wait);
 
     always_comb begin
-      if (converted) begin
-        a_w_rc : assert (int'(u_timing.w_rc) == W_RC);
-        a_w_rrd : assert ((int'(u_timing.w_rrd_s) == W_RRD_S) &&
-                          (int'(u_timing.w_rrd_l) == W_RRD_L));
-        a_w_faw : assert (int'(u_timing.w_faw) == W_FAW);
-        a_w_ccd : assert ((int'(u_timing.w_ccd_s) == W_CCD_S) &&
-                          (int'(u_timing.w_ccd_l) == W_CCD_L));
-        a_w_wtr : assert ((int'(u_timing.w_wtr_s) == W_WTR_S) &&
-                          (int'(u_timing.w_wtr_l) == W_WTR_L));
-        a_w_rtw : assert (int'(u_timing.w_rtw) == W_RTW);
-        a_w_bank : assert ((int'(u_timing.w_rcd) == W_RCD) && (int'(u_timing.w_ras) == W_RAS) &&
-                           (int'(u_timing.w_rp) == W_RP) && (int'(u_timing.w_rtp) == W_RTP) &&
-                           (int'(u_timing.w_wrpre) == W_WRPRE));
-        a_w_mnt : assert ((int'(u_timing.w_rp_mnt) == W_RP_MNT) &&
-                          (int'(u_timing.w_rc_mnt) == W_RC_MNT) &&
-                          (int'(u_timing.w_rfc) == W_RFC));
-      end
       if (rst_n) begin
-
         a_clear_rank : assert (
-            (u_timing.g_rank[0].g_used.u_rank.rrd_s_clear == (rrd_s_wait == '0)) &&
-            (u_timing.g_rank[0].g_used.u_rank.rrd_l_clear[0] == (rrd_l_wait == '0)) &&
-            (u_timing.g_rank[0].g_used.u_rank.rd_clear[0] == (rd_wait == '0)) &&
-            (u_timing.g_rank[0].g_used.u_rank.wr_clear[0] == (wr_wait == '0)));
-
-        a_inv_rrd : assert (covers(rrd_s_wait, rank_act_age[0], PHASE_ACT, W_RRD_S) &&
-                            covers(rrd_l_wait, bg_act_age[0][0], PHASE_ACT, W_RRD_L));
-        a_inv_rd : assert (covers(rd_wait, rank_rd_age[0], PHASE_CAS, W_CCD_S) &&
-                           covers(rd_wait, bg_rd_age[0][0], PHASE_CAS, W_CCD_L) &&
-                           covers(rd_wait, rank_wr_age[0], PHASE_CAS, W_WTR_S) &&
-                           covers(rd_wait, bg_wr_age[0][0], PHASE_CAS, W_WTR_L));
-        a_clear_mnt : assert (
-            (u_timing.g_rank[0].g_used.u_rank.prech_clear ==
-             (u_timing.g_rank[0].g_used.u_rank.prech_wait == '0)) &&
-            (u_timing.g_rank[0].g_used.u_rank.busy_clear ==
-             (u_timing.g_rank[0].g_used.u_rank.busy_wait == '0)));
-        a_inv_floor : assert ((ref_age[0] >= hist_t'(4 - PHASE_MNT)) &&
-                              (rank_act_age[0] >= hist_t'(4 - PHASE_ACT)) &&
-                              (bg_act_age[0][0] >= hist_t'(4 - PHASE_ACT)) &&
-                              (rank_rd_age[0] >= hist_t'(4 - PHASE_CAS)) &&
-                              (rank_wr_age[0] >= hist_t'(4 - PHASE_CAS)) &&
-                              (bg_rd_age[0][0] >= hist_t'(4 - PHASE_CAS)) &&
-                              (bg_wr_age[0][0] >= hist_t'(4 - PHASE_CAS)) &&
-                              (faw_age[0][0] >= hist_t'(4 - PHASE_ACT)) &&
-                              (faw_age[0][1] >= hist_t'(4 - PHASE_ACT)) &&
-                              (faw_age[0][2] >= hist_t'(4 - PHASE_ACT)) &&
-                              (faw_age[0][3] >= hist_t'(4 - PHASE_ACT)));
-        a_inv_cke : assert (!(cmd.mnt.valid && (cmd.mnt.op == MNT_CKE)) ||
-                            (!rank_up && u_sched.u_maint.init_granted));
-        a_inv_init : assert (rank_up || ((u_timing.g_rank[0].g_used.u_rank.state == 2'd0) &&
-                                         !cmd.act.valid && !cmd.cas.valid && !cmd.pre.valid));
-        a_inv_ref : assert ((ref_age[0] >= AGE_SAT) ||
-                            ((4 * int'(u_timing.g_rank[0].g_used.u_rank.busy_wait) +
-                              int'(ref_age[0]) + PHASE_MNT) >= 4 * W_RFC));
-        a_inv_cmd : assert (
-            (!cmd.act.valid || in_slots(cmd.act.rank, cmd.act.bg, cmd.act.ba)) &&
-            (!cmd.cas.valid || in_slots(cmd.cas.rank, cmd.cas.bg, cmd.cas.ba)) &&
-            (!cmd.pre.valid || (cmd.pre.rank == '0)) &&
-            (!cmd.pre.valid || cmd.pre.all || in_slots(cmd.pre.rank, cmd.pre.bg, cmd.pre.ba)));
-        a_inv_wr : assert (covers(wr_wait, rank_wr_age[0], PHASE_CAS, W_CCD_S) &&
-                           covers(wr_wait, bg_wr_age[0][0], PHASE_CAS, W_CCD_L) &&
-                           covers(wr_wait, rank_rd_age[0], PHASE_CAS, W_RTW));
+            (u_timing.g_rank[r].g_used.u_rank.rrd_s_clear == (rrd_s_wait == '0)) &&
+            (u_timing.g_rank[r].g_used.u_rank.prech_clear ==
+             (u_timing.g_rank[r].g_used.u_rank.prech_wait == '0)) &&
+            (u_timing.g_rank[r].g_used.u_rank.busy_clear == (busy_wait == 0)));
+        a_inv_floor_rank : assert (above_floor(ref_age[r], PHASE_MNT) &&
+                                   above_floor(rank_act_age[r], PHASE_ACT) &&
+                                   above_floor(rank_rd_age[r], PHASE_CAS) &&
+                                   above_floor(rank_wr_age[r], PHASE_CAS) &&
+                                   above_floor(faw_age[r][0], PHASE_ACT) &&
+                                   above_floor(faw_age[r][1], PHASE_ACT) &&
+                                   above_floor(faw_age[r][2], PHASE_ACT) &&
+                                   above_floor(faw_age[r][3], PHASE_ACT));
+        a_inv_init_rank : assert (rank_up || (u_timing.g_rank[r].g_used.u_rank.state == 2'd0));
+        a_inv_rrd_s : assert (covers(int'(rrd_s_wait), rank_act_age[r], PHASE_ACT, W_RRD_S));
+        a_inv_ref : assert (covers(busy_wait, ref_age[r], PHASE_MNT, W_RFC));
       end
     end
 
@@ -863,68 +869,101 @@ module tdmc_sched_formal
     for (genvar k = 0; k < 4; k++) begin : g_faw
       always_comb begin
         if (rst_n) begin
-          a_clear_faw : assert (u_timing.g_rank[0].g_used.u_rank.faw_clear[k] ==
+          a_clear_faw : assert (u_timing.g_rank[r].g_used.u_rank.faw_clear[k] ==
                                 (faw_wait[k] == '0));
-          a_inv_faw : assert (covers(faw_wait[2'(faw_ptr - 2'(k + 1))], faw_age[0][k], PHASE_ACT,
-                                     W_FAW));
+          a_inv_faw : assert (covers(int'(faw_wait[2'(faw_ptr - 2'(k + 1))]), faw_age[r][k],
+                                     PHASE_ACT, W_FAW));
         end
       end
     end
 
-    for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
+    for (genvar g = 0; g < BGS; g++) begin : g_bg
+      int  rrd_l_wait;
+      int  rd_wait;
+      int  wr_wait;
+      logic other_ok;
+
+      assign rrd_l_wait = int'(u_timing.g_rank[r].g_used.u_rank.rrd_l_wait[g]);
+      assign rd_wait    = int'(u_timing.g_rank[r].g_used.u_rank.rd_wait[g]);
+      assign wr_wait    = int'(u_timing.g_rank[r].g_used.u_rank.wr_wait[g]);
+
+      always_comb begin
+        other_ok = 1'b1;
+        for (int o = 0; o < RANKS; o++) begin
+          if (o != r) begin
+            other_ok = other_ok && covers(rd_wait, rank_rd_age[o], PHASE_CAS, W_RR_RANK) &&
+                covers(rd_wait, rank_wr_age[o], PHASE_CAS, W_WTR_RANK) &&
+                covers(wr_wait, rank_wr_age[o], PHASE_CAS, W_RR_RANK) &&
+                covers(wr_wait, rank_rd_age[o], PHASE_CAS, W_RTW_RANK);
+          end
+        end
+      end
+
       always_comb begin
         if (rst_n) begin
-          a_inv_entry : assert (!(u_sched.valid[e] || u_sched.s1_act[e] || u_sched.s1_pre[e] ||
-                                  u_sched.s1_cas[e]) ||
-                                in_slots(u_sched.entry[e].addr.rank, u_sched.entry[e].addr.bg,
-                                         u_sched.entry[e].addr.ba));
+          a_clear_bg : assert (
+              (u_timing.g_rank[r].g_used.u_rank.rrd_l_clear[g] == (rrd_l_wait == 0)) &&
+              (u_timing.g_rank[r].g_used.u_rank.rd_clear[g] == (rd_wait == 0)) &&
+              (u_timing.g_rank[r].g_used.u_rank.wr_clear[g] == (wr_wait == 0)));
+          a_inv_floor_bg : assert (above_floor(bg_act_age[r][g], PHASE_ACT) &&
+                                   above_floor(bg_rd_age[r][g], PHASE_CAS) &&
+                                   above_floor(bg_wr_age[r][g], PHASE_CAS));
+          a_inv_rrd_l : assert (covers(rrd_l_wait, bg_act_age[r][g], PHASE_ACT, W_RRD_L));
+          a_inv_rd : assert (covers(rd_wait, rank_rd_age[r], PHASE_CAS, W_CCD_S) &&
+                             covers(rd_wait, bg_rd_age[r][g], PHASE_CAS, W_CCD_L) &&
+                             covers(rd_wait, rank_wr_age[r], PHASE_CAS, W_WTR_S) &&
+                             covers(rd_wait, bg_wr_age[r][g], PHASE_CAS, W_WTR_L));
+          a_inv_wr : assert (covers(wr_wait, rank_wr_age[r], PHASE_CAS, W_CCD_S) &&
+                             covers(wr_wait, bg_wr_age[r][g], PHASE_CAS, W_CCD_L) &&
+                             covers(wr_wait, rank_rd_age[r], PHASE_CAS, W_RTW));
+          a_inv_other : assert (other_ok);
         end
       end
     end
+  end
 
-    // While an auto-precharge is pending in the engine, the recorded
-    // precharge lies no later than the end of the last CAS recovery or tRAS.
-    for (genvar b = 0; b < SLOTS; b++) begin : g_bank
-      localparam int unsigned FB = b;
-      logic [7:0] act_wait;
-      logic [7:0] pre_wait;
-      logic [7:0] cas_wait;
-      logic       ap_idle;
+  // Bank counters. While an auto-precharge is pending in the engine, the
+  // recorded precharge lies no later than the end of the last CAS recovery
+  // or tRAS.
+  for (genvar b = 0; b < SLOTS; b++) begin : g_bank_inv
+    localparam int unsigned R = (LAYOUT == 2) ? b : 0;
+    localparam int unsigned FB = (LAYOUT == 0) ? b : ((LAYOUT == 1) ? 4 * b : 16 * b);
+    int   act_wait;
+    int   pre_wait;
+    int   cas_wait;
+    int   prech_wait;
+    logic ap_idle;
 
-      assign act_wait = u_timing.g_bank[FB].g_used.u_bank.act_wait;
-      assign pre_wait = u_timing.g_bank[FB].g_used.u_bank.pre_wait;
-      assign cas_wait = u_timing.g_bank[FB].g_used.u_bank.cas_wait;
-      assign ap_idle  = (u_timing.g_bank[FB].g_used.u_bank.ap_state == 2'd0);
+    assign act_wait   = int'(u_timing.g_bank[FB].g_used.u_bank.act_wait);
+    assign pre_wait   = int'(u_timing.g_bank[FB].g_used.u_bank.pre_wait);
+    assign cas_wait   = int'(u_timing.g_bank[FB].g_used.u_bank.cas_wait);
+    assign prech_wait = int'(u_timing.g_rank[R].g_used.u_rank.prech_wait);
+    assign ap_idle    = (u_timing.g_bank[FB].g_used.u_bank.ap_state == 2'd0);
 
-      always_comb begin
-        if (rst_n) begin
-          a_clear_bank : assert (
-              (u_timing.g_bank[FB].g_used.u_bank.act_clear == (act_wait == '0)) &&
-              (u_timing.g_bank[FB].g_used.u_bank.pre_clear == (pre_wait == '0)) &&
-              (u_timing.g_bank[FB].g_used.u_bank.cas_clear == (cas_wait == '0)));
-          a_inv_floor_bank : assert ((act_age[b] >= hist_t'(4 - PHASE_ACT)) &&
-                                     (rd_age[b] >= hist_t'(4 - PHASE_CAS)) &&
-                                     (wr_age[b] >= hist_t'(4 - PHASE_CAS)));
-          a_inv_init_bank : assert (rank_up || (ap_idle && !open[b] && (pre_age[b] >= AGE_SAT) &&
-                                                (act_age[b] >= AGE_SAT) &&
-                                                (rd_age[b] >= AGE_SAT) &&
-                                                (wr_age[b] >= AGE_SAT)));
-          a_inv_open : assert (open[b] == u_timing.g_bank[FB].g_used.u_bank.open);
-          a_inv_act : assert (covers(act_wait, act_age[b], PHASE_ACT, W_RC) &&
-                              (!ap_idle || covers(act_wait, pre_age[b], PHASE_PRE, W_RP)));
-          a_inv_cas : assert (covers(cas_wait, act_age[b], PHASE_ACT, W_RCD));
-          a_inv_pre : assert (covers(pre_wait, act_age[b], PHASE_ACT, W_RAS) &&
-                              covers(pre_wait, rd_age[b], PHASE_CAS, W_RTP) &&
-                              covers(pre_wait, wr_age[b], PHASE_CAS, W_WRPRE));
-          a_inv_prech : assert (
-              covers(int'(u_timing.g_rank[0].g_used.u_rank.prech_wait), act_age[b], PHASE_ACT,
-                     W_RC_MNT) &&
-              (!ap_idle || covers(int'(u_timing.g_rank[0].g_used.u_rank.prech_wait), pre_age[b],
-                                  PHASE_PRE, W_RP_MNT)));
-          a_inv_ap : assert (ap_idle || (!open[b] && (int'(pre_age[b]) >= min3(
-              int'(rd_age[b]) - (T_AL + T_RTP), int'(wr_age[b]) - (WL_BURST + T_WR),
-              int'(act_age[b]) - T_RAS))));
-        end
+    always_comb begin
+      if (rst_n) begin
+        a_slot : assert (FB == flat_bank(slot_rank(b), slot_bg(b), slot_ba(b)));
+        a_clear_bank : assert ((u_timing.g_bank[FB].g_used.u_bank.act_clear == (act_wait == 0)) &&
+                               (u_timing.g_bank[FB].g_used.u_bank.pre_clear == (pre_wait == 0)) &&
+                               (u_timing.g_bank[FB].g_used.u_bank.cas_clear == (cas_wait == 0)));
+        a_inv_floor_bank : assert (above_floor(act_age[b], PHASE_ACT) &&
+                                   above_floor(rd_age[b], PHASE_CAS) &&
+                                   above_floor(wr_age[b], PHASE_CAS));
+        a_inv_init_bank : assert (rank_up || (ap_idle && !open[b] && (pre_age[b] >= AGE_SAT) &&
+                                              (act_age[b] >= AGE_SAT) && (rd_age[b] >= AGE_SAT) &&
+                                              (wr_age[b] >= AGE_SAT)));
+        a_inv_open : assert (open[b] == u_timing.g_bank[FB].g_used.u_bank.open);
+        a_inv_act : assert (covers(act_wait, act_age[b], PHASE_ACT, W_RC) &&
+                            (!ap_idle || covers(act_wait, pre_age[b], PHASE_PRE, W_RP)));
+        a_inv_cas : assert (covers(cas_wait, act_age[b], PHASE_ACT, W_RCD));
+        a_inv_pre : assert (covers(pre_wait, act_age[b], PHASE_ACT, W_RAS) &&
+                            covers(pre_wait, rd_age[b], PHASE_CAS, W_RTP) &&
+                            covers(pre_wait, wr_age[b], PHASE_CAS, W_WRPRE));
+        a_inv_prech : assert (covers(prech_wait, act_age[b], PHASE_ACT, W_RC_MNT) &&
+                              (!ap_idle || covers(prech_wait, pre_age[b], PHASE_PRE, W_RP_MNT)));
+        a_inv_ap : assert (ap_idle || (!open[b] && (int'(pre_age[b]) >= min3(
+            int'(rd_age[b]) - (T_AL + T_RTP), int'(wr_age[b]) - (WL_BURST + T_WR),
+            int'(act_age[b]) - T_RAS))));
       end
     end
   end
