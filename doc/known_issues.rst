@@ -124,21 +124,34 @@ requirements ask.
        pulled in.
    * - Age cap
      - The margin in the specification is derived by reasoning and checked by
-       a simulation assertion. It is not proved. ``make formal-prove`` leaves
-       the unbounded age-cap proof undecided at its 900-second limit, and
-       the cap at the proof size (at least 112 cycles) lies beyond any depth
-       that bounded checking of the scheduler reaches in minutes.
+       a simulation assertion. It is not proved. ``make formal`` proves queue
+       invariants that a proof needs (``age_inv``), but ``make formal-prove``
+       leaves the cap itself undecided at 3,600 seconds, and bounded checking
+       reaches about 60 cycles in ten minutes against a cap of at least 112
+       cycles at the proof size.
+   * - Age cap at short timings
+     - The margin does not hold when the programmed timings lie below the
+       spacing of the scheduler's pick pipeline. In the scheduler proof
+       harness at ENTRIES 8, with every rule of the margin at 1 nCK (the
+       margin is then 112 cycles at AGE_THRESH 1), random simulation saw
+       entries wait 144 to 170 cycles (seeds 1, 2 and 4). The margin has no
+       floor for the spacing of the pick pipeline, which is the likely cause.
+       No DDR4 speed grade has timings this short.
+   * - ACT after ACT at a very short tRC
+     - ``tdmc_timing_bank`` holds a bank's next ACT through tRC, and counts a
+       bank as open only from the cycle after its ACT. With tRC at 4 nCK or
+       less the converted wait is zero, so a second entry's ACT to the same
+       bank can follow in the next cycle while the row is open. The scheduler
+       harness simulation with tRC at 2 nCK stopped on ``a_act_closed``
+       (seed 1). DDR4 tRC is far above 4 nCK.
    * - Completion proof
      - Completion and per-ID order of AXI transactions with their data have
        no formal proof. They rest on the simulation tests only.
    * - Timing proof
-     - ``make formal`` proves every scheduler timing rule to depth 32 with
-       two banks of one bank group, and to depth 20 with one bank in each of
-       two bank groups and with one bank in each of two ranks. Unbounded, 11
-       of the 20 rules are proved in the first layout and 9 are undecided at
-       1500 seconds (``make formal-prove``). The unbounded runs of the other
-       two layouts have not been made, and no strengthening invariant has
-       been added.
+     - ``make formal`` proves every scheduler timing rule unbounded by
+       k-induction in all three two-bank layouts of the proof harness, each
+       at one timing profile. Four-bank interactions, tXS, tXSDLL, tXP, tCKE,
+       tMOD, tMRD and the ZQ times are not covered by the proof.
    * - Clock target
      - ``make synth`` times the netlist before placement, with ideal clocks
        and no wire load, and found a worst slack of +253.3 ps. That run

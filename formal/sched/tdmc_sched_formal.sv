@@ -794,49 +794,61 @@ module tdmc_sched_formal
 
   always_comb begin
     if (converted) begin
-      a_w_act : assert ((int'(u_timing.w_rc) == W_RC) && (int'(u_timing.w_rrd_s) == W_RRD_S) &&
+      a_w_act :
+      assert ((int'(u_timing.w_rc) == W_RC) && (int'(u_timing.w_rrd_s) == W_RRD_S) &&
                         (int'(u_timing.w_rrd_l) == W_RRD_L) && (int'(u_timing.w_faw) == W_FAW));
-      a_w_cas : assert ((int'(u_timing.w_ccd_s) == W_CCD_S) &&
+      a_w_cas :
+      assert ((int'(u_timing.w_ccd_s) == W_CCD_S) &&
                         (int'(u_timing.w_ccd_l) == W_CCD_L) &&
                         (int'(u_timing.w_wtr_s) == W_WTR_S) &&
                         (int'(u_timing.w_wtr_l) == W_WTR_L) && (int'(u_timing.w_rtw) == W_RTW));
-      a_w_rank : assert ((int'(u_timing.w_rr_rank) == W_RR_RANK) &&
+      a_w_rank :
+      assert ((int'(u_timing.w_rr_rank) == W_RR_RANK) &&
                          (int'(u_timing.w_rtw_rank) == W_RTW_RANK) &&
                          (int'(u_timing.w_wtr_rank) == W_WTR_RANK));
-      a_w_bank : assert ((int'(u_timing.w_rcd) == W_RCD) && (int'(u_timing.w_ras) == W_RAS) &&
+      a_w_bank :
+      assert ((int'(u_timing.w_rcd) == W_RCD) && (int'(u_timing.w_ras) == W_RAS) &&
                          (int'(u_timing.w_rp) == W_RP) && (int'(u_timing.w_rtp) == W_RTP) &&
                          (int'(u_timing.w_wrpre) == W_WRPRE));
-      a_w_mnt : assert ((int'(u_timing.w_rp_mnt) == W_RP_MNT) &&
+      a_w_mnt :
+      assert ((int'(u_timing.w_rp_mnt) == W_RP_MNT) &&
                         (int'(u_timing.w_rc_mnt) == W_RC_MNT) && (int'(u_timing.w_rfc) == W_RFC));
     end
     if (rst_n) begin
-      a_inv_cke : assert (!(cmd.mnt.valid && (cmd.mnt.op == MNT_CKE)) ||
+      a_inv_cke :
+      assert (!(cmd.mnt.valid && (cmd.mnt.op == MNT_CKE)) ||
                           (!rank_up && u_sched.u_maint.init_granted));
       a_inv_init : assert (rank_up || (!cmd.act.valid && !cmd.cas.valid && !cmd.pre.valid));
-      a_inv_cmd : assert (
-          (!cmd.act.valid || in_slots(cmd.act.rank, cmd.act.bg, cmd.act.ba)) &&
-          (!cmd.cas.valid || in_slots(cmd.cas.rank, cmd.cas.bg, cmd.cas.ba)) &&
-          (!cmd.pre.valid || (32'(cmd.pre.rank) < RANKS)) &&
-          (!cmd.pre.valid || cmd.pre.all || in_slots(cmd.pre.rank, cmd.pre.bg, cmd.pre.ba)));
+      a_inv_cmd :
+      assert ((!cmd.act.valid || in_slots(
+          cmd.act.rank, cmd.act.bg, cmd.act.ba
+      )) && (!cmd.cas.valid || in_slots(
+          cmd.cas.rank, cmd.cas.bg, cmd.cas.ba
+      )) && (!cmd.pre.valid || (32'(cmd.pre.rank) < RANKS)) &&
+          (!cmd.pre.valid || cmd.pre.all || in_slots(
+          cmd.pre.rank, cmd.pre.bg, cmd.pre.ba
+      )));
     end
   end
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry_inv
     always_comb begin
       if (rst_n) begin
-        a_inv_entry : assert (!(u_sched.valid[e] || u_sched.s1_act[e] || u_sched.s1_pre[e] ||
+        a_inv_entry :
+        assert (!(u_sched.valid[e] || u_sched.s1_act[e] || u_sched.s1_pre[e] ||
                                 u_sched.s1_cas[e]) ||
-                              in_slots(u_sched.entry[e].addr.rank, u_sched.entry[e].addr.bg,
-                                       u_sched.entry[e].addr.ba));
+                              in_slots(
+            u_sched.entry[e].addr.rank, u_sched.entry[e].addr.bg, u_sched.entry[e].addr.ba
+        ));
       end
     end
   end
 
   // Rank counters, per bank group and against the other rank
   for (genvar r = 0; r < RANKS; r++) begin : g_rank_inv
-    logic [     7:0] rrd_s_wait;
+    logic [7:0]      rrd_s_wait;
     logic [3:0][7:0] faw_wait;
-    logic [     1:0] faw_ptr;
+    logic [1:0]      faw_ptr;
     int              busy_wait;
 
     assign rrd_s_wait = u_timing.g_rank[r].g_used.u_rank.rrd_s_wait;
@@ -846,19 +858,30 @@ module tdmc_sched_formal
 
     always_comb begin
       if (rst_n) begin
-        a_clear_rank : assert (
+        a_clear_rank :
+        assert (
             (u_timing.g_rank[r].g_used.u_rank.rrd_s_clear == (rrd_s_wait == '0)) &&
             (u_timing.g_rank[r].g_used.u_rank.prech_clear ==
              (u_timing.g_rank[r].g_used.u_rank.prech_wait == '0)) &&
             (u_timing.g_rank[r].g_used.u_rank.busy_clear == (busy_wait == 0)));
-        a_inv_floor_rank : assert (above_floor(ref_age[r], PHASE_MNT) &&
-                                   above_floor(rank_act_age[r], PHASE_ACT) &&
-                                   above_floor(rank_rd_age[r], PHASE_CAS) &&
-                                   above_floor(rank_wr_age[r], PHASE_CAS) &&
-                                   above_floor(faw_age[r][0], PHASE_ACT) &&
-                                   above_floor(faw_age[r][1], PHASE_ACT) &&
-                                   above_floor(faw_age[r][2], PHASE_ACT) &&
-                                   above_floor(faw_age[r][3], PHASE_ACT));
+        a_inv_floor_rank :
+        assert (above_floor(
+            ref_age[r], PHASE_MNT
+        ) && above_floor(
+            rank_act_age[r], PHASE_ACT
+        ) && above_floor(
+            rank_rd_age[r], PHASE_CAS
+        ) && above_floor(
+            rank_wr_age[r], PHASE_CAS
+        ) && above_floor(
+            faw_age[r][0], PHASE_ACT
+        ) && above_floor(
+            faw_age[r][1], PHASE_ACT
+        ) && above_floor(
+            faw_age[r][2], PHASE_ACT
+        ) && above_floor(
+            faw_age[r][3], PHASE_ACT
+        ));
         a_inv_init_rank : assert (rank_up || (u_timing.g_rank[r].g_used.u_rank.state == 2'd0));
         a_inv_rrd_s : assert (covers(int'(rrd_s_wait), rank_act_age[r], PHASE_ACT, W_RRD_S));
         a_inv_ref : assert (covers(busy_wait, ref_age[r], PHASE_MNT, W_RFC));
@@ -869,18 +892,18 @@ module tdmc_sched_formal
     for (genvar k = 0; k < 4; k++) begin : g_faw
       always_comb begin
         if (rst_n) begin
-          a_clear_faw : assert (u_timing.g_rank[r].g_used.u_rank.faw_clear[k] ==
-                                (faw_wait[k] == '0));
-          a_inv_faw : assert (covers(int'(faw_wait[2'(faw_ptr - 2'(k + 1))]), faw_age[r][k],
-                                     PHASE_ACT, W_FAW));
+          a_clear_faw :
+          assert (u_timing.g_rank[r].g_used.u_rank.faw_clear[k] == (faw_wait[k] == '0));
+          a_inv_faw :
+          assert (covers(int'(faw_wait[2'(faw_ptr-2'(k+1))]), faw_age[r][k], PHASE_ACT, W_FAW));
         end
       end
     end
 
     for (genvar g = 0; g < BGS; g++) begin : g_bg
-      int  rrd_l_wait;
-      int  rd_wait;
-      int  wr_wait;
+      int   rrd_l_wait;
+      int   rd_wait;
+      int   wr_wait;
       logic other_ok;
 
       assign rrd_l_wait = int'(u_timing.g_rank[r].g_used.u_rank.rrd_l_wait[g]);
@@ -901,21 +924,38 @@ module tdmc_sched_formal
 
       always_comb begin
         if (rst_n) begin
-          a_clear_bg : assert (
+          a_clear_bg :
+          assert (
               (u_timing.g_rank[r].g_used.u_rank.rrd_l_clear[g] == (rrd_l_wait == 0)) &&
               (u_timing.g_rank[r].g_used.u_rank.rd_clear[g] == (rd_wait == 0)) &&
               (u_timing.g_rank[r].g_used.u_rank.wr_clear[g] == (wr_wait == 0)));
-          a_inv_floor_bg : assert (above_floor(bg_act_age[r][g], PHASE_ACT) &&
-                                   above_floor(bg_rd_age[r][g], PHASE_CAS) &&
-                                   above_floor(bg_wr_age[r][g], PHASE_CAS));
+          a_inv_floor_bg :
+          assert (above_floor(
+              bg_act_age[r][g], PHASE_ACT
+          ) && above_floor(
+              bg_rd_age[r][g], PHASE_CAS
+          ) && above_floor(
+              bg_wr_age[r][g], PHASE_CAS
+          ));
           a_inv_rrd_l : assert (covers(rrd_l_wait, bg_act_age[r][g], PHASE_ACT, W_RRD_L));
-          a_inv_rd : assert (covers(rd_wait, rank_rd_age[r], PHASE_CAS, W_CCD_S) &&
-                             covers(rd_wait, bg_rd_age[r][g], PHASE_CAS, W_CCD_L) &&
-                             covers(rd_wait, rank_wr_age[r], PHASE_CAS, W_WTR_S) &&
-                             covers(rd_wait, bg_wr_age[r][g], PHASE_CAS, W_WTR_L));
-          a_inv_wr : assert (covers(wr_wait, rank_wr_age[r], PHASE_CAS, W_CCD_S) &&
-                             covers(wr_wait, bg_wr_age[r][g], PHASE_CAS, W_CCD_L) &&
-                             covers(wr_wait, rank_rd_age[r], PHASE_CAS, W_RTW));
+          a_inv_rd :
+          assert (covers(
+              rd_wait, rank_rd_age[r], PHASE_CAS, W_CCD_S
+          ) && covers(
+              rd_wait, bg_rd_age[r][g], PHASE_CAS, W_CCD_L
+          ) && covers(
+              rd_wait, rank_wr_age[r], PHASE_CAS, W_WTR_S
+          ) && covers(
+              rd_wait, bg_wr_age[r][g], PHASE_CAS, W_WTR_L
+          ));
+          a_inv_wr :
+          assert (covers(
+              wr_wait, rank_wr_age[r], PHASE_CAS, W_CCD_S
+          ) && covers(
+              wr_wait, bg_wr_age[r][g], PHASE_CAS, W_CCD_L
+          ) && covers(
+              wr_wait, rank_rd_age[r], PHASE_CAS, W_RTW
+          ));
           a_inv_other : assert (other_ok);
         end
       end
@@ -943,27 +983,50 @@ module tdmc_sched_formal
     always_comb begin
       if (rst_n) begin
         a_slot : assert (FB == flat_bank(slot_rank(b), slot_bg(b), slot_ba(b)));
-        a_clear_bank : assert ((u_timing.g_bank[FB].g_used.u_bank.act_clear == (act_wait == 0)) &&
+        a_clear_bank :
+        assert ((u_timing.g_bank[FB].g_used.u_bank.act_clear == (act_wait == 0)) &&
                                (u_timing.g_bank[FB].g_used.u_bank.pre_clear == (pre_wait == 0)) &&
                                (u_timing.g_bank[FB].g_used.u_bank.cas_clear == (cas_wait == 0)));
-        a_inv_floor_bank : assert (above_floor(act_age[b], PHASE_ACT) &&
-                                   above_floor(rd_age[b], PHASE_CAS) &&
-                                   above_floor(wr_age[b], PHASE_CAS));
-        a_inv_init_bank : assert (rank_up || (ap_idle && !open[b] && (pre_age[b] >= AGE_SAT) &&
+        a_inv_floor_bank :
+        assert (above_floor(
+            act_age[b], PHASE_ACT
+        ) && above_floor(
+            rd_age[b], PHASE_CAS
+        ) && above_floor(
+            wr_age[b], PHASE_CAS
+        ));
+        a_inv_init_bank :
+        assert (rank_up || (ap_idle && !open[b] && (pre_age[b] >= AGE_SAT) &&
                                               (act_age[b] >= AGE_SAT) && (rd_age[b] >= AGE_SAT) &&
                                               (wr_age[b] >= AGE_SAT)));
         a_inv_open : assert (open[b] == u_timing.g_bank[FB].g_used.u_bank.open);
-        a_inv_act : assert (covers(act_wait, act_age[b], PHASE_ACT, W_RC) &&
-                            (!ap_idle || covers(act_wait, pre_age[b], PHASE_PRE, W_RP)));
+        a_inv_act :
+        assert (covers(
+            act_wait, act_age[b], PHASE_ACT, W_RC
+        ) && (!ap_idle || covers(
+            act_wait, pre_age[b], PHASE_PRE, W_RP
+        )));
         a_inv_cas : assert (covers(cas_wait, act_age[b], PHASE_ACT, W_RCD));
-        a_inv_pre : assert (covers(pre_wait, act_age[b], PHASE_ACT, W_RAS) &&
-                            covers(pre_wait, rd_age[b], PHASE_CAS, W_RTP) &&
-                            covers(pre_wait, wr_age[b], PHASE_CAS, W_WRPRE));
-        a_inv_prech : assert (covers(prech_wait, act_age[b], PHASE_ACT, W_RC_MNT) &&
-                              (!ap_idle || covers(prech_wait, pre_age[b], PHASE_PRE, W_RP_MNT)));
-        a_inv_ap : assert (ap_idle || (!open[b] && (int'(pre_age[b]) >= min3(
-            int'(rd_age[b]) - (T_AL + T_RTP), int'(wr_age[b]) - (WL_BURST + T_WR),
-            int'(act_age[b]) - T_RAS))));
+        a_inv_pre :
+        assert (covers(
+            pre_wait, act_age[b], PHASE_ACT, W_RAS
+        ) && covers(
+            pre_wait, rd_age[b], PHASE_CAS, W_RTP
+        ) && covers(
+            pre_wait, wr_age[b], PHASE_CAS, W_WRPRE
+        ));
+        a_inv_prech :
+        assert (covers(
+            prech_wait, act_age[b], PHASE_ACT, W_RC_MNT
+        ) && (!ap_idle || covers(
+            prech_wait, pre_age[b], PHASE_PRE, W_RP_MNT
+        )));
+        a_inv_ap :
+        assert (ap_idle || (!open[b] && (int'(pre_age[b]) >= min3(
+            int'(rd_age[b]) - (T_AL + T_RTP),
+            int'(wr_age[b]) - (WL_BURST + T_WR),
+            int'(act_age[b]) - T_RAS
+        ))));
       end
     end
   end
@@ -1154,18 +1217,22 @@ module tdmc_sched_formal
         a_inv_wait : assert (!sched_valid[e] || (13'(wait_cycles[e]) <= sched_age[e]));
         a_inv_read_out : assert (read_out[e] == (sched_waiting[e] && !read_on_bus[e]));
         a_inv_read_cas : assert (!read_on_bus[e] || sched_waiting[e]);
-        a_inv_read_op : assert (!sched_waiting[e] ||
-                                (u_sched.entry[e].op inside {OP_PWRITE, OP_SCRUB}));
-        a_inv_phase_known : assert (!sched_valid[e] || u_sched.want_read[e] ||
+        a_inv_read_op :
+        assert (!sched_waiting[e] || (u_sched.entry[e].op inside {OP_PWRITE, OP_SCRUB}));
+        a_inv_phase_known :
+        assert (!sched_valid[e] || u_sched.want_read[e] ||
                                     sched_waiting[e] || u_sched.want_write[e]);
-        a_inv_phase : assert (!sched_valid[e] ||
+        a_inv_phase :
+        assert (!sched_valid[e] ||
                               (u_sched.entry[e].op inside {OP_PWRITE, OP_SCRUB}) ||
                               (u_sched.want_write[e] ==
                                (u_sched.entry[e].op inside {OP_WRITE, OP_FILL})));
-        a_inv_stage : assert (!u_sched.s1_cas[e] || u_sched.u_pick.picked_prev[e] ||
+        a_inv_stage :
+        assert (!u_sched.s1_cas[e] || u_sched.u_pick.picked_prev[e] ||
                               (sched_valid[e] && (u_sched.s1_write[e] == u_sched.want_write[e]) &&
                                (u_sched.s1_final[e] == u_sched.final_cas[e])));
-        a_inv_pred : assert (!sched_pred_wait[e] ||
+        a_inv_pred :
+        assert (!sched_pred_wait[e] ||
                              ((u_sched.entry[e].pred < ENTRY_W'(ENTRIES)) && queued[pred] &&
                               sched_older[pred][e]));
         a_inv_self : assert (!sched_older[e][e]);
@@ -1176,7 +1243,8 @@ module tdmc_sched_formal
       if (e != f) begin : g_other
         always_comb begin
           if (rst_n) begin
-            a_inv_order : assert (!(sched_older[e][f] && sched_older[f][e]) &&
+            a_inv_order :
+            assert (!(sched_older[e][f] && sched_older[f][e]) &&
                                   (!(sched_valid[e] && sched_valid[f]) ||
                                    sched_older[e][f] || sched_older[f][e]));
           end
