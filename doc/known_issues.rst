@@ -135,8 +135,10 @@ requirements ask.
        harness at ENTRIES 8, with every rule of the margin at 1 nCK (the
        margin is then 112 cycles at AGE_THRESH 1), random simulation saw
        entries wait 144 to 170 cycles (seeds 1, 2 and 4). The margin has no
-       floor for the spacing of the pick pipeline, which is the likely cause.
-       No DDR4 speed grade has timings this short.
+       floor for the spacing of the pick pipeline, which is the likely cause,
+       not yet shown. In the seed 1 run every batch is one CAS long, with
+       16 CASs in the 113 cycles the failing read waits. No DDR4 speed grade
+       has timings this short.
    * - ACT after ACT at a very short tRC
      - ``tdmc_timing_bank`` holds a bank's next ACT through tRC, and counts a
        bank as open only from the cycle after its ACT. With tRC at 4 nCK or
