@@ -120,15 +120,15 @@ mutants-ci:
 	python3 dv/mutants/run_mutants.py --ci --jobs $(JOBS)
 
 # ----------------------------------------------------------------------------
-# Formal: coding proof, scheduler timing (bounded) and the same rules in SVA
+# Formal: coding, scheduler timing and queue proofs, the same rules in SVA
 # ----------------------------------------------------------------------------
-# Bounded timing, coding and SVA simulation; FORMAL_JOBS tasks at once
+# Timing, queue invariant, coding and SVA simulation; FORMAL_JOBS tasks at once
 FORMAL_JOBS ?= 3
 
 formal:
 	$(MAKE) --no-print-directory -j $(FORMAL_JOBS) -f formal/formal.mk formal
 
-# Unbounded timing and age-cap proofs, outside CI
+# Unbounded age-cap proof, outside CI
 formal-prove:
 	$(MAKE) --no-print-directory -j $(FORMAL_JOBS) -f formal/formal.mk formal-prove
 
