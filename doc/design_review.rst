@@ -67,8 +67,8 @@ of batch preparation, the batch exits and admission.
        picks of one cycle are checked against each other, and a pick that
        fails is dropped and retried.
      - rank model timing checker in every top-level test,
-       ``test_dr03_timing_stress``, formal timing run in ``formal/sched``
-       (timing_pdr)
+       ``test_dr03_timing_stress``, formal timing proofs in ``formal/sched``
+       (timing_kind, timing_bg_kind and timing_rank_kind)
    * - R4
      - A copy master issues AW, then AR, and sends W only once the read data
        has arrived. With one in-order request stream a port, the AW blocks
