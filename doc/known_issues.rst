@@ -143,16 +143,17 @@ requirements ask.
      - ``tdmc_timing_bank`` holds a bank's next ACT through tRC, and counts a
        bank as open only from the cycle after its ACT. With tRC at 4 nCK or
        less the converted wait is zero, so a second entry's ACT to the same
-       bank can follow in the next cycle while the row is open. The scheduler
-       harness simulation with tRC at 2 nCK stopped on ``a_act_closed``
-       (seed 1). DDR4 tRC is far above 4 nCK.
+       bank can follow in the next cycle while the row is open. With tRC at
+       2 nCK the scheduler harness simulation stopped on ``a_act_closed``
+       (seed 1), and bounded checking of the harness fails it at step 5.
+       DDR4 tRC is far above 4 nCK.
    * - Completion proof
      - Completion and per-ID order of AXI transactions with their data have
        no formal proof. They rest on the simulation tests only.
    * - Timing proof
      - ``make formal`` proves every scheduler timing rule unbounded by
        k-induction in all three two-bank layouts of the proof harness, each
-       at one timing profile. Four-bank interactions, tXS, tXSDLL, tXP, tCKE,
+       at one timing profile (two for the layout with one bank group). Four-bank interactions, tXS, tXSDLL, tXP, tCKE,
        tMOD, tMRD and the ZQ times are not covered by the proof.
    * - Clock target
      - ``make synth`` times the netlist before placement, with ideal clocks

@@ -11,7 +11,7 @@ BUILD_DIR ?= $(ROOT)/build/formal
 # ones ahead of the coding tasks. The induction tasks take about two
 # minutes each.
 TIMING_TASKS := timing_bmc timing_bg_bmc timing_rank_bmc timing_kind timing_bg_kind \
-                timing_rank_kind age_inv
+                timing_rank_kind timing_short_kind age_inv
 CODING_TASKS := $(foreach mode,secded byteinv wordinv raw,$(mode)_rdbi $(mode)_nordbi)
 PROVE_TASKS  := age_pdr
 

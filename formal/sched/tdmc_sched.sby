@@ -13,6 +13,7 @@ age_inv          age_inv kind
 timing_kind      timing_kind kind
 timing_bg_kind   timing_bg_kind kind
 timing_rank_kind timing_rank_kind kind
+timing_short_kind timing_short_kind kind
 
 [options]
 pdr:  mode prove
@@ -23,6 +24,7 @@ age_inv: depth 6
 timing_kind: depth 4
 timing_bg_kind: depth 4
 timing_rank_kind: depth 4
+timing_short_kind: depth 4
 age_bmc: depth 250
 cover: mode cover
 cover: depth 20
@@ -41,6 +43,7 @@ cover: smtbmc yices
 [script]
 one_bg:   read_slang -D FORMAL -D PROVE_TIMING tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal
 timing_kind: read_slang -D FORMAL -D PROVE_TIMING_KIND tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal
+timing_short_kind: read_slang -D FORMAL -D PROVE_TIMING_KIND tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G PROFILE=3
 two_bg:   read_slang -D FORMAL -D PROVE_TIMING tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G LAYOUT=1 -G BANKS=5 -G PROFILE=2
 timing_bg_kind: read_slang -D FORMAL -D PROVE_TIMING_KIND tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G LAYOUT=1 -G BANKS=5 -G PROFILE=2
 two_rank: read_slang -D FORMAL -D PROVE_TIMING tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G LAYOUT=2 -G RANKS=2 -G BANKS=1 -G PROFILE=2
