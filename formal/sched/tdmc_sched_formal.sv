@@ -1163,7 +1163,7 @@ module tdmc_sched_formal
 `endif
 
 `ifdef PROVE_AGE
-  // The timing rules are proved by the timing tasks and assumed here
+  // The timing rules are assumed here. timing_kind proves them at profile 1.
   always_comb begin
     if (rst_n) begin
       assume (ok_act_closed && ok_trc && ok_trp && ok_trrd_s && ok_trrd_l && ok_tfaw &&
