@@ -12,9 +12,12 @@ module tdmc_dfi
           tdmc_cmd_if.sink cmd,
     input logic            dram_reset_n,
 
-    // Controller update request, merged with the command stream
+    // Controller update request, merged with the command stream, and the
+    // handshake unit's command hold
     input  logic ctrlupd_req,
     output logic dfi_ctrlupd_req,
+    input  logic dfi_ctrlupd_ack,
+    input  logic hs_hold,
 
     // DRAM clock stop
     input  logic [MAX_RANKS-1:0] clk_stop_ok,
@@ -62,6 +65,96 @@ module tdmc_dfi
   localparam int unsigned ODT_OFS_W = 6;
 
   // ==========================================================================
+  // Controller update hold
+  // ==========================================================================
+  // A command that reaches the merge during an update handshake is parked
+  // and sent once the handshake ends. The handshake unit stops every source
+  // first, so parking is a fault that the bound checker reports. A parked
+  // CAS leaves its data phases behind, which is why this hold is no
+  // substitute for the one upstream.
+  //
+  // Only registered terms decide, so dfi_ctrlupd_ack has no path to the
+  // command outputs. The handshake hold, a cycle late, covers the first
+  // request cycle, and the pin terms cover the request, the cycle after it
+  // falls and the acknowledge as seen a cycle late.
+  logic     hs_hold_q;
+  logic     upd_req_last_q;
+  logic     upd_ack_q;
+  logic     upd_hold;
+  logic     park_valid_q;
+  act_cmd_t park_act_q;
+  pre_cmd_t park_pre_q;
+  cas_cmd_t park_cas_q;
+  mnt_cmd_t park_mnt_q;
+  logic     arrive;
+  logic     merge_valid;
+  act_cmd_t merge_act;
+  pre_cmd_t merge_pre;
+  cas_cmd_t merge_cas;
+  mnt_cmd_t merge_mnt;
+  act_cmd_t issue_act;
+  pre_cmd_t issue_pre;
+  // The CAS tag belongs to the data paths
+  /* verilator lint_off UNUSEDSIGNAL */
+  cas_cmd_t issue_cas;
+  /* verilator lint_on UNUSEDSIGNAL */
+  mnt_cmd_t issue_mnt;
+
+  assign upd_hold = hs_hold_q || dfi_ctrlupd_req || upd_req_last_q || upd_ack_q;
+  assign arrive   = cmd.act.valid || cmd.pre.valid || cmd.cas.valid || cmd.mnt.valid;
+
+  // A parked command goes first, and one arriving behind it takes its place
+  always_comb begin
+    merge_valid = park_valid_q || arrive;
+    merge_act   = park_valid_q ? park_act_q : cmd.act;
+    merge_pre   = park_valid_q ? park_pre_q : cmd.pre;
+    merge_cas   = park_valid_q ? park_cas_q : cmd.cas;
+    merge_mnt   = park_valid_q ? park_mnt_q : cmd.mnt;
+
+    issue_act   = merge_act;
+    issue_pre   = merge_pre;
+    issue_cas   = merge_cas;
+    issue_mnt   = merge_mnt;
+    if (upd_hold) begin
+      issue_act.valid = 1'b0;
+      issue_pre.valid = 1'b0;
+      issue_cas.valid = 1'b0;
+      issue_mnt.valid = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hs_hold_q      <= 1'b0;
+      upd_req_last_q <= 1'b0;
+      upd_ack_q      <= 1'b0;
+      park_valid_q   <= 1'b0;
+      park_act_q     <= '0;
+      park_pre_q     <= '0;
+      park_cas_q     <= '0;
+      park_mnt_q     <= '0;
+    end else begin
+      hs_hold_q      <= hs_hold;
+      upd_req_last_q <= dfi_ctrlupd_req;
+      upd_ack_q      <= dfi_ctrlupd_ack;
+
+      if (upd_hold) begin
+        park_valid_q <= merge_valid;
+        park_act_q   <= merge_act;
+        park_pre_q   <= merge_pre;
+        park_cas_q   <= merge_cas;
+        park_mnt_q   <= merge_mnt;
+      end else if (park_valid_q) begin
+        park_valid_q <= arrive;
+        park_act_q   <= cmd.act;
+        park_pre_q   <= cmd.pre;
+        park_cas_q   <= cmd.cas;
+        park_mnt_q   <= cmd.mnt;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Command encoding
   // ==========================================================================
   logic [DFI_PHASES*DFI_ADDR_W-1:0] address_d;
@@ -73,7 +166,7 @@ module tdmc_dfi
 
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
-      mnt_ranks[r] = cmd.mnt.valid && cmd.mnt.rank_mask[r] && (r < RANKS);
+      mnt_ranks[r] = issue_mnt.valid && issue_mnt.rank_mask[r] && (r < RANKS);
     end
   end
 
@@ -92,43 +185,43 @@ module tdmc_dfi
     end
 
     // ACT
-    if (cmd.act.valid && (int'(cmd.act.rank) < RANKS)) begin
-      cs_n_d[PHASE_ACT*MAX_RANKS+cmd.act.rank] = 1'b0;
+    if (issue_act.valid && (int'(issue_act.rank) < RANKS)) begin
+      cs_n_d[PHASE_ACT*MAX_RANKS+issue_act.rank] = 1'b0;
       act_n_d[PHASE_ACT] = 1'b0;
-      address_d[PHASE_ACT*DFI_ADDR_W+:DFI_ADDR_W] = DFI_ADDR_W'(cmd.act.row);
-      bank_d[PHASE_ACT*BA_W+:BA_W] = cmd.act.ba;
-      bg_d[PHASE_ACT*BG_W+:BG_W] = cmd.act.bg;
+      address_d[PHASE_ACT*DFI_ADDR_W+:DFI_ADDR_W] = DFI_ADDR_W'(issue_act.row);
+      bank_d[PHASE_ACT*BA_W+:BA_W] = issue_act.ba;
+      bg_d[PHASE_ACT*BG_W+:BG_W] = issue_act.bg;
     end
 
     // PRE and PREA
-    if (cmd.pre.valid && (int'(cmd.pre.rank) < RANKS)) begin
-      cs_n_d[PHASE_PRE*MAX_RANKS+cmd.pre.rank] = 1'b0;
+    if (issue_pre.valid && (int'(issue_pre.rank) < RANKS)) begin
+      cs_n_d[PHASE_PRE*MAX_RANKS+issue_pre.rank] = 1'b0;
       address_d[PHASE_PRE*DFI_ADDR_W+:DFI_ADDR_W] = '0;
       address_d[PHASE_PRE*DFI_ADDR_W+ADDR_RAS_N] = 1'b0;
       address_d[PHASE_PRE*DFI_ADDR_W+ADDR_CAS_N] = 1'b1;
       address_d[PHASE_PRE*DFI_ADDR_W+ADDR_WE_N] = 1'b0;
-      address_d[PHASE_PRE*DFI_ADDR_W+ADDR_A10] = cmd.pre.all;
-      bank_d[PHASE_PRE*BA_W+:BA_W] = cmd.pre.ba;
-      bg_d[PHASE_PRE*BG_W+:BG_W] = cmd.pre.bg;
+      address_d[PHASE_PRE*DFI_ADDR_W+ADDR_A10] = issue_pre.all;
+      bank_d[PHASE_PRE*BA_W+:BA_W] = issue_pre.ba;
+      bg_d[PHASE_PRE*BG_W+:BG_W] = issue_pre.bg;
     end
 
     // RD, RDA, WR and WRA
-    if (cmd.cas.valid && (int'(cmd.cas.rank) < RANKS)) begin
-      cs_n_d[PHASE_CAS*MAX_RANKS+cmd.cas.rank] = 1'b0;
+    if (issue_cas.valid && (int'(issue_cas.rank) < RANKS)) begin
+      cs_n_d[PHASE_CAS*MAX_RANKS+issue_cas.rank] = 1'b0;
       address_d[PHASE_CAS*DFI_ADDR_W+:DFI_ADDR_W] = '0;
       address_d[PHASE_CAS*DFI_ADDR_W+ADDR_RAS_N] = 1'b1;
       address_d[PHASE_CAS*DFI_ADDR_W+ADDR_CAS_N] = 1'b0;
-      address_d[PHASE_CAS*DFI_ADDR_W+ADDR_WE_N] = !cmd.cas.write;
+      address_d[PHASE_CAS*DFI_ADDR_W+ADDR_WE_N] = !issue_cas.write;
       address_d[PHASE_CAS*DFI_ADDR_W+ADDR_BC_N] = 1'b1;
-      address_d[PHASE_CAS*DFI_ADDR_W+ADDR_A10] = cmd.cas.ap;
-      address_d[PHASE_CAS*DFI_ADDR_W+:COLUMN_W] = {cmd.cas.col, 3'b000};
-      bank_d[PHASE_CAS*BA_W+:BA_W] = cmd.cas.ba;
-      bg_d[PHASE_CAS*BG_W+:BG_W] = cmd.cas.bg;
+      address_d[PHASE_CAS*DFI_ADDR_W+ADDR_A10] = issue_cas.ap;
+      address_d[PHASE_CAS*DFI_ADDR_W+:COLUMN_W] = {issue_cas.col, 3'b000};
+      bank_d[PHASE_CAS*BA_W+:BA_W] = issue_cas.ba;
+      bg_d[PHASE_CAS*BG_W+:BG_W] = issue_cas.bg;
     end
 
     // Maintenance
-    if (cmd.mnt.valid) begin
-      unique case (cmd.mnt.op)
+    if (issue_mnt.valid) begin
+      unique case (issue_mnt.op)
         MNT_REF, MNT_SRE: begin
           cs_n_d[PHASE_MNT*MAX_RANKS+:MAX_RANKS] = ~mnt_ranks;
           address_d[PHASE_MNT*DFI_ADDR_W+:DFI_ADDR_W] = '0;
@@ -136,12 +229,12 @@ module tdmc_dfi
         end
         MNT_MRS: begin
           cs_n_d[PHASE_MNT*MAX_RANKS+:MAX_RANKS] = ~mnt_ranks;
-          address_d[PHASE_MNT*DFI_ADDR_W+:DFI_ADDR_W] = DFI_ADDR_W'(cmd.mnt.value);
+          address_d[PHASE_MNT*DFI_ADDR_W+:DFI_ADDR_W] = DFI_ADDR_W'(issue_mnt.value);
           address_d[PHASE_MNT*DFI_ADDR_W+ADDR_RAS_N] = 1'b0;
           address_d[PHASE_MNT*DFI_ADDR_W+ADDR_CAS_N] = 1'b0;
           address_d[PHASE_MNT*DFI_ADDR_W+ADDR_WE_N] = 1'b0;
-          bank_d[PHASE_MNT*BA_W+:BA_W] = cmd.mnt.mr[1:0];
-          bg_d[PHASE_MNT*BG_W+:BG_W] = {1'b0, cmd.mnt.mr[2]};
+          bank_d[PHASE_MNT*BA_W+:BA_W] = issue_mnt.mr[1:0];
+          bg_d[PHASE_MNT*BG_W+:BG_W] = {1'b0, issue_mnt.mr[2]};
         end
         MNT_ZQCS, MNT_ZQCL: begin
           cs_n_d[PHASE_MNT*MAX_RANKS+:MAX_RANKS] = ~mnt_ranks;
@@ -149,7 +242,7 @@ module tdmc_dfi
           address_d[PHASE_MNT*DFI_ADDR_W+ADDR_RAS_N] = 1'b1;
           address_d[PHASE_MNT*DFI_ADDR_W+ADDR_CAS_N] = 1'b1;
           address_d[PHASE_MNT*DFI_ADDR_W+ADDR_WE_N] = 1'b0;
-          address_d[PHASE_MNT*DFI_ADDR_W+ADDR_A10] = (cmd.mnt.op == MNT_ZQCL);
+          address_d[PHASE_MNT*DFI_ADDR_W+ADDR_A10] = (issue_mnt.op == MNT_ZQCL);
         end
         default: ;
       endcase
@@ -164,8 +257,8 @@ module tdmc_dfi
 
   always_comb begin
     cke_level_d = cke_level_q;
-    if (cmd.mnt.valid) begin
-      unique case (cmd.mnt.op)
+    if (issue_mnt.valid) begin
+      unique case (issue_mnt.op)
         MNT_CKE, MNT_PDX, MNT_SRX: cke_level_d = cke_level_q | mnt_ranks;
         MNT_PDE, MNT_SRE:          cke_level_d = cke_level_q & ~mnt_ranks;
         default:                   ;
@@ -195,8 +288,8 @@ module tdmc_dfi
 
   assign rank_cfg = configured_ranks(RANKS, csr.cfg.geom.two_ranks);
 
-  assign entry_now = cmd.mnt.valid && (mnt_ranks != '0) &&
-                     ((cmd.mnt.op == MNT_SRE) || (cmd.mnt.op == MNT_PDE));
+  assign entry_now = issue_mnt.valid && (mnt_ranks != '0) &&
+                     ((issue_mnt.op == MNT_SRE) || (issue_mnt.op == MNT_PDE));
   assign stop_allowed = dram_reset_n && ((clk_stop_ok | ~rank_cfg) == '1);
 
   // Stop at the first cycle n with 4n >= 4m + 3 + tCKSRE, m the entry cycle
@@ -256,11 +349,11 @@ module tdmc_dfi
   always_comb begin
     for (int r = 0; r < MAX_RANKS; r++) begin
       odt_window_d[r] = odt_window_q[r] >> DFI_PHASES;
-      if (cmd.cas.valid && (int'(cmd.cas.rank) < RANKS) && (r < RANKS)) begin
-        if (cmd.cas.write && csr.cfg.dfi.odt_wr_map[cmd.cas.rank][r]) begin
+      if (issue_cas.valid && (int'(issue_cas.rank) < RANKS) && (r < RANKS)) begin
+        if (issue_cas.write && csr.cfg.dfi.odt_wr_map[issue_cas.rank][r]) begin
           odt_window_d[r] = odt_window_d[r] | write_pulse;
         end
-        if (!cmd.cas.write && csr.cfg.dfi.odt_rd_map[cmd.cas.rank][r]) begin
+        if (!issue_cas.write && csr.cfg.dfi.odt_rd_map[issue_cas.rank][r]) begin
           odt_window_d[r] = odt_window_d[r] | read_pulse;
         end
       end

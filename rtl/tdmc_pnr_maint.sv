@@ -278,6 +278,8 @@ module tdmc_pnr_maint
       .dfi_dram_clk_disable(dfi_dram_clk_disable),
       .ctrlupd_req         (ctrlupd_req),
       .dfi_ctrlupd_req     (dfi_ctrlupd_req),
+      .dfi_ctrlupd_ack     (dfi_ctrlupd_ack),
+      .hs_hold             (maint_init.hold),
       .dfi_wrdata_en       (dfi_wrdata_en),
       .dfi_wrdata          (dfi_wrdata),
       .dfi_wrdata_mask     (dfi_wrdata_mask),

@@ -18,5 +18,8 @@ bind tdmc_top tdmc_dfi_upd_chk u_dfi_upd_chk (
     .dfi_ctrlupd_req(dfi_ctrlupd_req),
     .dfi_ctrlupd_ack(dfi_ctrlupd_ack),
     .dfi_phyupd_req (dfi_phyupd_req),
-    .dfi_phyupd_ack (dfi_phyupd_ack)
+    .dfi_phyupd_ack (dfi_phyupd_ack),
+    .merge_hold     (u_dfi.upd_hold),
+    .merge_arrive   (u_dfi.arrive),
+    .merge_parked   (u_dfi.park_valid_q)
 );

@@ -10,7 +10,12 @@ module tdmc_dfi_upd_chk
     input logic                            dfi_ctrlupd_req,
     input logic                            dfi_ctrlupd_ack,
     input logic                            dfi_phyupd_req,
-    input logic                            dfi_phyupd_ack
+    input logic                            dfi_phyupd_ack,
+
+    // Command merge of the DFI unit
+    input logic                            merge_hold,
+    input logic                            merge_arrive,
+    input logic                            merge_parked
 );
 
   logic command;
@@ -26,6 +31,12 @@ module tdmc_dfi_upd_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     (dfi_ctrlupd_req || dfi_ctrlupd_ack) |-> !command)
   else $error("command on the DFI during a controller update");
+
+  // Every source is stopped upstream, so the merge never has to park one
+  a_no_command_at_merge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    merge_hold |-> !merge_arrive && !merge_parked)
+  else $error("command reached the DFI merge during an update hold");
 
   // ==========================================================================
   // PHY update

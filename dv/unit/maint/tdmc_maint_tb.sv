@@ -226,6 +226,8 @@ module tdmc_maint_tb;
       .dram_reset_n        (dram_reset_n),
       .ctrlupd_req         (ctrlupd_req),
       .dfi_ctrlupd_req     (dfi_ctrlupd_req),
+      .dfi_ctrlupd_ack     (dfi_ctrlupd_ack),
+      .hs_hold             (maint_init.hold),
       .clk_stop_ok         (clk_stop_ok),
       .clk_ready           (clk_ready),
       .wr_en               (wr_en),
