@@ -22,7 +22,9 @@ message model, P1 to P7 and L1 to L4 from the pipeline model with the entry
 index chosen at the grant and at the insert, S1 to S5 from the second
 reading, R13 to R17 from the review of rank batching, the ZQCS limit, the
 run-time DBI switch and the PHY master rules, and R18 to R22 from the review
-of batch preparation, the batch exits and admission.
+of batch preparation, the batch exits and admission. F1 and F2 are faults
+that top-level tests showed after the landing, in rules that no review row
+covered.
 
 .. list-table::
    :header-rows: 1
@@ -365,12 +367,16 @@ of batch preparation, the batch exits and admission.
        without notice.
      - high
      - Before the acknowledge every owed refresh is issued and enough are
-       pulled in for the longest mastership of the type (PHYMSTR_MAX). A
-       profiled rank taken into self-refresh marks the run invalid
-       (PROF_STATUS.INVALID, interrupt bit 7).
-     - ``test_phy_handshakes``, ``test_profiler``,
+       pulled in for the longest mastership of the type (PHYMSTR_MAX). The
+       pull-in covers seven T_REFI, so a PHYMSTR_MAX field above 7 is
+       clamped and flagged (PHYMSTR_MAX.CLAMPED), and PHYMSTR_RESP holds the
+       PHY's response limit and flags a late acknowledge. A profiled rank
+       taken into self-refresh marks the run invalid (PROF_STATUS.INVALID,
+       interrupt bit 7).
+     - ``test_phymstr_refresh_gap`` (each field at its limit, both ranks
+       loaded, a rank at its postponement limit), ``test_phy_handshakes`` and
        ``make -f dv/unit/maint/unit.mk run`` (PHY master credit and state_sel
-       1 checks)
+       1 checks) pass. ``test_profiler`` covers the profiled rank.
    * - R17
      - A ZQCS forced at its limit just before a forced REF adds the block,
        tRP and tZQCS to the REF's cost, about 57 cycles plus tRFC for a
@@ -379,8 +385,9 @@ of batch preparation, the batch exits and admission.
      - A due ZQCS is deferred for at most ZQ_LIMIT.LIMIT cycles, and a limit
        that expires within ZQ_LIMIT.GUARD of a REF of the rank moves the
        ZQCS to the middle of the refresh interval.
-     - ``test_zq_top_class``, ``make -f dv/unit/maint/unit.mk run`` (forced
-       ZQCS guard check)
+     - ``make -f dv/unit/maint/unit.mk run`` (forced ZQCS guard check)
+       passes. ``test_zq_top_class`` fails on the latency bound, for reasons
+       outside the ZQCS placement (see the known issues).
    * - R18
      - The watermark calls write mode, and no write is legal during the
        read-to-write gap. The idle exit returns to reads, a read restarts
@@ -401,10 +408,12 @@ of batch preparation, the batch exits and admission.
        against 280 at 16 Gb.
      - high
      - The block lasts the longest of tRAS after the last ACT, CWL + 4 + tWR
-       after the last write and tRTP after the last read, not their sum. The
-       rule that lets the REF go first for a top-class read that needs a row
-       change belongs to the refresh unit and is not in this design yet.
-     - ``test_rc5_refresh_latency_bound``, ``test_perf_latency``
+       after the last write and tRTP after the last read, not their sum. A
+       top-class read that enters the queue for a bank open to another row,
+       on a rank whose forced-refresh window is open, lets the REF go first.
+     - ``test_refresh_row_conflict`` (row conflict timed against the forced
+       REF, 201 cycles against 202 at 8 Gb and 281 against 282 at 16 Gb) and
+       ``test_rc5_refresh_latency_bound`` pass. ``test_perf_latency``
    * - R20
      - Port 0 floods write misses into one bank group and stays below its
        rate, so its guaranteed-rate exit ends every read batch after 25 CAS.
@@ -441,6 +450,28 @@ of batch preparation, the batch exits and admission.
        guard phases), ``unit_sched_prep`` (ACTs closed before any CAS in a
        class-0 random mix, failing, see the known issues),
        ``test_perf_random``
+   * - F1
+     - A REF, a ZQCS or the PREA ahead of them reaches the DFI while
+       ``dfi_ctrlupd_req`` waits for ``dfi_ctrlupd_ack`` to fall, because the
+       update hold stopped only ACT and CAS.
+     - high
+     - From three cycles before the request until the acknowledge falls no
+       command of any source is picked. The DFI unit also parks any command
+       that reaches its merge during the handshake, and a bound assertion
+       reports a parked command. A refresh that falls due meanwhile waits, and
+       the update gives way LEAD + 16 cycles before the end of an open
+       forced-refresh window.
+     - ``test_phy_handshakes``, ``test_ctrlupd_due``,
+       ``test_reset_in_handshake`` and ``make -f dv/unit/maint/unit.mk run``
+       pass, with the bound assertions on.
+   * - F2
+     - A forced REF falls due while the DBI switch precharges and writes MR0
+       and MR5, and waits for the whole switch.
+     - high
+     - A REF is marked forced once its window opens, and the switch lets a
+       forced REF go between its steps.
+     - ``test_dbi_switch_refresh`` (switches started with a rank at its
+       postponement limit, across the whole forced-refresh window) passes.
 
 Same-line storm alignments
 ==========================

@@ -36,11 +36,19 @@ failure and does not fail CI. The reason given is what the failing run showed.
        bank group, against 95% (seed 32). The guaranteed-rate batch exit is
        not in the scheduler.
    * - ``test_zq_top_class``
-     - The worst top-class read is 136 cycles against a bound of 88 in the
-       short timing set (seed 44), worse than the 104 cycles measured before
-       ZQCS was held back by the top-class stream. Every ZQCS is now held
-       until ZQ_LIMIT and none falls inside the guard after a REF. Which
-       command sequence gives the 136-cycle read has not been traced.
+     - The worst top-class read is 201 cycles against a bound of 88 in the
+       short timing set (seed 44). It starts in cycle 6280 on rank 1, with no
+       REF or ZQCS of the rank near it. The DRAM command trace shows the
+       queued top-class reads of one bank (rank 1, bank group 0, bank 3)
+       needing different rows. Each row is activated and then precharged
+       again at tRAS before its read CAS issues, row 0x16 four times, while
+       the bus carries row hits of ports 0 and 1 and their write batches.
+       Reads that meet a forced ZQCS reach 144 cycles, of which the ZQCS
+       itself (block, PREA, tRP and tZQCS) accounts for about 45. By the
+       architecture's arithmetic a ZQCS costs a top-class read at most tZQCS
+       + the precharge + the read, 16 + 19 + 29 = 64 cycles, within the
+       bound, so the excess lies in the scheduler's precharge and batch
+       choices, not in the ZQCS placement.
    * - ``test_perf_share_write``
      - Ports 1 to 3 get 34.6% of their guaranteed 0.125 lines a cycle at
        8 Gb and at 16 Gb while port 0 floods write row misses into one bank
@@ -144,7 +152,8 @@ requirements ask.
        and no wire load, and found a worst slack of +253.3 ps. That run
        predates the controller-update hold, the PHYMSTR clamp, the DBI switch
        yield and the ZQCS deferral in the refresh, PHY handshake and DBI
-       switch units, which have not been synthesized since. The path from
+       switch units, and the command park at the DFI merge, which have not
+       been synthesized since. The path from
        the scheduler's registered CAS (+300.3 ps) drives a fanout of 231 that
        placement will load. No ``make pnr`` run has finished routing, see
        the layout row below.
