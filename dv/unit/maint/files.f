@@ -15,3 +15,4 @@ rtl/chk/tdmc_init_chk.sv
 rtl/chk/tdmc_dfi_chk.sv
 rtl/chk/tdmc_maint_bind.sv
 rtl/chk/tdmc_dfi_bind.sv
+rtl/chk/tdmc_dfi_upd_chk.sv

@@ -594,3 +594,17 @@ module tdmc_maint_tb;
   `include "tdmc_maint_tb_test.svh"
 
 endmodule
+
+// The project bind of this checker names tdmc_top, so the unit binds its own
+bind tdmc_maint_tb tdmc_dfi_upd_chk u_upd_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .dfi_cs_n       (dfi_cs_n),
+    .dfi_ctrlupd_req(dfi_ctrlupd_req),
+    .dfi_ctrlupd_ack(dfi_ctrlupd_ack),
+    .dfi_phyupd_req (dfi_phyupd_req),
+    .dfi_phyupd_ack (dfi_phyupd_ack),
+    .merge_hold     (u_dfi.upd_hold),
+    .merge_arrive   (u_dfi.arrive),
+    .merge_parked   (u_dfi.park_valid_q)
+);
