@@ -25,25 +25,37 @@ MACRO_MODELS := rtl/tdmc_fakeregfile_model.sv $(wildcard dv/macros/fakeregfile_*
 PROOF_PARAMS := -GENTRIES=8 -GRANKS=1 -GBANKS=2
 
 LINT_JOBS   ?= $(JOBS)
-LINT_RUNS   := lint-verilator-default lint-verilator-asap7 lint-verilator-proof \
-               lint-slang-default lint-slang-asap7 lint-slang-proof lint-slang-chk lint-pnr
-.PHONY: $(LINT_RUNS)
+# The dataflow peephole pass of Verilator took 150 of the 190 CPU seconds of a
+# lint run with the 48-entry scheduler and adds no warning, so lint leaves it
+# out. The rest of the dataflow stage stays, because without it a false
+# combinational loop is reported.
+LINT_VFLAGS := --lint-only -Wall -fno-dfg-peephole
 
-# The eight runs are independent, so they run side by side with their output
-# kept whole per run
+# Layout wrappers, each as its own top in the macro build
+PNR_F       := rtl/tdmc_pnr.f
+PNR_TOPS    := $(basename $(notdir $(shell cat $(PNR_F))))
+
+# The 48-entry builds are the longest runs, so make starts them first
+LINT_RUNS   := lint-verilator-default lint-verilator-asap7 lint-verilator-proof \
+               lint-slang-default lint-slang-asap7 lint-slang-proof lint-slang-chk \
+               $(addprefix lint-pnr-,$(filter %_sched,$(PNR_TOPS)) $(filter-out %_sched,$(PNR_TOPS)))
+.PHONY: $(LINT_RUNS) lint-pnr
+
+# The runs are independent, so they run side by side with their output kept
+# whole per run
 lint: regs-check
 	@$(MAKE) --no-print-directory -k -j $(LINT_JOBS) --output-sync=target $(LINT_RUNS)
 	@echo "lint: clean on builds $(LINT_BUILDS)"
 
 lint-verilator-default:
-	$(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt -f $(RTL_F) --top-module $(TOP)
+	$(VERILATOR) $(LINT_VFLAGS) rtl/lint_waivers.vlt -f $(RTL_F) --top-module $(TOP)
 
 lint-verilator-asap7:
-	$(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt +define+TDMC_ASAP7_MACROS \
+	$(VERILATOR) $(LINT_VFLAGS) rtl/lint_waivers.vlt +define+TDMC_ASAP7_MACROS \
 	    -f $(RTL_F) $(MACRO_MODELS) --top-module $(TOP)
 
 lint-verilator-proof:
-	$(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt $(PROOF_PARAMS) \
+	$(VERILATOR) $(LINT_VFLAGS) rtl/lint_waivers.vlt $(PROOF_PARAMS) \
 	    -f $(RTL_F) --top-module $(TOP)
 
 lint-slang-default:
@@ -58,19 +70,12 @@ lint-slang-proof:
 lint-slang-chk:
 	$(SLANG) -Werror -f $(RTL_F) -f $(CHK_F) --top $(TOP)
 
-# Layout wrappers, each as its own top in the macro build
-PNR_F       := rtl/tdmc_pnr.f
-PNR_TOPS    := $(basename $(notdir $(shell cat $(PNR_F))))
+lint-pnr: $(addprefix lint-pnr-,$(PNR_TOPS))
 
-lint-pnr:
-	@for top in $(PNR_TOPS); do \
-	  echo "lint-pnr: $$top"; \
-	  $(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt rtl/tdmc_pnr_waivers.vlt \
-	      +define+TDMC_ASAP7_MACROS -f $(RTL_F) -f $(PNR_F) $(MACRO_MODELS) \
-	      --top-module $$top || exit 1; \
-	  $(SLANG) -q -Werror -D TDMC_ASAP7_MACROS -f $(RTL_F) -f $(PNR_F) $(MACRO_MODELS) \
-	      --top $$top || exit 1; \
-	done
+$(addprefix lint-pnr-,$(PNR_TOPS)): lint-pnr-%:
+	$(VERILATOR) $(LINT_VFLAGS) rtl/lint_waivers.vlt rtl/tdmc_pnr_waivers.vlt \
+	    +define+TDMC_ASAP7_MACROS -f $(RTL_F) -f $(PNR_F) $(MACRO_MODELS) --top-module $*
+	$(SLANG) -q -Werror -D TDMC_ASAP7_MACROS -f $(RTL_F) -f $(PNR_F) $(MACRO_MODELS) --top $*
 
 regs-check:
 	python3 sw/gen_tdmc_regs.py --check
@@ -112,12 +117,15 @@ coverage-report:
 # ----------------------------------------------------------------------------
 # Mutants: deliberate test bugs applied to copies under build/mutants
 # ----------------------------------------------------------------------------
+# A copy runs the coverage build of its unit, the one that make test
+# COVERAGE=1 compiles, so with a shared compiler cache only the files that a
+# fault changes are compiled again
 mutants:
-	python3 dv/mutants/run_mutants.py --jobs $(JOBS)
+	python3 dv/mutants/run_mutants.py --coverage --jobs $(JOBS)
 
 # Units whose share runs in CI are named in the table header
 mutants-ci:
-	python3 dv/mutants/run_mutants.py --ci --jobs $(JOBS)
+	python3 dv/mutants/run_mutants.py --ci --coverage --jobs $(JOBS)
 
 # ----------------------------------------------------------------------------
 # Formal: coding proof, scheduler timing (bounded) and the same rules in SVA

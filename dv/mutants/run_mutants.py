@@ -22,14 +22,15 @@ COPIED = ["rtl", "dv", "doc", "Makefile"]
 NEAR = 200
 
 # Simulation binary that each unit test builds, relative to the copy. A test
-# that fails without producing it did not build, which is not a kill.
+# that fails without producing it did not build, which is not a kill. The
+# coverage build adds _cov to the unit folder.
 BINARIES = {
-    "port":     "build/port/sim/tb",
-    "maint":    "build/maint/obj/Vtdmc_maint_tb",
-    "datapath": "build/datapath/tb/Vtdmc_datapath_tb",
-    "admit":    "build/admit/sim/tb",
-    "sched":    "build/sched/full/sim",
-    "csr":      "build/csr/obj/Vtdmc_csr_tb",
+    "port":     ("build/port", "sim/tb"),
+    "maint":    ("build/maint", "obj/Vtdmc_maint_tb"),
+    "datapath": ("build/datapath", "tb/Vtdmc_datapath_tb"),
+    "admit":    ("build/admit", "sim/tb"),
+    "sched":    ("build/sched", "full/sim"),
+    "csr":      ("build/csr", "obj/Vtdmc_csr_tb"),
 }
 
 # Unit tests from the longest run to the shortest
@@ -137,12 +138,22 @@ def apply_fault(copy, row):
     return number, None
 
 
-def run_test(copy, unit, command, timeout):
+def binary_of(unit, coverage):
+    if unit not in BINARIES:
+        return None
+    folder, name = BINARIES[unit]
+    return f"{folder}{'_cov' if coverage else ''}/{name}"
+
+
+def run_test(copy, unit, command, timeout, coverage):
     (copy / "build" / unit).mkdir(parents=True, exist_ok=True)
     log = copy / "mutant.log"
+    # The coverage build is the one that make test COVERAGE=1 compiled, so a
+    # shared compiler cache already holds every file a fault leaves unchanged
+    env = dict(os.environ, COVERAGE="1" if coverage else "0", COV_NAME="mutant")
     start = time.monotonic()
     with open(log, "w") as out:
-        process = subprocess.Popen(command, shell=True, cwd=copy, stdout=out,
+        process = subprocess.Popen(command, shell=True, cwd=copy, stdout=out, env=env,
                                    stderr=subprocess.STDOUT, start_new_session=True)
         try:
             code = process.wait(timeout=timeout)
@@ -153,8 +164,8 @@ def run_test(copy, unit, command, timeout):
     return code, log.read_text(errors="replace"), time.monotonic() - start
 
 
-def verdict(copy, unit, code, output, timeout):
-    binary = BINARIES.get(unit)
+def verdict(copy, unit, code, output, timeout, coverage):
+    binary = binary_of(unit, coverage)
     if code is None:
         return "timeout", f"not run: wall-clock timeout after {timeout} s"
     if binary is None:
@@ -172,24 +183,24 @@ def verdict(copy, unit, code, output, timeout):
     return "failed", "killed: " + message
 
 
-def run_row(row, timeout, keep):
+def run_row(row, timeout, keep, coverage):
     name = row["id"]
     copy = make_copy(name)
     line, problem = apply_fault(copy, row)
     if problem:
         shutil.rmtree(copy, ignore_errors=True)
         return name, "gone", f"not run: {problem} in {row['file']} (recorded line {row['line']})", 0.0, None
-    code, output, seconds = run_test(copy, row["unit"], row["test"], timeout)
-    outcome, status = verdict(copy, row["unit"], code, output, timeout)
+    code, output, seconds = run_test(copy, row["unit"], row["test"], timeout, coverage)
+    outcome, status = verdict(copy, row["unit"], code, output, timeout, coverage)
     if not keep:
         shutil.rmtree(copy / "build", ignore_errors=True)
     return name, outcome, status, seconds, line
 
 
-def run_baseline(task, timeout, keep):
+def run_baseline(task, timeout, keep, coverage):
     copy = make_copy(task["id"])
-    code, output, seconds = run_test(copy, task["unit"], task["test"], timeout)
-    outcome, status = verdict(copy, task["unit"], code, output, timeout)
+    code, output, seconds = run_test(copy, task["unit"], task["test"], timeout, coverage)
+    outcome, status = verdict(copy, task["unit"], code, output, timeout, coverage)
     if not keep:
         shutil.rmtree(copy / "build", ignore_errors=True)
     label = {"passed": "passed", "failed": "fails"}.get(outcome, status)
@@ -208,6 +219,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per run")
     parser.add_argument("--record", action="store_true", help="write the status column back")
     parser.add_argument("--keep", action="store_true", help="keep each copy's build folder")
+    parser.add_argument("--coverage", action="store_true",
+                        help="run the coverage build of each unit, as make test COVERAGE=1 does")
     args = parser.parse_args()
 
     header, columns, rows = read_table()
@@ -240,7 +253,7 @@ def main():
     results = {}
     start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(function, task, args.timeout, args.keep) for function, task in tasks]
+        futures = [pool.submit(function, task, args.timeout, args.keep, args.coverage) for function, task in tasks]
         for future in concurrent.futures.as_completed(futures):
             ident, outcome, status, seconds, line = future.result()
             results[ident] = (outcome, status, seconds, line)

@@ -10,8 +10,11 @@ SCHED_SEEDS ?= 1 2
 # Cycle watchdog, twice the longest passing run (the proof size at 52,000)
 SCHED_WATCHDOG ?= 110000
 
+# The dataflow peephole pass of Verilator takes most of the front end's time at
+# 48 entries (150 of 190 CPU seconds in lint) and runs again in every mutant of
+# this unit. Without it the C++ is about the same size, so it is left out.
 SCHED_VFLAGS := --binary --timing --assert -j 2 --x-assign fast --x-initial unique \
-                --unroll-count 8 --output-split 4000 --output-split-cfuncs 2000 --output-groups 0 \
+                --unroll-count 8 -fno-dfg-peephole --output-split 4000 --output-split-cfuncs 2000 --output-groups 0 \
                 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" --top-module tdmc_sched_tb \
                 -Wno-fatal -Wno-lint -Wno-style \
                 dv/unit/tdmc_unit_watchdog.sv +define+TDMC_WATCHDOG_TB=tdmc_sched_tb \
@@ -23,8 +26,18 @@ SCHED_SRCS := $(shell grep -v '^//' $(SCHED_FILES)) dv/unit/sched/unit.mk dv/uni
 
 build: $(SCHED_BUILD)/full/sim $(SCHED_BUILD)/proof/sim
 
+# The test list runs run and run-prep side by side on the same build, so the
+# build runs under a lock and the second run finds it up to date
+SCHED_MK := $(firstword $(MAKEFILE_LIST))
+
+ifeq ($(SCHED_LOCKED),1)
 $(SCHED_BUILD)/full/sim: $(SCHED_FILES) $(SCHED_SRCS)
-	mkdir -p $(SCHED_BUILD) && verilator $(SCHED_VFLAGS) -f $(SCHED_FILES) -Mdir $(SCHED_BUILD)/full -o sim
+	verilator $(SCHED_VFLAGS) -f $(SCHED_FILES) -Mdir $(SCHED_BUILD)/full -o sim
+else
+$(SCHED_BUILD)/full/sim: $(SCHED_FILES) $(SCHED_SRCS)
+	mkdir -p $(SCHED_BUILD) && flock $(SCHED_BUILD)/full.lock \
+	    $(MAKE) --no-print-directory -f $(SCHED_MK) SCHED_LOCKED=1 $@
+endif
 
 $(SCHED_BUILD)/proof/sim: $(SCHED_FILES) $(SCHED_SRCS)
 	mkdir -p $(SCHED_BUILD) && verilator $(SCHED_VFLAGS) -GENTRIES=8 -GRANKS=1 -GBANKS=2 -f $(SCHED_FILES) \
