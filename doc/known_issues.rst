@@ -175,8 +175,10 @@ requirements ask.
        two reset orders pass.
    * - CI run time
      - ``.ci/run`` took 42 minutes of wall time and 217 minutes of CPU time on
-       eight cores, above the aims of 30 minutes and about 180 minutes. Tests
-       built with coverage take about 20 minutes of it.
+       eight cores with the earlier build files, above the aims of 30 minutes
+       and about 180 minutes. The fresh-clone run of the current files, at
+       three jobs on the shared machine, was stopped before the tests ended,
+       so neither aim has been measured since (figures in ``README.md``).
    * - Simulation speed
      - The top-level testbench is compiled at -O1 for a short build, which
        costs about 12% simulation time on the long performance tests. Unit

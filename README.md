@@ -80,11 +80,27 @@ CI runs `.ci/run`, which calls `make lint`, `make elab`, `make formal`,
 M failed`, where M counts unexpected failures. Failing tests listed in
 `doc/known_issues.rst` are counted on the line above it.
 
-A fresh clone of this release ran `.ci/run` with an empty HOME on eight cores
-in 42 minutes of wall time and 217 minutes of CPU time (user and system),
-against the aims of 30 minutes and about 180 minutes. `make formal` took about
-6.5 minutes of it, the coverage build and tests about 20 and `make mutants-ci`
-13.
+`.ci/run` runs one job a core (`nproc`), and `CI_JOBS` sets another count.
+It prints the wall, user and system time of each step and the compiler cache
+hits. The units and the top-level testbench are compiled once, with coverage,
+and the mutant copies reuse those builds from the cache.
+
+A fresh clone ran `.ci/run` with an empty HOME and `CI_JOBS=3` on the shared
+eight-core machine at a load average of 24 to 31. The steps below finished
+before the run was stopped, and the mutants and the coverage report did not
+run. Their times are given in seconds by the run's own step timer.
+
+| Step | Wall s | CPU s (user and system) |
+| --- | --- | --- |
+| `make lint` | 340 | 250 |
+| `make elab` | 113 | 85 |
+| `make formal` | 1,322 | 1,143 |
+| `make test COVERAGE=1`, testbench build alone | 1,123 | not separated |
+
+An earlier fresh clone of the previous build files took 42 minutes of wall
+time and 217 minutes of CPU time on eight cores. On the loaded machine at three
+jobs, `make lint` of those files took 683 s of wall time and 640 s of CPU time.
+The wall time of `make formal` is set by its longest task, `timing_bmc`.
 
 ## Measured results
 
