@@ -177,8 +177,10 @@ requirements ask.
      - ``.ci/run`` took 42 minutes of wall time and 217 minutes of CPU time on
        eight cores with the earlier build files, above the aims of 30 minutes
        and about 180 minutes. The fresh-clone run of the current files, at
-       three jobs on the shared machine, was stopped before the tests ended,
-       so neither aim has been measured since (figures in ``README.md``).
+       three jobs on the shared machine, was stopped during the tests, so
+       neither aim has been measured since (figures in ``README.md``). The
+       cold coverage build of the scheduler unit at 48 entries is the longest
+       build left.
    * - Simulation speed
      - The top-level testbench is compiled at -O1 for a short build, which
        costs about 12% simulation time on the long performance tests. Unit

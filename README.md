@@ -86,21 +86,25 @@ hits. The units and the top-level testbench are compiled once, with coverage,
 and the mutant copies reuse those builds from the cache.
 
 A fresh clone ran `.ci/run` with an empty HOME and `CI_JOBS=3` on the shared
-eight-core machine at a load average of 24 to 31. The steps below finished
-before the run was stopped, and the mutants and the coverage report did not
-run. Their times are given in seconds by the run's own step timer.
+eight-core machine at a load average of 20 to 35. It was stopped after 79
+minutes, during `make test COVERAGE=1`, so the coverage report and the mutants
+did not run. The figures below are from the run's own step timer.
 
 | Step | Wall s | CPU s (user and system) |
 | --- | --- | --- |
 | `make lint` | 340 | 250 |
 | `make elab` | 113 | 85 |
 | `make formal` | 1,322 | 1,143 |
-| `make test COVERAGE=1`, testbench build alone | 1,123 | not separated |
+| `make test COVERAGE=1`, testbench build | 1,123 | not separated |
 
-An earlier fresh clone of the previous build files took 42 minutes of wall
-time and 217 minutes of CPU time on eight cores. On the loaded machine at three
-jobs, `make lint` of those files took 683 s of wall time and 640 s of CPU time.
-The wall time of `make formal` is set by its longest task, `timing_bmc`.
+In the same run the unit tests `unit_port`, `unit_maint`, `unit_datapath`,
+`unit_admit` and `unit_csr` passed, each with its cold coverage build, in 506
+to 1,026 s of wall time. The scheduler's coverage build at 48 entries (429 C++
+files, 78 MB) was not finished after 25 minutes. An earlier fresh clone of the
+previous build files took 42 minutes of wall time and 217 minutes of CPU time
+on eight cores, and on the loaded machine at three jobs its `make lint` took
+683 s of wall time and 640 s of CPU time. The wall time of `make formal` is set
+by its longest task, `timing_bmc`.
 
 ## Measured results
 
