@@ -147,14 +147,6 @@ requirements ask.
        not yet shown. In the seed 1 run every batch is one CAS long, with
        16 CASs in the 113 cycles the failing read waits. No DDR4 speed grade
        has timings this short.
-   * - ACT after ACT at a very short tRC
-     - ``tdmc_timing_bank`` holds a bank's next ACT through tRC, and counts a
-       bank as open only from the cycle after its ACT. With tRC at 4 nCK or
-       less the converted wait is zero, so a second entry's ACT to the same
-       bank can follow in the next cycle while the row is open. With tRC at
-       2 nCK the scheduler harness simulation stopped on ``a_act_closed``
-       (seed 1), and bounded checking of the harness fails it at step 5.
-       DDR4 tRC is far above 4 nCK.
    * - Completion proof
      - Completion and per-ID order of AXI transactions with their data have
        no formal proof. They rest on the simulation tests only.

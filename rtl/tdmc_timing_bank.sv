@@ -73,8 +73,10 @@ module tdmc_timing_bank
 
   always_comb begin
     act_ok = !open && (ap_state == AP_NONE) && act_clear;
+    // An ACT now opens the row, so no second ACT follows it however short
+    // tRC is programmed
     if (act_now) begin
-      act_ok = act_ok && (w_rc == '0);
+      act_ok = 1'b0;
     end
     if (pre_now) begin
       act_ok = act_ok && (w_rp == '0);
