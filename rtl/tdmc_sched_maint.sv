@@ -39,6 +39,7 @@ module tdmc_sched_maint
   logic                              init_go;
   logic                              ref_go;
   logic                              ref_held;
+  logic                              pde_dropped;
   logic                              hold;
   logic [MAX_RANKS-1:0]              close_rank;
   logic [MAX_RANKS-1:0]              rank_open;
@@ -96,10 +97,19 @@ module tdmc_sched_maint
   assign ref_held = |(maint_init.close & maint_ref.cmd.rank_mask & RANK_MASK) &&
                     (maint_ref.cmd.op != MNT_PDX) && (maint_ref.cmd.op != MNT_SRX);
 
+  // A rank gives up its power-down entry as soon as it sees pending work,
+  // but the request stays on the interface for another cycle and the grant
+  // lags the pick by one. A PDE picked in that window would reach the DRAM
+  // after the rank has returned to idle, leaving it powered down and
+  // unblocked, so a PDE is never picked for a rank with pending work.
+  assign pde_dropped = (maint_ref.cmd.op == MNT_PDE) &&
+                       |(maint_ref.pending & maint_ref.cmd.rank_mask & RANK_MASK);
+
   assign init_go = maint_init.req && !init_granted && !hold && cmd_ok(
       maint_init.cmd.rank_mask, maint_init.cmd.op, mnt_ok
   );
-  assign ref_go = maint_ref.req && !ref_granted && !ref_held && !hold && !init_go && cmd_ok(
+  assign ref_go = maint_ref.req && !ref_granted && !ref_held && !pde_dropped && !hold && !init_go &&
+      cmd_ok(
       maint_ref.cmd.rank_mask, maint_ref.cmd.op, mnt_ok
   );
 
