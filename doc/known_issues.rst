@@ -17,35 +17,29 @@ failure and does not fail CI. The reason given is what the failing run showed.
    * - Test
      - Reason
    * - ``test_perf_stream``
-     - Utilization 68.3% at 8 Gb and 66.7% at 16 Gb against the 85% target
-       (seed 25, 64,000-cycle windows). The largest losses are row misses
-       with no other legal CAS (12.8%) and rank switches (8.0%). Rank
-       batching with a guaranteed-rate exit was built and tried twice. The
-       better attempt reached 73.5% and 71.9%, but it lowered
-       ``test_perf_random`` to 51.8% and made ``test_rc5_refresh_latency_bound``
-       fail (229 cycles against 204), so it was not kept.
-   * - ``test_dr11_partial_share``
-     - Port 1 gets 0.073 partial lines a cycle against 95% of its guaranteed
-       0.125 while port 0 floods partial row misses. Each read or write phase
-       lasts over 100 cycles, so a partial write takes longer than the
-       67-cycle round trip the share needs. The rank-batching attempt above,
-       which may end a phase for a port below its rate, gave 0.18.
-   * - ``test_perf_share``
-     - The worst of ports 1 to 3 gets 86.4% (8 Gb) and 85.8% (16 Gb) of its
-       guaranteed 0.125 lines a cycle while port 0 floods row misses into one
-       bank group, against 95% (seed 32). The guaranteed-rate batch exit is
-       not in the scheduler.
+     - Utilization 62.6% at 8 Gb and 60.5% at 16 Gb against the 85%
+       target (seed 25, 64,000-cycle windows) with rank batches, next-batch
+       preparation and the admission batch preference. The largest losses at
+       8 Gb are mode-switch waits (9.8%), other slots (7.1%) and
+       read-to-write turnarounds (4.9%). The direction-only
+       scheduler reached 68.3% and 66.7%, and two earlier rank-batching
+       attempts 65.4% and 63.7%, and 59.7% and 58.4%.
    * - ``test_zq_top_class``
-     - The worst top-class read is 136 cycles against a bound of 88 in the
-       short timing set (seed 44), worse than the 104 cycles measured before
-       ZQCS was held back by the top-class stream. Every ZQCS is now held
-       until ZQ_LIMIT and none falls inside the guard after a REF. Which
-       command sequence gives the 136-cycle read has not been traced.
-   * - ``test_perf_share_write``
-     - Ports 1 to 3 get 34.6% of their guaranteed 0.125 lines a cycle at
-       8 Gb and at 16 Gb while port 0 floods write row misses into one bank
-       group, against 95% (seed 50). Row misses with no other CAS lose
-       54.9% of the CAS slots.
+     - The worst top-class read is 201 cycles against a bound of 88 in the
+       short timing set (seed 44), against 136 cycles with the
+       direction-only scheduler. Every ZQCS is held until ZQ_LIMIT and none
+       falls inside the guard after a REF. Which command sequence gives the
+       worst read has not been traced.
+   * - ``unit_sched_prep``
+     - In the class-0 random mix 15.8% of the ACTs are closed by a PRE
+       before any CAS to their row, against a limit of 2%. A row opened for
+       the expected next batch loses its guard when that expectation
+       changes, and an urgent entry may close any row. Keeping the guard on
+       a row until its first CAS lowered the share in ``test_perf_random``
+       from 1.6% to 0.3%, but the same build raised the worst top-class
+       read after a write in ``test_perf_latency`` (16 Gb) from 250 to 338
+       cycles against 282, so it was not kept. The cause of that rise was
+       not traced.
 
 Missed targets
 ==============
@@ -60,22 +54,22 @@ measured it.
    * - Target
      - Status
    * - Streaming utilization 85%
-     - Missed after two attempts. 68.3% (8 Gb) and 66.7% (16 Gb),
-       ``test_perf_stream``. The best figure of an attempt not kept is 73.5%.
+     - Missed. 62.6% (8 Gb) and 60.5% (16 Gb), ``test_perf_stream``.
+       The best figure of an earlier attempt is 73.5%.
    * - Random utilization 55%
-     - Met: 62.2% (8 Gb) and 60.7% (16 Gb), ``test_perf_random``.
+     - Met: 59.5% (8 Gb) and 58.7% (16 Gb), ``test_perf_random``.
    * - 95% of the guaranteed share under a port-0 flood
-     - Missed: 86.4% (8 Gb) and 85.8% (16 Gb) for full lines,
-       ``test_perf_share``, 34.6% at both densities while port 0 floods
-       write row misses, ``test_perf_share_write``, and 0.073 of 0.119 lines
-       a cycle for partial writes, ``test_dr11_partial_share``.
+     - Met: 103.8% (8 Gb) and 98.7% (16 Gb) for full lines,
+       ``test_perf_share``, 109.5% and 106.6% while port 0 floods write row
+       misses, ``test_perf_share_write``, and 0.202 lines a cycle against
+       0.119 for partial writes, ``test_dr11_partial_share``.
    * - Latency-class bound
-     - Met: worst 185 cycles against 202 (8 Gb) and 254 against 282 (16 Gb)
-       under the flood, 167 and 247 for a read of a line just written on rank
+     - Met: worst 188 cycles against 202 (8 Gb) and 251 against 282 (16 Gb)
+       under the flood, 166 and 250 for a read of a line just written on rank
        0, ``test_perf_latency``. With a row conflict on the read's bank timed
-       against a forced refresh, 187 against 202 (8 Gb) and 282 against 282
-       (16 Gb), ``test_refresh_row_conflict``. ``test_zq_top_class`` misses
-       it in the short timing set, see above.
+       against a forced refresh, 201 against 202 (8 Gb) and 281 against 282
+       (16 Gb), ``test_refresh_row_conflict``.
+       ``test_zq_top_class`` misses it in the short timing set, see above.
    * - Coverage: 90% of lines and branches, every cover point
      - Lines and branches are met (``make coverage``, figures in the
        README). Seven cover point bins are reached by no passing test and
@@ -98,11 +92,17 @@ requirements ask.
    * - Item
      - Limit
    * - Rank batching
-     - The scheduler batches by direction only. Rank batches, the
-       guaranteed-rate batch exit, next-batch preparation by ACT and PRE and
-       admission's preference for the heads of the current and next batch
-       (review rows R13, R14 and R18 to R22) are not in the design, and
-       SCHED_BATCH.RANK_BATCH and GUAR_FLOOR are held with no effect.
+     - Rank batches, the guaranteed-rate batch exit, next-batch preparation
+       by ACT and PRE and admission's preference for the heads of the
+       current and next batch are built. The streaming target is still
+       missed, and rows prepared for a next batch that changes are closed
+       before use, see the failing tests above.
+   * - Self-refresh entry given up
+     - A rank gives up a requested SRE when a refresh becomes owed before
+       the grant, but an SRE that the scheduler picks in that cycle still
+       reaches the DRAM while the rank returns to idle. The same race for a
+       power-down entry is closed in the scheduler's maintenance arbiter.
+       The SRE case was found by reasoning and has not been seen in a run.
    * - Paired refresh windows
      - Refreshes of both ranks are issued in one window, but the window is
        not steered to a read/write turnaround.
