@@ -72,8 +72,9 @@ run-full: $(SCHED_BUILD)/full/sim
 # ACTs closed before any CAS in a class-0 random mix, at product size
 run-prep: $(SCHED_BUILD)/full/sim
 	@set -e; for s in $(SCHED_SEEDS); do \
+	  $(call cov_prepare,prep$$s); \
 	  $(SCHED_BUILD)/full/sim +seed=$$s +prep_waste +verilator+rand+reset+2 +verilator+seed+$$s \
-	      > $(SCHED_BUILD)/prep_$$s.log 2>&1 || true; \
+	      $(call cov_file,prep$$s) > $(SCHED_BUILD)/prep_$$s.log 2>&1 || true; \
 	  grep -E '^\[tb\] (PASS|FAIL)|ACT,|Error' $(SCHED_BUILD)/prep_$$s.log | head -5; \
 	  grep -q '^\[tb\] PASS' $(SCHED_BUILD)/prep_$$s.log; \
 	done
