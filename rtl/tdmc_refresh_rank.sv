@@ -81,7 +81,8 @@ module tdmc_refresh_rank
     ST_CLOSE,
     ST_ISSUE,
     ST_PD,
-    ST_SR
+    ST_SR,
+    ST_WITHDRAW
   } state_e;
 
   state_e                   state_q;
@@ -100,6 +101,7 @@ module tdmc_refresh_rank
   logic                     mstr_entry_q;
   logic                     mstr_entry_d;
   logic                     ref_first_q;
+  logic                     withdraw_last_q;
 
   // ==========================================================================
   // Refresh interval and owed count
@@ -342,13 +344,27 @@ module tdmc_refresh_rank
       end
       ST_ISSUE: begin
         if (give_up && !gnt) begin
-          state_d = ST_IDLE;
+          state_d = ST_WITHDRAW;
         end else if (gnt) begin
           unique case (op_q)
             MNT_PDE: state_d = ST_PD;
             MNT_SRE: state_d = ST_SR;
             default: state_d = ST_IDLE;
           endcase
+        end
+      end
+      // The arbiter may still grant a withdrawn request in the next two
+      // cycles, and that command reaches the DRAM, so it is followed here
+      // as if it had not been given up
+      ST_WITHDRAW: begin
+        if (gnt) begin
+          unique case (op_q)
+            MNT_PDE: state_d = ST_PD;
+            MNT_SRE: state_d = ST_SR;
+            default: state_d = ST_IDLE;
+          endcase
+        end else if (withdraw_last_q) begin
+          state_d = ST_IDLE;
         end
       end
       ST_PD: begin
@@ -419,17 +435,19 @@ module tdmc_refresh_rank
 
   always_ff @(posedge clk) begin
     if (!rst_n || !enable) begin
-      state_q      <= ST_IDLE;
-      op_q         <= MNT_NOP;
-      forced_q     <= 1'b0;
-      pd_stop_q    <= 1'b0;
-      mstr_entry_q <= 1'b0;
+      state_q         <= ST_IDLE;
+      withdraw_last_q <= 1'b0;
+      op_q            <= MNT_NOP;
+      forced_q        <= 1'b0;
+      pd_stop_q       <= 1'b0;
+      mstr_entry_q    <= 1'b0;
     end else begin
-      state_q      <= state_d;
-      op_q         <= op_d;
-      forced_q     <= forced_d;
-      pd_stop_q    <= pd_stop_d;
-      mstr_entry_q <= mstr_entry_d;
+      state_q         <= state_d;
+      withdraw_last_q <= (state_q == ST_WITHDRAW) && !withdraw_last_q;
+      op_q            <= op_d;
+      forced_q        <= forced_d;
+      pd_stop_q       <= pd_stop_d;
+      mstr_entry_q    <= mstr_entry_d;
     end
   end
 
@@ -438,7 +456,7 @@ module tdmc_refresh_rank
   // ==========================================================================
   logic closing;
 
-  assign closing = (state_q == ST_CLOSE) || (state_q == ST_ISSUE);
+  assign closing = (state_q == ST_CLOSE) || (state_q == ST_ISSUE) || (state_q == ST_WITHDRAW);
 
   always_comb begin : outputs
     // SRX and PDX wait until the clock has run for tCKSRX
