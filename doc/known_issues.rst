@@ -105,12 +105,12 @@ requirements ask.
        current and next batch are built. The streaming target is still
        missed, and rows prepared for a next batch that changes are closed
        before use, see the failing tests above.
-   * - Self-refresh entry given up
-     - A rank gives up a requested SRE when a refresh becomes owed before
-       the grant, but an SRE that the scheduler picks in that cycle still
-       reaches the DRAM while the rank returns to idle. The same race for a
-       power-down entry is closed in the scheduler's maintenance arbiter.
-       The SRE case was found by reasoning and has not been seen in a run.
+   * - Grant after a withdrawn request
+     - A rank that gives up a requested REF, SRE or power-down entry stays
+       blocked for two cycles and follows a grant that the refresh arbiter
+       still delivers then, so the command that reaches the DRAM is never
+       lost. The race was found by reasoning. No test delivers such a late
+       grant, so this path is not exercised.
    * - Paired refresh windows
      - Refreshes of both ranks are issued in one window, but the window is
        not steered to a read/write turnaround.
