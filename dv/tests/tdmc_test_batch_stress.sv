@@ -149,8 +149,9 @@ class tdmc_test_batch_stress extends tdmc_scenario;
     cfg.pd_en           = 1'b1;
     cfg.sr_en           = 1'b1;
     cfg.pd_idle         = 32;
-    cfg.sr_idle         = 4;
+    cfg.sr_idle         = 24;
     env.dram.random_fill = 1'b1;
+    drain_limit         = 50000;
     backpressure(90, 5);
   endfunction
 
@@ -367,31 +368,41 @@ class tdmc_test_batch_stress extends tdmc_scenario;
     fw.run_init(400000, init_ok);
     if (!init_ok) fail("initialization did not complete");
     else begin
-      env.set_watchdog(env.cycle() + 1500000);
+      // The run takes about 90,000 cycles after initialization at either
+      // density, so a hang stops it long before the runner's time-out
+      env.set_watchdog(env.cycle() + 400000);
       body();
     end
     finish_checks();
   endtask
 
   virtual task body();
+    longint pde_before[2];
     longint sre_before[2];
     $display("batch stress at %s", gb16 ? "16 Gb" : "8 Gb");
     for (int n = 0; n < SETTINGS; n++) begin
       bit self_refresh = n % 2 == 1;
       program_setting(n);
       traffic_round(n);
-      foreach (sre_before[r]) sre_before[r] = trace.sre[r];
+      foreach (sre_before[r]) begin
+        pde_before[r] = trace.pde[r];
+        sre_before[r] = trace.sre[r];
+      end
       idle_gap(self_refresh);
-      if (self_refresh)
-        for (int r = 0; r < 2; r++)
+      for (int r = 0; r < 2; r++) begin
+        if (self_refresh)
           check(trace.sre[r] > sre_before[r], $sformatf("setting %0d: rank %0d idle without self-refresh", n, r));
+        else
+          check(trace.pde[r] > pde_before[r] && trace.sre[r] == sre_before[r],
+                $sformatf("setting %0d: rank %0d did not enter power-down alone in a gap shorter than SR_IDLE", n,
+                          r));
+      end
       wake_up();
     end
     drain();
     $display("batch stress: %0d transactions, %0d top class, %0d read-after-write pairs, PDE %0d/%0d, SRE %0d/%0d",
              issued, top_class_issued, raw_pairs, trace.pde[0], trace.pde[1], trace.sre[0], trace.sre[1]);
     $display("batch stress: longest transaction %0d cycles (%s)", progress.worst, progress.worst_text);
-    for (int r = 0; r < 2; r++) check(trace.pde[r] != 0, $sformatf("rank %0d never entered power-down", r));
     foreach (progress.errors[i]) fail(progress.errors[i]);
     check(model.completed_count == issued && model.aborted == 0,
           $sformatf("%0d transactions issued, %0d completed, %0d aborted", issued, model.completed_count,
