@@ -46,6 +46,13 @@ failure and does not fail CI. The reason given is what the failing run showed.
        8 Gb and at 16 Gb while port 0 floods write row misses into one bank
        group, against 95% (seed 50). Row misses with no other CAS lose
        54.9% of the CAS slots.
+   * - ``test_batch_stress_16gb_309``
+     - Hangs (seed 309, 16 Gb). While a burst runs on rank 0, rank 1 enters
+       power-down and is never woken, although top-class requests for it keep
+       arriving. Rank 0 then idles into power-down as well, and the age-cap
+       assertion stops the run at cycle 68,522 with both ranks asleep. The same
+       fault, a rank left in power-down with requests queued for it while the
+       other rank holds the batch, hangs ``test_power`` at seeds 105 and 106.
 
 Missed targets
 ==============
