@@ -53,6 +53,7 @@ failure and does not fail CI. The reason given is what the failing run showed.
        assertion stops the run at cycle 68,522 with both ranks asleep. The same
        fault, a rank left in power-down with requests queued for it while the
        other rank holds the batch, hangs ``test_power`` at seeds 105 and 106.
+       Seeds 117 and 118 stop on the same assertion and were not traced.
 
 Missed targets
 ==============
