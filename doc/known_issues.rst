@@ -48,6 +48,14 @@ failure and does not fail CI. The reason given is what the failing run showed.
        read after a write in ``test_perf_latency`` (16 Gb) from 250 to 338
        cycles against 282, so it was not kept. The cause of that rise was
        not traced.
+   * - ``test_batch_stress_16gb_309``
+     - Hangs (seed 309, 16 Gb). While a burst runs on rank 0, rank 1 enters
+       power-down and is never woken, although top-class requests for it keep
+       arriving. Rank 0 then idles into power-down as well, and the age-cap
+       assertion stops the run at cycle 68,522 with both ranks asleep. The same
+       fault, a rank left in power-down with requests queued for it while the
+       other rank holds the batch, hangs ``test_power`` at seeds 105 and 106.
+       Seeds 117 and 118 stop on the same assertion and were not traced.
 
 Missed targets
 ==============
