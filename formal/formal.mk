@@ -56,3 +56,8 @@ $(CODING_RUNS): coding.%:
 sched-sim:
 	$(MAKE) --no-print-directory -f $(ROOT)/formal/sched/formal.mk ROOT=$(ROOT) \
 	  BUILD_DIR=$(BUILD_DIR) formal-sim
+
+# ----------------------------------------------------------------------------
+# Completion and order
+# ----------------------------------------------------------------------------
+include $(ROOT)/formal/complete/formal.mk
