@@ -2,7 +2,7 @@
 # formal.mk : completion and order proof tasks
 # ============================================================================
 COMPLETE_CI_TASKS    :=
-COMPLETE_PROVE_TASKS := complete_bmc complete_cover
+COMPLETE_PROVE_TASKS := complete_bmc complete_directed_bmc complete_cover
 
 COMPLETE_CI_RUNS    := $(addprefix complete.,$(COMPLETE_CI_TASKS))
 COMPLETE_PROVE_RUNS := $(addprefix complete.,$(COMPLETE_PROVE_TASKS))

@@ -829,8 +829,16 @@ module tdmc_complete_formal
   logic        r_sym_beat;
   logic [63:0] r_word_data;
 
+  logic [63:0] known_bits;
+
   assign r_sym_beat  = r_hit && rt_word[r_idx] && (rt_count[r_idx] == rt_word_beat[r_idx]);
   assign r_word_data = rdata[63:0];
+
+  always_comb begin
+    for (int b = 0; b < WORD_BYTES; b++) begin
+      known_bits[8*b+:8] = {8{rt_known[r_idx][b]}};
+    end
+  end
 
   always_ff @(posedge clk) begin
     logic [TRACK-1:0]               n_wvalid;
@@ -945,6 +953,14 @@ module tdmc_complete_formal
           end
         end
         n_rvalid[TRACK-1] = 1'b0;
+      end
+    end
+
+    // A write of the symbolic line accepted while a read of it is open may
+    // pass that read, so the read is no longer checked
+    if (aw_fire && aw_line) begin
+      for (int i = 0; i < TRACK; i++) begin
+        if (n_rline[i]) n_rcheck[i] = 1'b0;
       end
     end
 
@@ -1112,30 +1128,42 @@ module tdmc_complete_formal
     end
   end
 
-`ifdef COVER_DIRECTED
-  // Cover stimulus: up to two writes of the symbolic line, then one read of
-  // its first beat once the line holds written data
+`ifdef DIRECTED_STIMULUS
+  // Cover stimulus: a full write of the first beats of the symbolic line,
+  // optionally a second write of them with any strobes, and one read of the
+  // first beat once the line holds written data. Every valid is raised as
+  // early as these rules allow, so that the trace is fixed but for data,
+  // strobes of the second write and the injected errors.
   logic [1:0] aw_total;
+  logic       w_total;
   logic       ar_total;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       aw_total <= '0;
+      w_total  <= 1'b0;
       ar_total <= 1'b0;
     end else begin
       if (aw_fire) aw_total <= aw_total + 2'd1;
+      if (w_fire && wlast) w_total <= 1'b1;
       if (ar_fire) ar_total <= 1'b1;
     end
   end
 
   always_comb begin
-    assume (bready && rready);
-    if (awvalid) begin
-      assume ((aw_total < 2'd2) && (awid == '0) && (aw_first == sym_beat) && (awlen == 8'd1));
-    end
-    if (arvalid) begin
-      assume (!ar_total && (arid == '0) && (ar_first == sym_beat) && (arlen == 8'd0));
-      assume (line_good && !sym_write_open);
+    if (rst_n) begin
+      assume (bready && rready);
+      assume (policy == PAGE_OPEN);
+      assume (awvalid == ((aw_total == 2'd0) || ((aw_total == 2'd1) && awvalid)));
+      if (awvalid) begin
+        assume ((awid == '0) && (aw_first == sym_beat) && (awlen == 8'd1));
+      end
+      assume (wvalid == w_hit);
+      if (!w_total) assume (wstrb == '1);
+      assume (arvalid == (!ar_total && line_good && !sym_write_open));
+      if (arvalid) begin
+        assume ((arid == '0) && (ar_first == sym_beat) && (arlen == 8'd0));
+      end
     end
   end
 `endif
@@ -1146,20 +1174,20 @@ module tdmc_complete_formal
   always_comb begin
     if (rst_n) begin
       // A W beat belongs to an accepted burst that still expects data
-      if (w_fire) assert (w_hit);
+      if (w_fire) a_w_request : assert (w_hit);
 
       // B only for a write of that ID whose data is complete
-      if (bvalid) assert (b_hit && wt_done[b_idx]);
+      if (bvalid) a_b_request : assert (b_hit && wt_done[b_idx]);
 
       // R only for an open read of that ID, RLAST on its last beat, so the
       // reads of one ID end in the order they were accepted
-      if (rvalid) assert (r_hit);
-      if (rvalid && r_hit) assert (rlast == (rt_count[r_idx] == rt_len[r_idx]));
+      if (rvalid) a_r_request : assert (r_hit);
+      if (rvalid && r_hit) a_r_last : assert (rlast == (rt_count[r_idx] == rt_len[r_idx]));
 
       // Responses hold until their handshake
-      if (b_wait) assert (bvalid && (bid == bid_q) && (bresp == bresp_q));
+      if (b_wait) a_b_hold : assert (bvalid && (bid == bid_q) && (bresp == bresp_q));
       if (r_wait) begin
-        assert (rvalid && (rid == rid_q) && (rdata == rdata_q) && (rresp == rresp_q) &&
+        a_r_hold : assert (rvalid && (rid == rid_q) && (rdata == rdata_q) && (rresp == rresp_q) &&
                 (rlast == rlast_q));
       end
     end
@@ -1174,12 +1202,10 @@ module tdmc_complete_formal
   always_comb begin
     if (rst_n && rvalid && r_sym_beat) begin
       if (rt_inject[r_idx] == INJECT_TWO) begin
-        assert (rresp == RESP_SLVERR);
+        a_poison : assert (rresp == RESP_SLVERR);
       end else if (rt_check[r_idx] && rt_good[r_idx]) begin
-        assert (rresp == RESP_OKAY);
-        for (int b = 0; b < WORD_BYTES; b++) begin
-          if (rt_known[r_idx][b]) assert (r_word_data[8*b+:8] == sym_data[8*b+:8]);
-        end
+        a_okay : assert (rresp == RESP_OKAY);
+        a_data : assert (((r_word_data ^ sym_data) & known_bits) == '0);
       end
     end
   end
@@ -1191,9 +1217,9 @@ module tdmc_complete_formal
   // symbolic line sees exactly the writes whose CAS came before its own.
   always_comb begin
     if (rst_n) begin
-      assert (!w_underflow && !r_underflow);
-      assert (!w_overflow && !r_overflow);
-      assert (!stale_read);
+      a_model_cas : assert (!w_underflow && !r_underflow);
+      a_model_room : assert (!w_overflow && !r_overflow);
+      a_model_order : assert (!stale_read);
     end
   end
 
@@ -1203,15 +1229,15 @@ module tdmc_complete_formal
   always_comb begin
     if (rst_n) begin
       // Write then read of the symbolic word with every byte checked
-      cover (r_fire && r_sym_beat && rt_check[r_idx] && rt_good[r_idx] &&
-             (rt_known[r_idx] == '1) && (rt_inject[r_idx] == INJECT_NONE));
+      c_round_trip : cover (r_fire && r_sym_beat && rt_check[r_idx] && rt_good[r_idx] &&
+                            (rt_known[r_idx] == '1) && (rt_inject[r_idx] == INJECT_NONE));
       // The same with a corrected single-bit error
-      cover (r_fire && r_sym_beat && rt_check[r_idx] && rt_good[r_idx] &&
-             (rt_known[r_idx] != '0) && (rt_inject[r_idx] == INJECT_ONE));
+      c_corrected : cover (r_fire && r_sym_beat && rt_check[r_idx] && rt_good[r_idx] &&
+                           (rt_known[r_idx] != '0) && (rt_inject[r_idx] == INJECT_ONE));
       // A poisoned read of the symbolic word
-      cover (r_fire && r_sym_beat && (rt_inject[r_idx] == INJECT_TWO));
+      c_poisoned : cover (r_fire && r_sym_beat && (rt_inject[r_idx] == INJECT_TWO));
       // A partial write of the symbolic line merged with its old data
-      cover (rd_result.valid && (rd_result.info.tag.op == OP_PWRITE) &&
+      c_merge : cover (rd_result.valid && (rd_result.info.tag.op == OP_PWRITE) &&
              (rd_result.info.tag.line_addr == LINE_ADDR_W'(sym_line)) &&
              (rd_result.info.status == RD_OK) && line_good);
     end
