@@ -15,24 +15,24 @@ module tdmc_complete_formal
     input logic clk,
 
     // AXI master
-    input  logic [  AXI_ID_W-1:0] awid,
-    input  logic [AXI_ADDR_W-1:0] awaddr,
-    input  logic [ AXI_LEN_W-1:0] awlen,
-    input  logic                  awvalid,
-    input  logic [          63:0] wword,
-    input  logic [AXI_STRB_W-1:0] wstrb,
-    input  logic                  wlast,
-    input  logic                  wvalid,
-    input  logic                  bready,
-    input  logic [  AXI_ID_W-1:0] arid,
-    input  logic [AXI_ADDR_W-1:0] araddr,
-    input  logic [ AXI_LEN_W-1:0] arlen,
-    input  logic                  arvalid,
-    input  logic                  rready,
+    input logic [  AXI_ID_W-1:0] awid,
+    input logic [AXI_ADDR_W-1:0] awaddr,
+    input logic [ AXI_LEN_W-1:0] awlen,
+    input logic                  awvalid,
+    input logic [          63:0] wword,
+    input logic [AXI_STRB_W-1:0] wstrb,
+    input logic                  wlast,
+    input logic                  wvalid,
+    input logic                  bready,
+    input logic [  AXI_ID_W-1:0] arid,
+    input logic [AXI_ADDR_W-1:0] araddr,
+    input logic [ AXI_LEN_W-1:0] arlen,
+    input logic                  arvalid,
+    input logic                  rready,
 
     // Symbolic line (address bits 8 to 6) and data of its first word, fixed
     // after reset
-    input logic [2:0] sym_line_in,
+    input logic [ 2:0] sym_line_in,
     input logic [63:0] sym_data_in,
 
     // Configuration choices, fixed after reset
@@ -42,10 +42,10 @@ module tdmc_complete_formal
     input page_policy_e policy_in,
 
     // DRAM model error injection
-    input logic [                      1:0] inject_kind,
-    input logic [                      2:0] inject_beat,
-    input logic [                      6:0] inject_bit_a,
-    input logic [                      6:0] inject_bit_b
+    input logic [1:0] inject_kind,
+    input logic [2:0] inject_beat,
+    input logic [6:0] inject_bit_a,
+    input logic [6:0] inject_bit_b
 );
 
   localparam int unsigned TRACK_W = $clog2(TRACK + 1);
@@ -136,55 +136,55 @@ module tdmc_complete_formal
   cfg_t cfg;
 
   always_comb begin
-    cfg                   = '0;
-    cfg.timing.cl         = 6'(T_CL);
-    cfg.timing.cwl        = 6'(T_CWL);
-    cfg.timing.t_rcd      = 8'(T_RCD);
-    cfg.timing.t_rp       = 8'(T_RP);
-    cfg.timing.t_ras      = 8'(T_RAS);
-    cfg.timing.t_rc       = 8'(T_RC);
-    cfg.timing.t_rtp      = 8'(T_RTP);
-    cfg.timing.t_wr       = 8'(T_WR);
-    cfg.timing.t_ccd_s    = 8'(T_CCD_S);
-    cfg.timing.t_ccd_l    = 8'(T_CCD_L);
-    cfg.timing.t_rrd_s    = 8'(T_RRD_S);
-    cfg.timing.t_rrd_l    = 8'(T_RRD_L);
-    cfg.timing.t_faw      = 8'(T_FAW);
-    cfg.timing.t_wtr_s    = 8'(T_WTR_S);
-    cfg.timing.t_wtr_l    = 8'(T_WTR_L);
-    cfg.timing.t_rtw      = 8'(T_RTW);
-    cfg.timing.t_rtrs     = 8'(T_RTRS);
-    cfg.timing.t_cke      = 8'd4;
-    cfg.timing.t_ckesr    = 8'd5;
-    cfg.timing.t_xp       = 8'd6;
-    cfg.timing.t_mod      = 8'd8;
-    cfg.timing.t_mrd      = 8'd8;
-    cfg.timing.t_rfc      = 11'(T_RFC);
-    cfg.timing.t_xs       = 11'(T_XS);
-    cfg.timing.t_xsdll    = 11'(T_XS);
-    cfg.timing.t_xpr      = 11'(T_XPR);
-    cfg.timing.t_zqcs     = 10'd16;
-    cfg.timing.t_zqoper   = 10'd32;
-    cfg.timing.t_zqinit   = 11'd32;
-    cfg.timing.t_refi     = 16'd1560;
-    cfg.timing.t_cksre    = 8'd8;
-    cfg.timing.t_cksrx    = 8'd8;
+    cfg                 = '0;
+    cfg.timing.cl       = 6'(T_CL);
+    cfg.timing.cwl      = 6'(T_CWL);
+    cfg.timing.t_rcd    = 8'(T_RCD);
+    cfg.timing.t_rp     = 8'(T_RP);
+    cfg.timing.t_ras    = 8'(T_RAS);
+    cfg.timing.t_rc     = 8'(T_RC);
+    cfg.timing.t_rtp    = 8'(T_RTP);
+    cfg.timing.t_wr     = 8'(T_WR);
+    cfg.timing.t_ccd_s  = 8'(T_CCD_S);
+    cfg.timing.t_ccd_l  = 8'(T_CCD_L);
+    cfg.timing.t_rrd_s  = 8'(T_RRD_S);
+    cfg.timing.t_rrd_l  = 8'(T_RRD_L);
+    cfg.timing.t_faw    = 8'(T_FAW);
+    cfg.timing.t_wtr_s  = 8'(T_WTR_S);
+    cfg.timing.t_wtr_l  = 8'(T_WTR_L);
+    cfg.timing.t_rtw    = 8'(T_RTW);
+    cfg.timing.t_rtrs   = 8'(T_RTRS);
+    cfg.timing.t_cke    = 8'd4;
+    cfg.timing.t_ckesr  = 8'd5;
+    cfg.timing.t_xp     = 8'd6;
+    cfg.timing.t_mod    = 8'd8;
+    cfg.timing.t_mrd    = 8'd8;
+    cfg.timing.t_rfc    = 11'(T_RFC);
+    cfg.timing.t_xs     = 11'(T_XS);
+    cfg.timing.t_xsdll  = 11'(T_XS);
+    cfg.timing.t_xpr    = 11'(T_XPR);
+    cfg.timing.t_zqcs   = 10'd16;
+    cfg.timing.t_zqoper = 10'd32;
+    cfg.timing.t_zqinit = 11'd32;
+    cfg.timing.t_refi   = 16'd1560;
+    cfg.timing.t_cksre  = 8'd8;
+    cfg.timing.t_cksrx  = 8'd8;
 
-    cfg.geom.two_ranks    = 1'b0;
-    cfg.geom.row_w        = 5'd17;
-    cfg.geom.col_w        = 4'd10;
-    cfg.geom.bank_hash    = 1'b0;
-    cfg.geom.map_rank     = SEL_NONE;
-    cfg.geom.map_bg       = {BG_W{SEL_NONE}};
-    cfg.geom.map_ba       = {BA_W{SEL_NONE}};
-    cfg.geom.map_row      = {ROW_W{SEL_NONE}};
-    cfg.geom.map_col      = {LCOL_W{SEL_NONE}};
-    cfg.geom.map_ba[0]    = 5'd0;
-    cfg.geom.map_col[0]   = 5'd1;
-    cfg.geom.map_row[0]   = 5'd2;
+    cfg.geom.two_ranks  = 1'b0;
+    cfg.geom.row_w      = 5'd17;
+    cfg.geom.col_w      = 4'd10;
+    cfg.geom.bank_hash  = 1'b0;
+    cfg.geom.map_rank   = SEL_NONE;
+    cfg.geom.map_bg     = {BG_W{SEL_NONE}};
+    cfg.geom.map_ba     = {BA_W{SEL_NONE}};
+    cfg.geom.map_row    = {ROW_W{SEL_NONE}};
+    cfg.geom.map_col    = {LCOL_W{SEL_NONE}};
+    cfg.geom.map_ba[0]  = 5'd0;
+    cfg.geom.map_col[0] = 5'd1;
+    cfg.geom.map_row[0] = 5'd2;
 
-    cfg.def_pol           = pol;
-    cfg.def_mode          = CODE_SECDED;
+    cfg.def_pol         = pol;
+    cfg.def_mode        = CODE_SECDED;
 
     for (int p = 0; p < NUM_PORTS; p++) begin
       cfg.port_qos[p].rate_guar = 9'd256;
@@ -478,50 +478,50 @@ module tdmc_complete_formal
     logic [VER_W-1:0] version;
   } rd_burst_t;
 
-  logic      [ WQ_DEPTH-1:0]             wq;
-  logic      [          2:0]             wq_count;
-  logic      [          1:0]             wq_pos;
-  logic                                  w_cur;
-  rd_burst_t [ RQ_DEPTH-1:0]             rq;
-  logic      [          2:0]             rq_count;
-  logic      [          1:0]             rq_pos;
-  rd_burst_t                             r_cur;
-  logic      [          1:0]             r_kind;
-  logic      [          2:0]             r_beat;
-  logic      [          6:0]             r_bit_a;
-  logic      [          6:0]             r_bit_b;
-  logic      [    VER_W-1:0]             cas_count;
-  logic      [    VER_W-1:0]             land_count;
-  logic      [    BEATS-1:0][BEAT_W-1:0] cells;
-  logic      [DFI_PHASES-1:0]            ret_valid;
+  logic      [  WQ_DEPTH-1:0]                 wq;
+  logic      [           2:0]                 wq_count;
+  logic      [           1:0]                 wq_pos;
+  logic                                       w_cur;
+  rd_burst_t [  RQ_DEPTH-1:0]                 rq;
+  logic      [           2:0]                 rq_count;
+  logic      [           1:0]                 rq_pos;
+  rd_burst_t                                  r_cur;
+  logic      [           1:0]                 r_kind;
+  logic      [           2:0]                 r_beat;
+  logic      [           6:0]                 r_bit_a;
+  logic      [           6:0]                 r_bit_b;
+  logic      [     VER_W-1:0]                 cas_count;
+  logic      [     VER_W-1:0]                 land_count;
+  logic      [     BEATS-1:0][    BEAT_W-1:0] cells;
+  logic      [DFI_PHASES-1:0]                 ret_valid;
 
   // Next state of the model
-  logic      [ WQ_DEPTH-1:0]             wq_d;
-  logic      [          2:0]             wq_count_d;
-  logic      [          1:0]             wq_pos_d;
-  logic                                  w_cur_d;
-  rd_burst_t [ RQ_DEPTH-1:0]             rq_d;
-  logic      [          2:0]             rq_count_d;
-  logic      [          1:0]             rq_pos_d;
-  rd_burst_t                             r_cur_d;
-  logic      [          1:0]             r_kind_d;
-  logic      [          2:0]             r_beat_d;
-  logic      [          6:0]             r_bit_a_d;
-  logic      [          6:0]             r_bit_b_d;
-  logic      [    VER_W-1:0]             cas_count_d;
-  logic      [    VER_W-1:0]             land_count_d;
-  logic      [    BEATS-1:0][BEAT_W-1:0] cells_d;
+  logic      [  WQ_DEPTH-1:0]                 wq_d;
+  logic      [           2:0]                 wq_count_d;
+  logic      [           1:0]                 wq_pos_d;
+  logic                                       w_cur_d;
+  rd_burst_t [  RQ_DEPTH-1:0]                 rq_d;
+  logic      [           2:0]                 rq_count_d;
+  logic      [           1:0]                 rq_pos_d;
+  rd_burst_t                                  r_cur_d;
+  logic      [           1:0]                 r_kind_d;
+  logic      [           2:0]                 r_beat_d;
+  logic      [           6:0]                 r_bit_a_d;
+  logic      [           6:0]                 r_bit_b_d;
+  logic      [     VER_W-1:0]                 cas_count_d;
+  logic      [     VER_W-1:0]                 land_count_d;
+  logic      [     BEATS-1:0][    BEAT_W-1:0] cells_d;
   logic      [DFI_PHASES-1:0][DFI_DATA_W-1:0] ret_data_d;
   logic      [DFI_PHASES-1:0][DFI_MASK_W-1:0] ret_dbi_d;
 
   // Model events for the checks
-  logic                                  w_underflow;
-  logic                                  r_underflow;
-  logic                                  w_overflow;
-  logic                                  r_overflow;
-  logic                                  stale_read;
-  logic                                  inject_event;
-  logic      [          1:0]             inject_event_kind;
+  logic                                       w_underflow;
+  logic                                       r_underflow;
+  logic                                       w_overflow;
+  logic                                       r_overflow;
+  logic                                       stale_read;
+  logic                                       inject_event;
+  logic      [           1:0]                 inject_event_kind;
 
   function automatic logic [BEAT_W-1:0] undo_write_dbi(logic [BEAT_W-1:0] bus,
                                                        logic [LANES-1:0] dbi_n, logic enable);
@@ -570,9 +570,9 @@ module tdmc_complete_formal
         if (w_cur_d) begin
           for (int half = 0; half < 2; half++) begin
             cells_d[2*wq_pos_d+half] = undo_write_dbi(
-                wr_data[DFI_DATA_W*phase+BEAT_W*half+:BEAT_W],
-                wr_mask[DFI_MASK_W*phase+LANES*half+:LANES],
-                wr_dbi_en
+              wr_data[DFI_DATA_W*phase+BEAT_W*half+:BEAT_W],
+              wr_mask[DFI_MASK_W*phase+LANES*half+:LANES],
+              wr_dbi_en
             );
           end
           if (wq_pos_d == 2'd3) begin
@@ -677,12 +677,12 @@ module tdmc_complete_formal
   end
 
   always_ff @(posedge clk) begin
-    r_beat           <= r_beat_d;
-    r_bit_a          <= r_bit_a_d;
-    r_bit_b          <= r_bit_b_d;
-    cells            <= cells_d;
-    dfi_rddata       <= ret_data_d;
-    dfi_rddata_dbi   <= ret_dbi_d;
+    r_beat         <= r_beat_d;
+    r_bit_a        <= r_bit_a_d;
+    r_bit_b        <= r_bit_b_d;
+    cells          <= cells_d;
+    dfi_rddata     <= ret_data_d;
+    dfi_rddata_dbi <= ret_dbi_d;
   end
 
   // The returned phases follow the read data enable by two cycles: one in
@@ -705,11 +705,11 @@ module tdmc_complete_formal
   // ==========================================================================
   // Both tables hold the open transactions in the order of acceptance. A
   // response of one ID belongs to the oldest open entry of that ID.
-  logic                   aw_fire;
-  logic                   w_fire;
-  logic                   b_fire;
-  logic                   ar_fire;
-  logic                   r_fire;
+  logic aw_fire;
+  logic w_fire;
+  logic b_fire;
+  logic ar_fire;
+  logic r_fire;
 
   assign aw_fire = awvalid && awready;
   assign w_fire  = wvalid && wready;
@@ -718,46 +718,46 @@ module tdmc_complete_formal
   assign r_fire  = rvalid && rready;
 
   // Writes
-  logic [TRACK-1:0]               wt_valid;
-  logic [TRACK-1:0][AXI_ID_W-1:0] wt_id;
-  logic [TRACK-1:0][         3:0] wt_beat;
-  logic [TRACK-1:0]               wt_len;
-  logic [TRACK-1:0]               wt_count;
-  logic [TRACK-1:0]               wt_done;
-  logic [TRACK-1:0]               wt_line;
-  logic [TRACK-1:0]               wt_wrote;
-  logic [TRACK-1:0]               wt_word;
+  logic [     TRACK-1:0]                 wt_valid;
+  logic [     TRACK-1:0][  AXI_ID_W-1:0] wt_id;
+  logic [     TRACK-1:0][           3:0] wt_beat;
+  logic [     TRACK-1:0]                 wt_len;
+  logic [     TRACK-1:0]                 wt_count;
+  logic [     TRACK-1:0]                 wt_done;
+  logic [     TRACK-1:0]                 wt_line;
+  logic [     TRACK-1:0]                 wt_wrote;
+  logic [     TRACK-1:0]                 wt_word;
 
   // Reads
-  logic [TRACK-1:0]               rt_valid;
-  logic [TRACK-1:0][AXI_ID_W-1:0] rt_id;
-  logic [TRACK-1:0]               rt_len;
-  logic [TRACK-1:0]               rt_count;
-  logic [TRACK-1:0]               rt_line;
-  logic [TRACK-1:0]               rt_word;
-  logic [TRACK-1:0]               rt_word_beat;
-  logic [TRACK-1:0]               rt_check;
-  logic [TRACK-1:0]               rt_good;
-  logic [TRACK-1:0][WORD_BYTES-1:0] rt_known;
-  logic [TRACK-1:0][         1:0] rt_inject;
+  logic [     TRACK-1:0]                 rt_valid;
+  logic [     TRACK-1:0][  AXI_ID_W-1:0] rt_id;
+  logic [     TRACK-1:0]                 rt_len;
+  logic [     TRACK-1:0]                 rt_count;
+  logic [     TRACK-1:0]                 rt_line;
+  logic [     TRACK-1:0]                 rt_word;
+  logic [     TRACK-1:0]                 rt_word_beat;
+  logic [     TRACK-1:0]                 rt_check;
+  logic [     TRACK-1:0]                 rt_good;
+  logic [     TRACK-1:0][WORD_BYTES-1:0] rt_known;
+  logic [     TRACK-1:0][           1:0] rt_inject;
 
   // Symbolic word state: bytes whose last write carried the symbolic data,
   // and a line that holds a complete code word
-  logic [WORD_BYTES-1:0]          known;
-  logic                           line_good;
+  logic [WORD_BYTES-1:0]                 known;
+  logic                                  line_good;
 
   // Lookups
-  logic                           w_hit;
-  logic [TRACK_W-1:0]             w_idx;
-  logic                           b_hit;
-  logic [TRACK_W-1:0]             b_idx;
-  logic                           r_hit;
-  logic [TRACK_W-1:0]             r_idx;
-  logic                           sym_read_open;
-  logic [TRACK_W-1:0]             sym_read_idx;
-  logic [TRACK_W-1:0]             wt_used;
-  logic [TRACK_W-1:0]             rt_used;
-  logic                           sym_write_open;
+  logic                                  w_hit;
+  logic [   TRACK_W-1:0]                 w_idx;
+  logic                                  b_hit;
+  logic [   TRACK_W-1:0]                 b_idx;
+  logic                                  r_hit;
+  logic [   TRACK_W-1:0]                 r_idx;
+  logic                                  sym_read_open;
+  logic [   TRACK_W-1:0]                 sym_read_idx;
+  logic [   TRACK_W-1:0]                 wt_used;
+  logic [   TRACK_W-1:0]                 rt_used;
+  logic                                  sym_write_open;
 
   always_comb begin
     w_hit         = 1'b0;
@@ -800,17 +800,17 @@ module tdmc_complete_formal
     return (first[3:1] == line) || (len && ((first + 4'd1) >> 1) == 4'(line));
   endfunction
 
-  logic [3:0] aw_first;
-  logic [3:0] ar_first;
-  logic       aw_line;
-  logic       ar_line;
-  logic       ar_word;
-  logic       ar_word_beat;
-  logic [3:0] w_beat;
-  logic       w_in_line;
-  logic       w_in_word;
+  logic [           3:0] aw_first;
+  logic [           3:0] ar_first;
+  logic                  aw_line;
+  logic                  ar_line;
+  logic                  ar_word;
+  logic                  ar_word_beat;
+  logic [           3:0] w_beat;
+  logic                  w_in_line;
+  logic                  w_in_word;
   logic [WORD_BYTES-1:0] w_word_strb;
-  logic [63:0] w_word_data;
+  logic [          63:0] w_word_data;
 
   assign aw_first     = awaddr[8:5];
   assign ar_first     = araddr[8:5];
@@ -841,29 +841,29 @@ module tdmc_complete_formal
   end
 
   always_ff @(posedge clk) begin
-    logic [TRACK-1:0]               n_wvalid;
-    logic [TRACK-1:0][AXI_ID_W-1:0] n_wid;
-    logic [TRACK-1:0][         3:0] n_wbeat;
-    logic [TRACK-1:0]               n_wlen;
-    logic [TRACK-1:0]               n_wcount;
-    logic [TRACK-1:0]               n_wdone;
-    logic [TRACK-1:0]               n_wline;
-    logic [TRACK-1:0]               n_wwrote;
-    logic [TRACK-1:0]               n_wword;
-    logic [TRACK-1:0]               n_rvalid;
-    logic [TRACK-1:0][AXI_ID_W-1:0] n_rid;
-    logic [TRACK-1:0]               n_rlen;
-    logic [TRACK-1:0]               n_rcount;
-    logic [TRACK-1:0]               n_rline;
-    logic [TRACK-1:0]               n_rword;
-    logic [TRACK-1:0]               n_rword_beat;
-    logic [TRACK-1:0]               n_rcheck;
-    logic [TRACK-1:0]               n_rgood;
-    logic [TRACK-1:0][WORD_BYTES-1:0] n_rknown;
-    logic [TRACK-1:0][         1:0] n_rinject;
-    logic [WORD_BYTES-1:0]          n_known;
-    logic                           n_good;
-    logic [TRACK_W-1:0]             slot;
+    logic [     TRACK-1:0]                 n_wvalid;
+    logic [     TRACK-1:0][  AXI_ID_W-1:0] n_wid;
+    logic [     TRACK-1:0][           3:0] n_wbeat;
+    logic [     TRACK-1:0]                 n_wlen;
+    logic [     TRACK-1:0]                 n_wcount;
+    logic [     TRACK-1:0]                 n_wdone;
+    logic [     TRACK-1:0]                 n_wline;
+    logic [     TRACK-1:0]                 n_wwrote;
+    logic [     TRACK-1:0]                 n_wword;
+    logic [     TRACK-1:0]                 n_rvalid;
+    logic [     TRACK-1:0][  AXI_ID_W-1:0] n_rid;
+    logic [     TRACK-1:0]                 n_rlen;
+    logic [     TRACK-1:0]                 n_rcount;
+    logic [     TRACK-1:0]                 n_rline;
+    logic [     TRACK-1:0]                 n_rword;
+    logic [     TRACK-1:0]                 n_rword_beat;
+    logic [     TRACK-1:0]                 n_rcheck;
+    logic [     TRACK-1:0]                 n_rgood;
+    logic [     TRACK-1:0][WORD_BYTES-1:0] n_rknown;
+    logic [     TRACK-1:0][           1:0] n_rinject;
+    logic [WORD_BYTES-1:0]                 n_known;
+    logic                                  n_good;
+    logic [   TRACK_W-1:0]                 slot;
 
     n_wvalid     = wt_valid;
     n_wid        = wt_id;
@@ -966,7 +966,7 @@ module tdmc_complete_formal
 
     // New transactions
     if (aw_fire) begin
-      slot           = '0;
+      slot = '0;
       for (int i = 0; i < TRACK; i++) slot = slot + TRACK_W'(n_wvalid[i]);
       n_wvalid[slot] = 1'b1;
       n_wid[slot]    = awid;
@@ -979,7 +979,7 @@ module tdmc_complete_formal
       n_wword[slot]  = 1'b0;
     end
     if (ar_fire) begin
-      slot               = '0;
+      slot = '0;
       for (int i = 0; i < TRACK; i++) slot = slot + TRACK_W'(n_rvalid[i]);
       n_rvalid[slot]     = 1'b1;
       n_rid[slot]        = arid;
@@ -1187,7 +1187,8 @@ module tdmc_complete_formal
       // Responses hold until their handshake
       if (b_wait) a_b_hold : assert (bvalid && (bid == bid_q) && (bresp == bresp_q));
       if (r_wait) begin
-        a_r_hold : assert (rvalid && (rid == rid_q) && (rdata == rdata_q) && (rresp == rresp_q) &&
+        a_r_hold :
+        assert (rvalid && (rid == rid_q) && (rdata == rdata_q) && (rresp == rresp_q) &&
                 (rlast == rlast_q));
       end
     end
@@ -1223,21 +1224,36 @@ module tdmc_complete_formal
     end
   end
 
+`ifdef WITNESS
+  // The round-trip cover as a failing assertion, for engines without cover
+  // mode. A counterexample is the witness.
+  always_comb begin
+    if (rst_n) begin
+      w_round_trip :
+      assert (!(r_fire && r_sym_beat && rt_check[r_idx] && rt_good[r_idx] &&
+                (rt_known[r_idx] == '1) && (rt_inject[r_idx] == INJECT_NONE)));
+    end
+  end
+`endif
+
   // ==========================================================================
   // Covers
   // ==========================================================================
   always_comb begin
     if (rst_n) begin
       // Write then read of the symbolic word with every byte checked
-      c_round_trip : cover (r_fire && r_sym_beat && rt_check[r_idx] && rt_good[r_idx] &&
+      c_round_trip :
+      cover (r_fire && r_sym_beat && rt_check[r_idx] && rt_good[r_idx] &&
                             (rt_known[r_idx] == '1) && (rt_inject[r_idx] == INJECT_NONE));
       // The same with a corrected single-bit error
-      c_corrected : cover (r_fire && r_sym_beat && rt_check[r_idx] && rt_good[r_idx] &&
+      c_corrected :
+      cover (r_fire && r_sym_beat && rt_check[r_idx] && rt_good[r_idx] &&
                            (rt_known[r_idx] != '0) && (rt_inject[r_idx] == INJECT_ONE));
       // A poisoned read of the symbolic word
       c_poisoned : cover (r_fire && r_sym_beat && (rt_inject[r_idx] == INJECT_TWO));
       // A partial write of the symbolic line merged with its old data
-      c_merge : cover (rd_result.valid && (rd_result.info.tag.op == OP_PWRITE) &&
+      c_merge :
+      cover (rd_result.valid && (rd_result.info.tag.op == OP_PWRITE) &&
              (rd_result.info.tag.line_addr == LINE_ADDR_W'(sym_line)) &&
              (rd_result.info.status == RD_OK) && line_good);
     end
