@@ -10,17 +10,17 @@ complete_witness       bmc witness
 [options]
 bmc: mode bmc
 complete_bmc: depth 12
-complete_directed_bmc: skip 34
-complete_directed_bmc: depth 35
+complete_directed_bmc: depth 36
 complete_witness: depth 36
 cover: mode cover
 cover: skip 34
 cover: depth 42
+cover: timeout 1800
 
 [engines]
 free: abc bmc3
 witness: abc bmc3
-complete_directed_bmc: smtbmc --nopresat yices
+complete_directed_bmc: abc bmc3
 complete_cover: smtbmc yices
 
 [script]

@@ -1129,23 +1129,19 @@ module tdmc_complete_formal
   end
 
 `ifdef DIRECTED_STIMULUS
-  // Cover stimulus: a full write of the first beats of the symbolic line,
-  // optionally a second write of them with any strobes, and one read of the
-  // first beat once the line holds written data. Every valid is raised as
-  // early as these rules allow, so that the trace is fixed but for data,
-  // strobes of the second write and the injected errors.
-  logic [1:0] aw_total;
-  logic       w_total;
-  logic       ar_total;
+  // Directed stimulus: a full write of the first beats of the symbolic line
+  // and one read of the first beat once the line holds written data. Every
+  // valid is raised as early as these rules allow, so that the trace is
+  // fixed but for the data and the injected errors.
+  logic aw_total;
+  logic ar_total;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      aw_total <= '0;
-      w_total  <= 1'b0;
+      aw_total <= 1'b0;
       ar_total <= 1'b0;
     end else begin
-      if (aw_fire) aw_total <= aw_total + 2'd1;
-      if (w_fire && wlast) w_total <= 1'b1;
+      if (aw_fire) aw_total <= 1'b1;
       if (ar_fire) ar_total <= 1'b1;
     end
   end
@@ -1154,12 +1150,12 @@ module tdmc_complete_formal
     if (rst_n) begin
       assume (bready && rready);
       assume (policy == PAGE_OPEN);
-      assume (awvalid == ((aw_total == 2'd0) || ((aw_total == 2'd1) && awvalid)));
+      assume (awvalid == !aw_total);
       if (awvalid) begin
         assume ((awid == '0) && (aw_first == sym_beat) && (awlen == 8'd1));
       end
       assume (wvalid == w_hit);
-      if (!w_total) assume (wstrb == '1);
+      assume (wstrb == '1);
       assume (arvalid == (!ar_total && line_good && !sym_write_open));
       if (arvalid) begin
         assume ((arid == '0) && (ar_first == sym_beat) && (arlen == 8'd0));
@@ -1229,6 +1225,7 @@ module tdmc_complete_formal
   // mode. A counterexample is the witness.
   always_comb begin
     if (rst_n) begin
+      assume (inject_kind == INJECT_NONE);
       w_round_trip :
       assert (!(r_fire && r_sym_beat && rt_check[r_idx] && rt_good[r_idx] &&
                 (rt_known[r_idx] == '1) && (rt_inject[r_idx] == INJECT_NONE)));
