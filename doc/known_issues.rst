@@ -129,8 +129,13 @@ requirements ask.
        the cap at the proof size (at least 112 cycles) lies beyond any depth
        that bounded checking of the scheduler reaches in minutes.
    * - Completion proof
-     - Completion and per-ID order of AXI transactions with their data have
-       no formal proof. They rest on the simulation tests only.
+     - Completion, per-ID order and data of AXI transactions are proved
+       through one port only in part (``make formal-prove``). With a free
+       AXI master the bound is 12 cycles, shorter than the first response
+       (cycle 15). The data of a read after a write is checked only for one
+       directed write and read, the smtbmc cover task has not been run to
+       the end, and that every transaction gets its response is not
+       asserted. The rest relies on the simulation tests.
    * - Timing proof
      - ``make formal`` proves every scheduler timing rule to depth 32 with
        two banks of one bank group, and to depth 20 with one bank in each of

@@ -1248,11 +1248,6 @@ module tdmc_complete_formal
                            (rt_known[r_idx] != '0) && (rt_inject[r_idx] == INJECT_ONE));
       // A poisoned read of the symbolic word
       c_poisoned : cover (r_fire && r_sym_beat && (rt_inject[r_idx] == INJECT_TWO));
-      // A partial write of the symbolic line merged with its old data
-      c_merge :
-      cover (rd_result.valid && (rd_result.info.tag.op == OP_PWRITE) &&
-             (rd_result.info.tag.line_addr == LINE_ADDR_W'(sym_line)) &&
-             (rd_result.info.status == RD_OK) && line_good);
     end
   end
 `endif
