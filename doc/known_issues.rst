@@ -156,8 +156,13 @@ requirements ask.
        16 CASs in the 113 cycles the failing read waits. No DDR4 speed grade
        has timings this short.
    * - Completion proof
-     - Completion and per-ID order of AXI transactions with their data have
-       no formal proof. They rest on the simulation tests only.
+     - Completion, per-ID order and data of AXI transactions are proved
+       through one port only in part (``make formal-prove``). With a free
+       AXI master the bound is 12 cycles, shorter than the first response
+       (cycle 15). The data of a read after a write is checked only for one
+       directed write and read, the smtbmc cover task has not been run to
+       the end, and that every transaction gets its response is not
+       asserted. The rest relies on the simulation tests.
    * - Timing proof
      - ``make formal`` proves every scheduler timing rule unbounded by
        k-induction in all three two-bank layouts of the proof harness, each
