@@ -135,6 +135,13 @@ module tdmc_apb_slave
         end
         default: state_q <= ST_IDLE;
       endcase
+
+      // The request is dropped whenever PSEL is low. An APB side that has not
+      // been reset yet holds arbitrary state, and on an idle bus it then shows
+      // the core no request to act on.
+      if (!psel) begin
+        req <= 1'b0;
+      end
     end
   end
 

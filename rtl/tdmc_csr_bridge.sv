@@ -107,14 +107,16 @@ module tdmc_csr_bridge
   // ==========================================================================
   // Core reset status: held after rst_n rises until the APB side has dropped
   // its request and acknowledged, so that even a reset shorter than a pclk
-  // period ends the access in flight.
+  // period ends the access in flight. An APB side in its own reset handshake
+  // has no access in flight and takes the place of the acknowledge. That
+  // also clears a status decided from an APB side that was never reset.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       core_rst      <= 1'b1;
       core_in_reset <= 1'b1;
     end else begin
       core_in_reset <= 1'b0;
-      if (core_rst_seen_sync && !req_sync) begin
+      if ((core_rst_seen_sync || apb_rst_sync) && !req_sync) begin
         core_rst <= 1'b0;
       end
     end

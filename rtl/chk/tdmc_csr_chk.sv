@@ -134,7 +134,7 @@ module tdmc_csr_chk
     @(posedge pclk) disable iff (!presetn) $fell(
         req
     ) |-> $past(
-        ack_sync || core_rst_sync || !presetn
+        ack_sync || core_rst_sync || !presetn || !psel
     );
   endproperty
   a_req_fall :
@@ -235,12 +235,13 @@ module tdmc_csr_chk
   a_ack_payload_stable :
   assert property (p_ack_payload_stable);
 
-  // The core reset status stays up until the APB side has answered it
+  // The core reset status stays up until the APB side has answered it or is
+  // in its own reset handshake
   property p_core_rst_held;
     @(posedge clk) disable iff (!rst_n) $fell(
         core_rst
     ) |-> $past(
-        core_rst_seen_sync && !req_sync
+        (core_rst_seen_sync || apb_rst_sync) && !req_sync
     );
   endproperty
   a_core_rst_held :
