@@ -258,6 +258,7 @@ gate: gate-synth
 	@mkdir -p $(BUILD)/gate
 	@echo "gate: netlist $(GATE_NETLIST) at $(GATE_SIZE)"
 	@failed=0; \
+	 $(GATE_XCHECK) cells-check || failed=1; \
 	 if timeout $(GATE_BUILD_TIMEOUT) $(GATE_TB) tb > $(BUILD)/gate/tb_build.log 2>&1; then \
 	   timeout $(GATE_SIM_TIMEOUT) $(GATE_TB) sim TEST=$(GATE_TEST) SEED=$(GATE_SEED) || failed=1; \
 	 else \
@@ -266,7 +267,7 @@ gate: gate-synth
 	 fi; \
 	 timeout $(GATE_SIM_TIMEOUT) $(GATE_XCHECK) xcheck || failed=1; \
 	 if [ $$failed -ne 0 ]; then echo "gate: FAILED at $(GATE_SIZE)"; exit 1; fi; \
-	 echo "gate: test_$(GATE_TEST) and the reset check from X passed at $(GATE_SIZE)"
+	 echo "gate: cell models, test_$(GATE_TEST) and the reset check from X passed at $(GATE_SIZE)"
 
 # ----------------------------------------------------------------------------
 # Residual error rates (outside CI)

@@ -16,16 +16,27 @@ SEED          ?= 1
 TB_PLUSARGS   ?=
 
 # TB_GATE=1 builds the synthesized netlist (TB_NETLIST) with the ASAP7 cell
-# and macro models in place of the RTL, and leaves the bound checkers out
+# and macro models in place of the RTL, and leaves the bound checkers out.
+# Verilator's front end spent most of an hour on the flow's primitive cell
+# models. dv/gate/gate_cells.py therefore reads each cell's function from the
+# RVT Liberty files, and dv/gate/gate_inline.py writes every cell instance of
+# the netlist as that function before Verilator reads it.
 TB_GATE       ?= 0
 ifeq ($(TB_GATE),1)
 TB_NETLIST    ?= build/synth/results/asap7/tdmc_top/base/1_2_yosys.v
-TB_CELL_DIR   ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+TB_LIB_DIR    ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 TB_DIR        := build/gate/tb
 TB_RTL_F      := dv/gate/tdmc_gate.f
 TB_CHK_F      :=
 TB_WAIVERS    := dv/gate/tdmc_gate.vlt
-TB_GATE_SRCS  := $(TB_NETLIST) $(sort $(wildcard $(TB_CELL_DIR)/*RVT*.v)) $(TB_CELL_DIR)/empty.v
+TB_CELL_LIBS  := $(sort $(foreach group,AO OA INVBUF SIMPLE SEQ, \
+                   $(wildcard $(TB_LIB_DIR)/asap7sc7p5t_$(group)_RVT_TT_nldm_*.lib*)))
+TB_CELL_TABLE := $(TB_DIR)/cells/asap7_cells.json
+TB_GATE_SRCS  := $(TB_DIR)/netlist/netlist_inline.v
+# Every C++ file of the netlist loads a precompiled header of about 200 MB,
+# which cost more than its own code at the default split, so the files are
+# made ten times larger
+TB_SPLIT      := --output-split 40000 --output-split-cfuncs 4000 --output-groups 0
 endif
 
 # ----------------------------------------------------------------------------
@@ -101,6 +112,18 @@ $(TB_DIR)/obj/tdmc_tb: $(TB_DEPS) $(TB_DIR)/tdmc_test_list_pkg.sv dv/tb.mk
 	    $(TB_GATE_SRCS) $(TB_MODEL_SRCS) $(TB_SRCS) $(if $(TB_REF_F),-f $(TB_REF_F)) \
 	    $(TB_DIR)/tdmc_test_list_pkg.sv $(TB_TOP_SRCS) $(TB_COV_SRCS) \
 	    --top-module tdmc_tb_top -Mdir $(TB_DIR)/obj -o tdmc_tb
+
+ifeq ($(TB_GATE),1)
+$(TB_CELL_TABLE): dv/gate/gate_cells.py $(TB_CELL_LIBS)
+	@test -n "$(TB_CELL_LIBS)" || { echo "tb: ASAP7 Liberty files missing in '$(TB_LIB_DIR)'"; exit 1; }
+	python3 dv/gate/gate_cells.py --lib $(TB_CELL_LIBS) --out $(@:.json=.v) --table $@
+
+$(TB_GATE_SRCS): $(TB_NETLIST) $(TB_CELL_TABLE) dv/gate/gate_inline.py
+	@test -s $(TB_NETLIST) || { echo "tb: netlist $(TB_NETLIST) missing"; exit 1; }
+	python3 dv/gate/gate_inline.py --table $(TB_CELL_TABLE) --netlist $(TB_NETLIST) --out $@
+
+$(TB_DIR)/obj/tdmc_tb: $(TB_GATE_SRCS)
+endif
 
 # A run passes only when the simulator exits cleanly and the testbench
 # printed its pass line

@@ -9,11 +9,35 @@ GATE_TIMEOUT  ?= 3600
 IVERILOG      ?= iverilog
 VVP           ?= vvp
 
+GATE_LIB_DIR  ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+
 GATE_CELLS    := $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty.v
 GATE_MACROS   := rtl/tdmc_fakeregfile_model.sv dv/macros/fakeregfile_32x46.sv
 GATE_XCHECK   := $(GATE_DIR)/xcheck/tdmc_gate_xcheck.vvp
+GATE_CELL_LIBS := $(sort $(foreach group,AO OA INVBUF SIMPLE SEQ, \
+                    $(wildcard $(GATE_LIB_DIR)/asap7sc7p5t_$(group)_RVT_TT_nldm_*.lib*)))
 
-.PHONY: xcheck xcheck-build
+.PHONY: xcheck xcheck-build cells-check
+
+# ----------------------------------------------------------------------------
+# Cell models
+# ----------------------------------------------------------------------------
+# The Verilator testbench uses the two-state models of dv/gate/gate_cells.py.
+# Each is compared here with the flow's model of the same cell over every
+# input combination, and a flop over a sequence of clock edges.
+cells-check:
+	@command -v $(IVERILOG) >/dev/null || { echo "cells-check: $(IVERILOG) missing"; exit 1; }
+	@test -n "$(GATE_CELL_LIBS)" || { echo "cells-check: Liberty files missing in '$(GATE_LIB_DIR)'"; exit 1; }
+	@mkdir -p $(GATE_DIR)/cells
+	@python3 dv/gate/gate_cells.py --lib $(GATE_CELL_LIBS) --out $(GATE_DIR)/cells/asap7_cells.v \
+	    --check $(GATE_DIR)/cells/check.v
+	@$(IVERILOG) -g2012 -o $(GATE_DIR)/cells/check.vvp -s gate_cells_check \
+	    $(GATE_CELLS) $(GATE_DIR)/cells/check.v > $(GATE_DIR)/cells/build.log 2>&1 || \
+	 { tail -n 20 $(GATE_DIR)/cells/build.log; echo "cells-check: build FAILED"; exit 1; }
+	@$(VVP) -n $(GATE_DIR)/cells/check.vvp > $(GATE_DIR)/cells/check.log 2>&1; status=$$?; \
+	 grep "^MISMATCH\|^CELLS" $(GATE_DIR)/cells/check.log | head -n 20; \
+	 if [ $$status -ne 0 ] || ! grep -q "^CELLS PASSED" $(GATE_DIR)/cells/check.log; then \
+	   echo "cells-check: FAILED (log $(GATE_DIR)/cells/check.log)"; exit 1; fi
 
 # ----------------------------------------------------------------------------
 # Build
