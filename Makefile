@@ -216,12 +216,14 @@ pnr-%:
 # ----------------------------------------------------------------------------
 # Gate level (outside CI)
 # ----------------------------------------------------------------------------
-# The netlist runs test_smoke in the top-level testbench, then the reset check
-# from X in Icarus. Both always run, and either failing, a missing netlist or
-# tool, or a time-out fails the target. The testbench build ran past 40
-# minutes even at ENTRIES=16, so the full size was not tried and the default
-# is the netlist at ENTRIES=16 from the same config, synthesized under
-# build/gate. GATE_ENTRIES= (empty) takes the netlist of make synth instead.
+# The cell functions are checked against the flow's models, then the netlist
+# runs test_smoke in the top-level testbench and the reset check from X in
+# Icarus. All three always run, and any failing, a missing netlist or tool, or
+# a time-out fails the target. ENTRIES=16 is the largest size run here: its
+# reset check passes, and its testbench build did not finish on the shared
+# machine, so the full size was not tried. The default is the netlist at
+# ENTRIES=16 from the same config, synthesized under build/gate (90 minutes).
+# GATE_ENTRIES= (empty) takes the netlist of make synth instead.
 GATE_ENTRIES       ?= 16
 GATE_TEST          ?= smoke
 GATE_SEED          ?= 1

@@ -209,6 +209,11 @@ software that needs to know reads the register back. The first access after
 either reset completes normally, and no access is replayed or invented by a
 reset of either side.
 
+Until ``presetn`` has been asserted once, the APB side can hold any state. It
+shows the core side a request only while PSEL is asserted, so an unreset APB
+side on an idle bus never reaches the registers. The APB reset that follows
+brings both reset handshakes to a known state without a core reset.
+
 The outcomes of an access that meets a reset are listed below.
 
 .. list-table::

@@ -162,17 +162,14 @@ requirements ask.
        the other runs have not been started. The scheduler run is at 16 of 48
        entries, and its cell count at that size has not been measured.
    * - Gate-level simulation
-     - ``make gate`` runs at ENTRIES=16, not 48, and even there the Verilator
-       build of the testbench with the netlist was stopped after 51 minutes
-       without finishing, so ``test_smoke`` has not run on any netlist. At both
-       sizes the reset check from X fails when the core is reset while the APB
-       side is still unreset and the APB reset comes last: the DFI control
-       outputs and the AXI readies stay X in every one of the 400 checked
-       cycles (27 unknown fields a cycle). As soon as the core leaves reset,
-       the bridge's access valid into the register file (``acc_valid``) is X,
-       driven by the unreset APB side, and the registers take X through that
-       unknown write. The APB reset that follows does not undo it. The other
-       two reset orders pass.
+     - ``make gate`` runs at ENTRIES=16, not 48, and ``test_smoke`` has not
+       run on any netlist. With the cell functions written into the netlist,
+       Verilator's front end takes about 9 minutes of CPU time, but on the
+       shared machine at a load of about 27 the front end and the compilation
+       of some 210 MB of C++ did not finish within the time available, so the
+       build was stopped. The full-size netlist has not been synthesized from
+       the current RTL. The reset check from X passes in all three reset
+       orders at ENTRIES=16.
    * - CI run time
      - ``.ci/run`` took 42 minutes of wall time and 217 minutes of CPU time on
        eight cores, above the aims of 30 minutes and about 180 minutes. Tests

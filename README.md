@@ -71,7 +71,7 @@ flow for ASAP7, Python 3 and ccache.
 | `make synth` | OpenROAD flow synthesis of `tdmc_top` (or `SYNTH_TOP=<unit>`) and slow-corner timing |
 | `make pnr` | OpenROAD flow layout unit by unit (or `RUN=<run>`), timed at the slow and fast corners |
 | `make residual` | Residual error rates per coding mode, polarity and data set |
-| `make gate` | The synthesized netlist in `test_smoke` and in a reset check from X (Icarus) |
+| `make gate` | The cell functions against the flow's models, and the synthesized netlist in `test_smoke` and in a reset check from X (Icarus) |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make formal`,
 `make test COVERAGE=1`, `make coverage-report` and `make mutants-ci`.
@@ -199,40 +199,64 @@ The other runs have not been started.
 
 ### Gate-level simulation
 
-`make gate` simulates the synthesized netlist of `tdmc_top` with the ASAP7
-`*RVT*.v` and `empty.v` cell models. The port buffers' `fakeregfile_32x46`
-macros are simulated by `dv/macros/fakeregfile_32x46.sv`, which has the LEF
-pins, one write port and one read port. Two checks run on the same netlist.
+`make gate` simulates the synthesized netlist of `tdmc_top`. The port
+buffers' `fakeregfile_32x46` macros are simulated by
+`dv/macros/fakeregfile_32x46.sv`, which has the LEF pins, one write port and
+one read port. Three checks run on the same netlist.
 
+- The cell functions. `dv/gate/gate_cells.py` writes every cell of the ASAP7
+  RVT Liberty files as one assignment, or one clocked process for a flop, and
+  leaves out latches, clock gates and flops with set or reset, so that a
+  netlist using them fails to build. Each of the 185 written cells is compared
+  in Icarus with the flow's `*RVT*.v` model over every input combination, and
+  each flop over a sequence of clock edges.
 - The top-level testbench, built by `dv/tb.mk` with `TB_GATE=1`, runs
   `test_smoke` with its reference model, rank model and AXI checks. The bound
-  checkers are left out, because they need the RTL hierarchy.
-- An Icarus Verilog testbench (`dv/gate/tdmc_gate_xcheck.sv`) starts with
-  every flop and macro word at X, holds the inputs quiet and applies the
-  resets for 16 cycles of their clocks. For 400 `clk` cycles after the last
-  release, every AXI valid and ready, `pready`, the DFI chip selects, ACT,
-  CKE, ODT, `dfi_reset_n`, the data enables and the PHY handshakes must be
-  known. Address, bank and bank group are checked in phases with a chip
-  select asserted. It runs once for each order of the resets.
+  checkers are left out, because they need the RTL hierarchy. Before
+  Verilator reads the netlist, `dv/gate/gate_inline.py` replaces every cell
+  instance with its cell's function.
+- An Icarus Verilog testbench (`dv/gate/tdmc_gate_xcheck.sv`) on the flow's
+  `*RVT*.v` and `empty.v` models starts with every flop and macro word at X,
+  holds the inputs quiet and applies the resets for 16 cycles of their
+  clocks. For 400 `clk` cycles after the last release, every AXI valid and
+  ready, `pready`, the DFI chip selects, ACT, CKE, ODT, `dfi_reset_n`, the
+  data enables and the PHY handshakes must be known. Address, bank and bank
+  group are checked in phases with a chip select asserted. It runs once for
+  each order of the resets.
 
-At ENTRIES=16 (about 460,000 cell instances) the Icarus build takes 3.6
-minutes and 4.7 GB, and each run under 8 minutes and 1.7 GB. The Verilator
-build of the testbench with that netlist was still in Verilator's front end,
-at 4.7 GB, when it was stopped after 51 minutes on the shared machine, past
-the 40-minute limit set for it. The full size was therefore not tried in the
-testbench, and `make gate` synthesizes the netlist at ENTRIES=16 under
-`build/gate` and says so in its output. `make gate GATE_ENTRIES=` takes the
-full-size netlist of `make synth`, on which the reset check was also run.
+The netlist at ENTRIES=16 holds about 470,000 cell instances, 57,000 of them
+flops. With the flow's cell models, Verilator's front end had not finished
+after 51 minutes at 4.7 GB. With the cells written into the netlist it took
+about 9 minutes of CPU time at 3.5 GB, but 25 to 35 minutes of wall time on
+the shared machine at a load of about 27 on eight cores. It writes about 210
+MB of C++ for the netlist, 80 MB of it the initial settling code. Split into
+944 files as in the RTL build, each compilation spent about 0.9 s of CPU time
+loading the 200 MB precompiled header, more than on its own code, so the gate
+build splits the netlist into files ten times larger (134 files). One of them
+(1.5 MB) took 10 s of CPU time at -O1 and 4.4 s at -O0, so the gate build
+compiles at -O0, an estimated 10 minutes of CPU time for the netlist. These
+figures come from builds of the ENTRIES=16 netlist of an earlier RTL. One of
+them, at -O1, had compiled 16 of its 134 netlist files after 15 minutes on the
+loaded machine when it was stopped. The build with the netlist of this RTL was
+stopped before its compilation ended, so `test_smoke` has not run on a
+netlist.
 
-The results are listed below. Each was measured by the step of `make gate`
-named beside it, started alone.
+At ENTRIES=16 the synthesis took 90 minutes, the Icarus build of the reset
+check 2 minutes at 4.8 GB, and each of the three runs 12 minutes (2.5 minutes
+of CPU time) at 1.7 GB, with the runs in parallel on the loaded machine.
+`make gate` synthesizes the netlist at ENTRIES=16 under `build/gate` and says
+so in its output. `make gate GATE_ENTRIES=` takes the full-size netlist of
+`make synth` instead, which has not been synthesized from this RTL.
 
-| Check | ENTRIES=16 | Full size | Command |
-| --- | --- | --- | --- |
-| `test_smoke`, seed 1 | failed: build stopped at 51 minutes | not run | `make -f dv/tb.mk tb TB_GATE=1` |
-| Reset from X, both resets together | passed | passed | `make -f dv/gate/gate.mk xcheck` |
-| Reset from X, core reset with the APB side out of reset | passed | passed | `make -f dv/gate/gate.mk xcheck` |
-| Reset from X, APB reset with the core out of reset | failed | failed | `make -f dv/gate/gate.mk xcheck` |
+The results are listed below.
+
+| Check | ENTRIES=16 | Command |
+| --- | --- | --- |
+| Cell functions against the flow's models | passed, 185 cells | `make -f dv/gate/gate.mk cells-check` |
+| `test_smoke`, seed 1 | not run: C++ build stopped | `make -f dv/tb.mk tb TB_GATE=1` |
+| Reset from X, both resets together | passed | `make -f dv/gate/gate.mk xcheck` |
+| Reset from X, core reset with the APB side out of reset | passed | `make -f dv/gate/gate.mk xcheck` |
+| Reset from X, APB reset with the core out of reset | passed | `make -f dv/gate/gate.mk xcheck` |
 
 `doc/known_issues.rst` lists the failures.
 
