@@ -224,12 +224,14 @@ pnr-%:
 # ----------------------------------------------------------------------------
 # Gate level (outside CI)
 # ----------------------------------------------------------------------------
-# The netlist runs test_smoke in the top-level testbench, then the reset check
-# from X in Icarus. Both always run, and either failing, a missing netlist or
-# tool, or a time-out fails the target. The testbench build ran past 40
-# minutes even at ENTRIES=16, so the full size was not tried and the default
-# is the netlist at ENTRIES=16 from the same config, synthesized under
-# build/gate. GATE_ENTRIES= (empty) takes the netlist of make synth instead.
+# The cell functions are checked against the flow's models, then the netlist
+# runs test_smoke in the top-level testbench and the reset check from X in
+# Icarus. All three always run, and any failing, a missing netlist or tool, or
+# a time-out fails the target. ENTRIES=16 is the largest size run here: its
+# reset check passes, and its testbench build did not finish on the shared
+# machine, so the full size was not tried. The default is the netlist at
+# ENTRIES=16 from the same config, synthesized under build/gate (90 minutes).
+# GATE_ENTRIES= (empty) takes the netlist of make synth instead.
 GATE_ENTRIES       ?= 16
 GATE_TEST          ?= smoke
 GATE_SEED          ?= 1
@@ -266,6 +268,7 @@ gate: gate-synth
 	@mkdir -p $(BUILD)/gate
 	@echo "gate: netlist $(GATE_NETLIST) at $(GATE_SIZE)"
 	@failed=0; \
+	 $(GATE_XCHECK) cells-check || failed=1; \
 	 if timeout $(GATE_BUILD_TIMEOUT) $(GATE_TB) tb > $(BUILD)/gate/tb_build.log 2>&1; then \
 	   timeout $(GATE_SIM_TIMEOUT) $(GATE_TB) sim TEST=$(GATE_TEST) SEED=$(GATE_SEED) || failed=1; \
 	 else \
@@ -274,7 +277,7 @@ gate: gate-synth
 	 fi; \
 	 timeout $(GATE_SIM_TIMEOUT) $(GATE_XCHECK) xcheck || failed=1; \
 	 if [ $$failed -ne 0 ]; then echo "gate: FAILED at $(GATE_SIZE)"; exit 1; fi; \
-	 echo "gate: test_$(GATE_TEST) and the reset check from X passed at $(GATE_SIZE)"
+	 echo "gate: cell models, test_$(GATE_TEST) and the reset check from X passed at $(GATE_SIZE)"
 
 # ----------------------------------------------------------------------------
 # Residual error rates (outside CI)
