@@ -162,14 +162,10 @@ requirements ask.
        the other runs have not been started. The scheduler run is at 16 of 48
        entries, and its cell count at that size has not been measured.
    * - Gate-level simulation
-     - ``make gate`` runs at ENTRIES=16, not 48, and ``test_smoke`` has not
-       run on any netlist. With the cell functions written into the netlist,
-       Verilator's front end takes about 9 minutes of CPU time, but on the
-       shared machine at a load of about 27 the front end and the compilation
-       of some 210 MB of C++ did not finish within the time available, so the
-       build was stopped. The full-size netlist has not been synthesized from
-       the current RTL. The reset check from X passes in all three reset
-       orders at ENTRIES=16.
+     - ``make gate`` runs at ENTRIES=16, not 48. There ``test_smoke`` and the
+       reset check from X in all three reset orders pass. The full-size
+       netlist has not been synthesized from the current RTL, so neither
+       check has run at full size.
    * - CI run time
      - ``.ci/run`` took 42 minutes of wall time and 217 minutes of CPU time on
        eight cores, above the aims of 30 minutes and about 180 minutes. Tests

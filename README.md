@@ -235,11 +235,10 @@ loading the 200 MB precompiled header, more than on its own code, so the gate
 build splits the netlist into files ten times larger (134 files). One of them
 (1.5 MB) took 10 s of CPU time at -O1 and 4.4 s at -O0, so the gate build
 compiles at -O0, an estimated 10 minutes of CPU time for the netlist. These
-figures come from builds of the ENTRIES=16 netlist of an earlier RTL. One of
-them, at -O1, had compiled 16 of its 134 netlist files after 15 minutes on the
-loaded machine when it was stopped. The build with the netlist of this RTL was
-stopped before its compilation ended, so `test_smoke` has not run on a
-netlist.
+figures come from builds of the ENTRIES=16 netlist of an earlier RTL. With
+the netlist of this RTL the whole build took 40 minutes of wall time (25
+minutes of CPU time) at 3.7 GB on the loaded machine, and `test_smoke` ran
+8,407 cycles in 58 s.
 
 At ENTRIES=16 the synthesis took 90 minutes, the Icarus build of the reset
 check 2 minutes at 4.8 GB, and each of the three runs 12 minutes (2.5 minutes
@@ -253,12 +252,12 @@ The results are listed below.
 | Check | ENTRIES=16 | Command |
 | --- | --- | --- |
 | Cell functions against the flow's models | passed, 185 cells | `make -f dv/gate/gate.mk cells-check` |
-| `test_smoke`, seed 1 | not run: C++ build stopped | `make -f dv/tb.mk tb TB_GATE=1` |
+| `test_smoke`, seed 1 | passed | `make -f dv/tb.mk sim TB_GATE=1` |
 | Reset from X, both resets together | passed | `make -f dv/gate/gate.mk xcheck` |
 | Reset from X, core reset with the APB side out of reset | passed | `make -f dv/gate/gate.mk xcheck` |
 | Reset from X, APB reset with the core out of reset | passed | `make -f dv/gate/gate.mk xcheck` |
 
-`doc/known_issues.rst` lists the failures.
+The full size has not been run from this RTL, see `doc/known_issues.rst`.
 
 ### Residual error rates
 
