@@ -37,7 +37,11 @@ failure and does not fail CI. The reason given is what the failing run showed.
        architecture's arithmetic a ZQCS costs a top-class read at most tZQCS
        + the precharge + the read, 16 + 19 + 29 = 64 cycles, within the
        bound, so the excess lies in the scheduler's precharge and batch
-       choices, not in the ZQCS placement.
+       choices, not in the ZQCS placement. Letting no pressing entry close
+       the row of a pressing hit that ranks above it brought the worst read
+       to 159 cycles, but raised the worst top-class read under the flood in
+       ``test_perf_latency`` (16 Gb) to 460 cycles against 282, so it was
+       not kept.
    * - ``unit_sched_prep``
      - In the class-0 random mix 15.8% of the ACTs are closed by a PRE
        before any CAS to their row, against a limit of 2%. A row opened for
