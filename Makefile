@@ -218,7 +218,7 @@ pnr:
 pnr-%:
 	@test -n "$(PNR_TOP_$*)" || { echo "pnr: no run $*"; exit 1; }
 	@mkdir -p $(PNR_WORK)
-	/usr/bin/time -v -o $(PNR_WORK)/time.txt $(PNR_FLOW) finish
+	$(PNR_FLOW) finish
 	$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) RUN_LOG_NAME_STEM=7_pnr_sta
 
 # ----------------------------------------------------------------------------

@@ -5,9 +5,10 @@
 """Print one line per `make pnr` run and fail on any unmet result.
 
 Each argument is a run folder under build/pnr. Reads tdmc_pnr.rpt and
-tdmc_pnr_checks.rpt from syn/pnr_sta.tcl, the detailed-route log and the
-peak memory of the flow. A missing report or a line that does not parse is
-an error.
+tdmc_pnr_checks.rpt from syn/pnr_sta.tcl, and from the flow's step logs the
+detailed-route violations, the run time and the peak memory. A missing report
+or step, a line that does not parse or a clock or reset without a timed path
+is an error.
 """
 
 import re
@@ -18,12 +19,21 @@ DESIGN_RE = re.compile(r"^design (\S+)$")
 CELLS_RE = re.compile(r"^cells (\d+) area ([0-9.]+)$")
 NETS_RE = re.compile(r"^nets (\d+) routed (\d+)$")
 SLACK_RE = re.compile(r"^slack (\S+) (\S+) (setup|hold) (-?[0-9.]+|none)$")
+RESET_RE = re.compile(r"^reset (\S+) (\S+) (setup|hold) (-?[0-9.]+|none)$")
+PORTS_RE = re.compile(r"^ports (\d+) delays (\d+)$")
 CHECK_RE = re.compile(r"^Warning: There (?:is|are) (\d+) (.+)\.$")
 DRC_RE = re.compile(r"Number of violations = (\d+)")
-PEAK_RE = re.compile(r"^\s*Maximum resident set size \(kbytes\): (\d+)$")
+STEP_RE = re.compile(r"^Elapsed time: ([0-9:.]+)\[h:\]min:sec\. .* Peak memory: (\d+)KB\.$")
 
 CORNERS = ("WC", "BC")
 CLOCKS = ("clk", "pclk")
+CHECKS = ("setup", "hold")
+
+# Steps of the flow up to its final report; each log ends with a time line
+STEPS = ("1_2_yosys", "2_1_floorplan", "2_2_floorplan_macro", "2_3_floorplan_tapcell",
+         "2_4_floorplan_pdn", "3_1_place_gp_skip_io", "3_2_place_iop", "3_3_place_gp",
+         "3_4_place_resized", "3_5_place_dp", "4_1_cts", "5_1_grt", "5_2_route", "5_3_fillcell",
+         "6_1_fill", "6_report")
 
 
 class ReportError(Exception):
@@ -47,7 +57,7 @@ def one(folder, pattern):
 # Reports of one run
 # ----------------------------------------------------------------------------
 def parse_summary(path):
-    result = {"slack": {}}
+    result = {"slack": {}, "reset": {}}
     ended = False
     for number, line in enumerate(read(path), 1):
         if not line.strip():
@@ -74,15 +84,41 @@ def parse_summary(path):
             corner, clock, check, slack = match.groups()
             result["slack"][(corner, clock, check)] = None if slack == "none" else float(slack)
             continue
+        match = RESET_RE.match(line)
+        if match:
+            port, corner, check, slack = match.groups()
+            result["reset"][(port, corner, check)] = None if slack == "none" else float(slack)
+            continue
+        match = PORTS_RE.match(line)
+        if match:
+            result["ports"] = int(match.group(1))
+            result["port_delays"] = int(match.group(2))
+            continue
         raise ReportError(f"{path.name} line {number} does not parse: {line}")
     if not ended:
         raise ReportError(f"{path} is cut short")
-    for key in ("design", "cells", "nets"):
+    for key in ("design", "cells", "nets", "ports"):
         if key not in result:
             raise ReportError(f"{path} has no {key} line")
+
+    # Every clock and reset named once needs both checks at both corners
+    clocks = {key[1] for key in result["slack"]}
+    resets = {key[0] for key in result["reset"]}
+    if "clk" not in clocks:
+        raise ReportError(f"{path} has no slack on clk")
+    if "rst_n" not in resets:
+        raise ReportError(f"{path} has no reset slack on rst_n")
+    unknown = clocks - set(CLOCKS)
+    if unknown:
+        raise ReportError(f"{path} names unknown clocks {sorted(unknown)}")
     for corner in CORNERS:
-        if not any(key[0] == corner for key in result["slack"]):
-            raise ReportError(f"{path} has no slack at corner {corner}")
+        for check in CHECKS:
+            for clock in clocks:
+                if (corner, clock, check) not in result["slack"]:
+                    raise ReportError(f"{path} has no {check} slack on {clock} at {corner}")
+            for port in resets:
+                if (port, corner, check) not in result["reset"]:
+                    raise ReportError(f"{path} has no {check} slack from {port} at {corner}")
     return result
 
 
@@ -108,12 +144,27 @@ def parse_drc(path):
     return counts[-1]
 
 
-def parse_peak(path):
-    for line in read(path):
-        match = PEAK_RE.match(line)
-        if match:
-            return int(match.group(1)) / 1024 / 1024
-    raise ReportError(f"{path} gives no peak memory")
+def parse_steps(folder):
+    """Peak memory in GB and the sum of step wall times in hours."""
+    unfinished = sorted(path.name for path in folder.glob("[1-6]_*.tmp.log"))
+    if unfinished:
+        raise ReportError(f"{folder}: unfinished steps {unfinished}")
+    logs = {path.name[:-len(".log")]: path for path in folder.glob("[1-6]_*.log")}
+    missing = [step for step in STEPS if step not in logs]
+    if missing:
+        raise ReportError(f"{folder}: no log of steps {missing}")
+    peak = 0
+    seconds = 0.0
+    for name, path in sorted(logs.items()):
+        times = [match for line in read(path) for match in [STEP_RE.match(line)] if match]
+        if len(times) != 1:
+            raise ReportError(f"{path} has {len(times)} time lines")
+        elapsed = 0.0
+        for field in times[0].group(1).split(":"):
+            elapsed = elapsed * 60 + float(field)
+        seconds += elapsed
+        peak = max(peak, int(times[0].group(2)))
+    return peak / 1024 / 1024, seconds / 3600
 
 
 def run_result(folder):
@@ -122,7 +173,7 @@ def run_result(folder):
     result = parse_summary(reports / "tdmc_pnr.rpt")
     result["checks"] = parse_checks(reports / "tdmc_pnr_checks.rpt")
     result["drc"] = parse_drc(logs / "5_2_route.log")
-    result["peak"] = parse_peak(folder / "time.txt")
+    result["peak"], result["hours"] = parse_steps(logs)
     return result
 
 
@@ -133,8 +184,17 @@ def failures(result):
     if result["drc"]:
         found.append(f"{result['drc']} DRC violations")
     for (corner, clock, check), slack in sorted(result["slack"].items()):
-        if slack is not None and slack < 0:
+        if slack is None:
+            found.append(f"no {check} path on {clock} at {corner}")
+        elif slack < 0:
             found.append(f"{check} {slack:.1f} ps on {clock} at {corner}")
+    for (port, corner, check), slack in sorted(result["reset"].items()):
+        if slack is None:
+            found.append(f"no {check} path from {port} at {corner}")
+        elif slack < 0:
+            found.append(f"{check} {slack:.1f} ps from {port} at {corner}")
+    if result["port_delays"] != result["ports"]:
+        found.append(f"{result['ports'] - result['port_delays']} ports without both delays")
     for count, kind, _ in result["checks"]:
         found.append(f"{count} {kind}")
     return found
@@ -148,6 +208,11 @@ def slack_text(result, corner, check):
     return "/".join("-" if value is None else f"{value:.1f}" for value in values)
 
 
+def reset_text(result, port, corner, check):
+    value = result["reset"].get((port, corner, check))
+    return "none" if value is None else f"{value:.1f}"
+
+
 def main():
     if len(sys.argv) < 2:
         print("usage: pnr_report.py RUN_FOLDER...", file=sys.stderr)
@@ -155,7 +220,7 @@ def main():
 
     print("Routed results (make pnr), slack in ps as clk/pclk, '-' where the clock is absent")
     print(f"{'run':<10} {'top':<20} {'cells':>7} {'area um2':>9} {'WNS WC':>13} {'WHS WC':>11} "
-          f"{'WNS BC':>13} {'WHS BC':>11} {'DRC':>4} {'routed':>13} {'peak GB':>7}")
+          f"{'WNS BC':>13} {'WHS BC':>11} {'DRC':>4} {'routed':>13} {'hours':>5} {'peak GB':>7}")
     failed = 0
     for argument in sys.argv[1:]:
         folder = Path(argument)
@@ -168,7 +233,15 @@ def main():
         print(f"{folder.name:<10} {result['design']:<20} {result['cells']:>7} {result['area']:>9.1f} "
               f"{slack_text(result, 'WC', 'setup'):>13} {slack_text(result, 'WC', 'hold'):>11} "
               f"{slack_text(result, 'BC', 'setup'):>13} {slack_text(result, 'BC', 'hold'):>11} "
-              f"{result['drc']:>4} {result['routed']:>6}/{result['nets']:<6} {result['peak']:>7.1f}")
+              f"{result['drc']:>4} {result['routed']:>6}/{result['nets']:<6} {result['hours']:>5.2f} "
+              f"{result['peak']:>7.1f}")
+        resets = sorted({key[0] for key in result["reset"]})
+        for port in resets:
+            print(f"{'':<10} reset {port}: setup/hold WC "
+                  + "/".join(reset_text(result, port, "WC", check) for check in CHECKS)
+                  + " BC " + "/".join(reset_text(result, port, "BC", check) for check in CHECKS))
+        print(f"{'':<10} ports with minimum and maximum delays: "
+              f"{result['port_delays']} of {result['ports']}")
         for text in failures(result):
             print(f"{'':<10} fails: {text}")
             failed += 1

@@ -85,13 +85,110 @@ foreach corner $corners {
     }
   }
 }
+
+# ----------------------------------------------------------------------------
+# Reset paths
+# ----------------------------------------------------------------------------
+# The flow has buffered the resets, so their paths are reported on their own
+# lines. A reset port without a timed path is reported as none and fails.
+foreach port [get_ports -quiet {rst_n presetn}] {
+  set name [get_full_name $port]
+  foreach corner $corners {
+    foreach {check delay} {setup max hold min} {
+      set slack none
+      foreach path [find_timing_paths -from $port -path_delay $delay -corner $corner \
+                      -group_path_count 1 -endpoint_path_count 1] {
+        set value [get_property $path slack]
+        if {$slack == "none" || $value < $slack} {
+          set slack $value
+        }
+      }
+      if {$slack != "none"} {
+        set slack [format %.1f $slack]
+      }
+      puts $file "reset $name $corner $check $slack"
+    }
+  }
+}
+
+# ----------------------------------------------------------------------------
+# Port delays
+# ----------------------------------------------------------------------------
+# Every port but a clock source needs its own minimum and maximum delay on
+# both edges. check_setup finds only a port with no delay at all, so the
+# delays are read back from the constraints as written by STA.
+set written $::env(REPORTS_DIR)/tdmc_pnr_written.sdc
+write_sdc -no_timestamp $written
+set sdc [open $written r]
+while {[gets $sdc line] >= 0} {
+  if {![regexp {^set_(input|output)_delay \S+ (.*)\[get_ports (.*)\]$} $line -> kind options names]} {
+    continue
+  }
+  set edges {rise fall}
+  foreach edge {rise fall} {
+    if {[string first " -$edge " " $options "] >= 0} {
+      set edges $edge
+    }
+  }
+  set limits {min max}
+  foreach limit {min max} {
+    if {[string first " -$limit " " $options "] >= 0} {
+      set limits $limit
+    }
+  }
+  foreach name [join $names] {
+    foreach edge $edges {
+      foreach limit $limits {
+        set port_delay($kind,$name,$edge,$limit) 1
+      }
+    }
+  }
+}
+close $sdc
+
+set clock_sources {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_sources [get_full_name $source]
+  }
+}
+set ports   0
+set missing {}
+foreach port [get_ports *] {
+  set name  [get_full_name $port]
+  set bterm [$block findBTerm $name]
+  if {[lsearch -exact $clock_sources $name] >= 0 ||
+      ($bterm != "NULL" && [$bterm getSigType] in {POWER GROUND})} {
+    continue
+  }
+  incr ports
+  set kind [expr {[get_property $port direction] == "input" ? "input" : "output"}]
+  foreach key [list $kind,$name,rise,min $kind,$name,rise,max $kind,$name,fall,min $kind,$name,fall,max] {
+    if {![info exists port_delay($key)]} {
+      lappend missing $name
+      break
+    }
+  }
+}
+puts $file "ports $ports delays [expr {$ports - [llength $missing]}]"
 puts $file "end"
 close $file
 
 # ----------------------------------------------------------------------------
 # Endpoints without a check
 # ----------------------------------------------------------------------------
-check_setup -verbose -unconstrained_endpoints -no_clock -loops > $checks
+check_setup -verbose -unconstrained_endpoints -no_input_delay -no_output_delay \
+  -multiple_clock -no_clock -generated_clocks -loops > $checks
+if {[llength $missing]} {
+  set out [open $checks a]
+  set count [llength $missing]
+  puts $out [format "Warning: There %s %d %s without a minimum and maximum delay." \
+               [expr {$count == 1 ? "is" : "are"}] $count [expr {$count == 1 ? "port" : "ports"}]]
+  foreach name $missing {
+    puts $out "  $name"
+  }
+  close $out
+}
 
 # ----------------------------------------------------------------------------
 # Worst paths in full
