@@ -48,3 +48,11 @@ export MACRO_PLACE_HALO = 2 2
 # ----------------------------------------------------------------------------
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55
+
+# ----------------------------------------------------------------------------
+# Timing repair
+# ----------------------------------------------------------------------------
+# Hold is repaired to 20 ps, not to zero, because the parasitics extracted
+# after detailed routing can take a few ps from the global-route estimate
+# that the repair works on
+export HOLD_SLACK_MARGIN ?= 20
