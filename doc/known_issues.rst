@@ -192,9 +192,13 @@ requirements ask.
    * - Layout
      - No ``make pnr`` run has finished, so no unit is shown to route without
        DRC violations or to meet 2,500 ps at the slow and fast corners. The
-       timing engine and read path runs were stopped in detailed routing, and
-       the other runs have not been started. The scheduler run is at 16 of 48
-       entries, and its cell count at that size has not been measured.
+       timing engine run reached detailed routing after 2 h 17 min on a shared
+       machine, the read path run was still in global routing, and the other
+       runs had not started. The
+       timing engine had +13.1 ps of setup slack after global routing, before
+       its PREA mask was restructured, and has not been laid out since. The
+       scheduler run is at 16 of 48 entries, and its cell count at that size
+       has not been measured.
    * - Gate-level simulation
      - ``make gate`` runs at ENTRIES=16, not 48. There ``test_smoke`` and the
        reset check from X in all three reset orders pass. The full-size

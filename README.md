@@ -182,40 +182,55 @@ at a time, from the same `syn/config.mk` and `syn/constraints.sdc`. The top of
 each run is a flat-port wrapper from `rtl/tdmc_pnr.f`, whose ports are the unit
 ports of `tdmc_top` with each interface split into its signals. Every wrapper
 port gets the SDC budget of 30% of the period (5% for hold), and the resets,
-which are synchronous, are timed as data once the flow has buffered them. After
-routing, `syn/pnr_sta.tcl` reads the extracted parasitics and reports the worst
-setup and hold slack of each clock at the slow (WC) and fast (BC) corners,
-routed nets and cell area. `syn/pnr_report.py` prints one line per run and
-fails on an unrouted net, a DRC violation, a negative slack, an unconstrained
-endpoint, or a report that is missing or does not parse. `make pnr RUN=<run>`
-takes one run or a list, and the runs go one after another.
+which are synchronous, are timed as data once the flow has buffered them. Hold
+is repaired to 20 ps rather than to zero, because the parasitics extracted after
+detailed routing take a few ps from the estimate that the repair works on.
+`make pnr RUN=<run>` takes one run or a list, and the runs go one after another.
+
+After routing, `syn/pnr_sta.tcl` reads the extracted parasitics and reports, at
+the slow (WC) and fast (BC) corners, the worst setup and hold slack of each
+clock and of the paths from each reset port. It also reports routed nets, cells
+and area, and it reads the constraints back from STA to count the ports that
+have a minimum and a maximum delay on both edges. `syn/pnr_report.py` prints one
+line per run, with the detailed-route violations and the run time and peak
+memory summed over the flow's step logs. It fails on an unrouted net, a DRC
+violation, a negative slack, a clock or reset without a timed path, a port
+without both delays, an unconstrained endpoint, an unfinished step, or a report
+that is missing or does not parse.
 
 The runs are listed below with their results, slack in ps at `clk` (2,500 ps)
-and at `pclk` (10,000 ps, in `regs` only). Every figure is measured by
-`make pnr`. The port front end, four in `tdmc_top`, is laid out once, and the
-scheduler at 16 of its 48 entries. A die is sized by its cells or by its pins,
-whichever needs more, so the wide line interfaces of the write path set its
-utilization to 4%.
+and at `pclk` (10,000 ps, in `regs` only). Every figure in a row comes from
+`make pnr RUN=<run>` for the run named in it. The port front end, four in
+`tdmc_top`, is laid out once, and the scheduler at 16 of its 48 entries. A die
+is sized by its cells or by its pins, whichever needs more, so the wide line
+interfaces of the write path set its utilization to 4%.
 
-| Run | Units | Size | Cells | Area um2 | WNS/WHS WC | WNS/WHS BC | DRC | Routed nets |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `timing` | `tdmc_timing` | full | stopped in detailed routing | | | | | |
-| `rpath` | `tdmc_rpath` | full | stopped in detailed routing | | | | | |
-| `profiler` | `tdmc_profiler` | full | not run | | | | | |
-| `regs` | `tdmc_csr`, `tdmc_errmgr`, `tdmc_scrub` | full | not run | | | | | |
-| `wpath` | `tdmc_wpath` | full | not run | | | | | |
-| `port` | `tdmc_port` | one of four | not run | | | | | |
-| `admit` | `tdmc_admit`, `tdmc_addr_map` | full | not run | | | | | |
-| `maint` | `tdmc_refresh`, `tdmc_init`, `tdmc_dfi` | full | not run | | | | | |
-| `sched` | `tdmc_sched` | 16 entries | not run | | | | | |
+| Run | Units | Size | Cells | Area um2 | WNS/WHS WC | WNS/WHS BC | DRC | Routed nets | Hours | Peak GB |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `timing` | `tdmc_timing` | full | not finished | | | | | | | |
+| `rpath` | `tdmc_rpath` | full | not finished | | | | | | | |
+| `profiler` | `tdmc_profiler` | full | not finished | | | | | | | |
+| `regs` | `tdmc_csr`, `tdmc_errmgr`, `tdmc_scrub` | full | not finished | | | | | | | |
+| `wpath` | `tdmc_wpath` | full | not finished | | | | | | | |
+| `port` | `tdmc_port` | one of four | not finished | | | | | | | |
+| `admit` | `tdmc_admit`, `tdmc_addr_map` | full | not finished | | | | | | | |
+| `maint` | `tdmc_refresh`, `tdmc_init`, `tdmc_dfi` | full | not finished | | | | | | | |
+| `sched` | `tdmc_sched` | 16 entries | not finished | | | | | | | |
 
-No run has finished. The timing engine and the read path, the first two runs,
-reached detailed routing on a build machine shared with other jobs and were
-stopped there without a result. The flow's report after global routing in
-`make pnr RUN=timing` gave the timing engine +13.5 ps of setup slack at the
-slow corner, on a path from the CAS command input to the PREA legality output
-that carries both 30% port budgets.
-The other runs have not been started.
+No run has finished. The runs were started one after another in two lanes on
+a build machine shared with other jobs, from the sources before hold was
+repaired to 20 ps. Of the first run of each lane, the timing engine reached
+detailed routing after 2 h 17 min (global routing alone took 1 h 17 min) and
+the read path was still in global routing when this table was written. The
+other seven runs had not started.
+
+The flow's report after global routing in `make pnr RUN=timing` gave the timing
+engine +13.1 ps of setup slack at the slow corner, on a path from the CAS
+command input through one bank's PRE mask to the PREA legality output, which
+carries both 30% port budgets. The PREA mask is now decoded from the command's
+rank and bank fields rather than gathered from the 16 bank masks, which takes
+the bank decode and its fan-out to 32 banks off that path. The timing engine
+has not been laid out again since.
 
 ### Gate-level simulation
 
