@@ -192,9 +192,9 @@ requirements ask.
    * - Layout
      - No ``make pnr`` run has finished, so no unit is shown to route without
        DRC violations or to meet 2,500 ps at the slow and fast corners. The
-       timing engine run reached detailed routing after 2 h 17 min on a shared
-       machine, the read path run was still in global routing, and the other
-       runs had not started. The
+       timing engine and read path runs reached detailed routing after about
+       2 h 17 min and 2 h 30 min on a shared machine and had not finished it,
+       and the other runs had not started. The
        timing engine had +13.1 ps of setup slack after global routing, before
        its PREA mask was restructured, and has not been laid out since. The
        scheduler run is at 16 of 48 entries, and its cell count at that size

@@ -219,10 +219,10 @@ interfaces of the write path set its utilization to 4%.
 
 No run has finished. The runs were started one after another in two lanes on
 a build machine shared with other jobs, from the sources before hold was
-repaired to 20 ps. Of the first run of each lane, the timing engine reached
-detailed routing after 2 h 17 min (global routing alone took 1 h 17 min) and
-the read path was still in global routing when this table was written. The
-other seven runs had not started.
+repaired to 20 ps. The first run of each lane, the timing engine and the read
+path, reached detailed routing after about 2 h 17 min and 2 h 30 min, of which
+global routing took 1 h 17 min and 1 h 29 min. Both were still in detailed
+routing when this table was written, and the other seven runs had not started.
 
 The flow's report after global routing in `make pnr RUN=timing` gave the timing
 engine +13.1 ps of setup slack at the slow corner, on a path from the CAS
@@ -230,7 +230,8 @@ command input through one bank's PRE mask to the PREA legality output, which
 carries both 30% port budgets. The PREA mask is now decoded from the command's
 rank and bank fields rather than gathered from the 16 bank masks, which takes
 the bank decode and its fan-out to 32 banks off that path. The timing engine
-has not been laid out again since.
+has not been laid out again since. After global routing the read path had
++600.7 ps of setup slack at the slow corner (`make pnr RUN=rpath`).
 
 ### Gate-level simulation
 
