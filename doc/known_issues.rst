@@ -195,8 +195,7 @@ requirements ask.
        timing engine and read path runs reached detailed routing after about
        2 h 17 min and 2 h 30 min on a shared machine and had not finished it,
        and the other runs had not started. The
-       timing engine had +13.1 ps of setup slack after global routing, before
-       its PREA mask was restructured, and has not been laid out since. The
+       timing engine had +13.1 ps of setup slack after global routing. The
        scheduler run is at 16 of 48 entries, and its cell count at that size
        has not been measured.
    * - Gate-level simulation

@@ -227,10 +227,7 @@ routing when this table was written, and the other seven runs had not started.
 The flow's report after global routing in `make pnr RUN=timing` gave the timing
 engine +13.1 ps of setup slack at the slow corner, on a path from the CAS
 command input through one bank's PRE mask to the PREA legality output, which
-carries both 30% port budgets. The PREA mask is now decoded from the command's
-rank and bank fields rather than gathered from the 16 bank masks, which takes
-the bank decode and its fan-out to 32 banks off that path. The timing engine
-has not been laid out again since. After global routing the read path had
+carries both 30% port budgets. After global routing the read path had
 +600.7 ps of setup slack at the slow corner (`make pnr RUN=rpath`).
 
 ### Gate-level simulation
