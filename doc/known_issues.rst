@@ -174,14 +174,14 @@ requirements ask.
        tMOD, tMRD and the ZQ times are not covered by the proof.
    * - Clock target
      - ``make synth`` times the netlist before placement, with ideal clocks
-       and no wire load, and found a worst slack of +253.3 ps. That run
-       predates the controller-update hold, the PHYMSTR clamp, the DBI switch
-       yield and the ZQCS deferral in the refresh, PHY handshake and DBI
-       switch units, and the command park at the DFI merge, which have not
-       been synthesized since. The path from
-       the scheduler's registered CAS (+300.3 ps) drives a fanout of 231 that
-       placement will load. No ``make pnr`` run has finished routing, see
-       the layout row below.
+       and no wire load, and found a worst slack of +3.0 ps, from a port's
+       write request through admission's batch match into the profiler's
+       outstanding count. That run predates the power-down pick fix, the late
+       grant of a withdrawn maintenance request, the second ACT guard of the
+       timing engine, the command park at the DFI merge and the APB bridge
+       reset change, which have not been synthesized. With so little margin
+       before placement, the admission path may fail once placed. No
+       ``make pnr`` run has finished routing, see the layout row below.
    * - Review rows without a full top-level run
      - The 16 Gb runs of rows R10 and S5 are not written. In
        ``test_excl_at_admission`` every trial saw the read admitted before the

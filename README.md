@@ -163,14 +163,20 @@ ports are left out because resets are not yet buffered.
 
 | Figure | Value | Command |
 | --- | --- | --- |
-| Worst setup slack, `clk` at 2,500 ps | +253.3 ps | `make synth` |
-| Worst setup slack, `pclk` at 10,000 ps | +6,737.7 ps | `make synth` |
-| Cells | 616,691 | `make synth` |
-| Area | 85,426.8 um2 | `make synth` |
+| Worst setup slack, `clk` at 2,500 ps | +3.0 ps | `make synth` |
+| Worst setup slack, `pclk` at 10,000 ps | +6,754.3 ps | `make synth` |
+| Cells | 648,767 | `make synth` |
+| Area | 88,922.7 um2 | `make synth` |
 
-No path fails at the slow corner. The worst paths run from the read path's
-result into the port read buffer's sequencer (+253.3 ps) and from the
-scheduler's registered CAS into the entries' state (+300.3 ps, 39 cells).
+No path fails at the slow corner, with little margin. The worst paths run from
+a port's write request through admission's batch match and arbitration into
+the profiler's outstanding count (+3.0 ps, 56 cells) and the admission quota
+counts (+16.9 ps). The batch match first put the quota counts at -69.5 ps,
+which selecting between two precomputed sums now avoids. The synthesis ran on the RTL before five
+later changes (the power-down pick and the late grant of a withdrawn
+maintenance request, the second ACT guard of the timing engine, the command
+hold at the DFI merge and the APB bridge reset). These were not synthesized,
+see `doc/known_issues.rst`.
 
 The design is far above the 40,000 cells that one layout run can take on the
 build machines, so `make pnr` lays it out unit by unit (see Layout below).
