@@ -35,11 +35,14 @@ BL8 burst.
   and 16 writes outstanding per port, per-ID read reordering, exclusive access
   monitor with four reservations a port, read data two cycles after decode.
 - Admission with per-port token buckets (guaranteed and maximum rate), latency
-  classes from AxQOS, per-port queue quotas, one line a cycle.
+  classes from AxQOS, per-port queue quotas, a preference for requests of the
+  current and next batch, one line a cycle.
 - Programmable address map with bank hashing, 16 regions with cell polarity and
   coding mode, same-line ordering chain across ports.
 - Scheduler with two-stage pipelined selection, row-hit-first with an age cap,
-  bank-group alternation, write-drain watermarks and read/write batching.
+  bank-group alternation, write-drain watermarks, CAS batches of one rank and
+  direction with a guaranteed-rate exit, and ACT and PRE preparing the next
+  batch.
 - Timing engine for every DDR4 constraint, programmed in DRAM clocks.
 - Per-rank refresh with postponement and pull-in, ZQCS with a deferral limit,
   power-down and self-refresh with DRAM clock stop, initialization with a
@@ -114,43 +117,38 @@ refresh running. The requirement's target is given beside each.
 
 | Figure | Measured | Target | Test |
 | --- | --- | --- | --- |
-| Utilization, four ports streaming 2 KB bursts | 68.3% (8 Gb), 66.7% (16 Gb) | 85% | `test_perf_stream` |
-| Utilization, random 64-byte accesses, 70% reads | 62.2% (8 Gb), 60.7% (16 Gb) | 55% | `test_perf_random` |
-| Worst share of ports 1 to 3 under a port-0 row-miss flood | 86.4% (8 Gb), 85.8% (16 Gb) of guaranteed | 95% | `test_perf_share` |
-| Partial-write share of port 1 under a port-0 flood | 0.073 lines a cycle | 0.119 | `test_dr11_partial_share` |
-| Worst top-class read under the flood | 185 cycles (8 Gb), 254 (16 Gb) | 202, 282 | `test_perf_latency` |
+| Utilization, four ports streaming 2 KB bursts | 62.6% (8 Gb), 60.5% (16 Gb) | 85% | `test_perf_stream` |
+| Utilization, random 64-byte accesses, 70% reads | 59.9% (8 Gb), 58.5% (16 Gb) | 55% | `test_perf_random` |
+| Worst share of ports 1 to 3 under a port-0 read row-miss flood | 103.8% (8 Gb), 98.7% (16 Gb) of guaranteed | 95% | `test_perf_share` |
+| Worst share of ports 1 to 3 under a port-0 write row-miss flood | 107.8% (8 Gb), 107.0% (16 Gb) of guaranteed | 95% | `test_perf_share_write` |
+| Partial-write share of port 1 under a port-0 flood | 0.202 lines a cycle | 0.119 | `test_dr11_partial_share` |
+| Worst top-class read under the flood | 177 cycles (8 Gb), 277 (16 Gb) | 202, 282 | `test_perf_latency` |
+| Worst top-class read of a line just written on rank 0 | 170 cycles (8 Gb), 242 (16 Gb) | 202, 282 | `test_perf_latency` |
 | Unloaded top-class read, AR to last R beat, refresh off | 31.0 cycles mean | | `test_perf_latency` |
 
-The streaming and share targets are missed. `doc/known_issues.rst` lists them
-with every other failing test and every limit.
-
-`make coverage` measured 99.8% of the design's lines and 99.2% of its branch
-arms against the 90% target. Of the 150 cover point bins, 139 are hit and 11
-are listed with their reasons in `dv/cov/exclusions.txt` (three batch-end
-causes of rank batching, which the scheduler does not perform, six raw-storage
-bins with DBI on, one bin that cannot exist and the init handshake with a
-command pending). `dv/README.rst` defines the figures.
+The streaming target is missed. `doc/known_issues.rst` lists it with every
+other failing test and every limit.
 
 `test_perf_random` also counts the ACTs whose row is closed before any CAS
-uses it: 457 of 40,267 (1.1%) at 8 Gb and 431 of 39,262 (1.1%) at 16 Gb.
+uses it: 692 of 38,989 (1.8%) at 8 Gb and 688 of 38,139 (1.8%) at 16 Gb.
 
 The CAS slots lost in the measurement windows, by cause, are listed below as a
-share of all slots. The causes are derived in the testbench from the DRAM
-command trace and the programmed timings.
+share of all slots in percent. The causes are derived in the testbench from the
+DRAM command trace and the programmed timings.
 
-| Cause | stream 8 Gb | stream 16 Gb | random 8 Gb | random 16 Gb |
-| --- | --- | --- | --- | --- |
-| Read-to-write turnaround | 0.9 | 0.9 | 0.9 | 0.8 |
-| Write-to-read turnaround | 0.4 | 0.4 | 1.1 | 1.0 |
-| Rank switch | 8.0 | 7.8 | 13.5 | 13.1 |
-| Same bank group (tCCD_L) | 0.6 | 0.6 | 1.6 | 1.6 |
-| Row miss, no other legal CAS | 12.8 | 12.8 | 9.6 | 9.2 |
-| tFAW and tRRD | 0.0 | 0.0 | 3.8 | 3.7 |
-| Refresh and ZQ | 4.4 | 6.5 | 4.1 | 6.4 |
-| No queued work | 0.0 | 0.0 | 0.0 | 0.0 |
-| Mode-switch wait | 1.5 | 1.4 | 3.3 | 3.4 |
-| Other | 3.0 | 2.9 | 0.0 | 0.0 |
-| Used | 68.3 | 66.7 | 62.2 | 60.7 |
+| Cause | stream 8 Gb | stream 16 Gb | random 8 Gb | random 16 Gb | share 8 Gb | share 16 Gb | share write 8 Gb | share write 16 Gb |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| Read-to-write turnaround | 4.9 | 5.0 | 2.1 | 2.3 | 4.3 | 4.3 | 5.5 | 5.1 |
+| Write-to-read turnaround | 4.1 | 4.4 | 1.4 | 1.4 | 3.1 | 3.5 | 4.1 | 4.0 |
+| Rank switch | 2.5 | 2.3 | 6.3 | 6.0 | 6.5 | 6.2 | 5.6 | 5.8 |
+| Same bank group (tCCD_L) | 0.9 | 1.0 | 2.2 | 2.2 | 4.0 | 4.2 | 4.5 | 4.4 |
+| Row miss, no other CAS | 4.0 | 4.2 | 6.1 | 6.0 | 8.9 | 8.7 | 9.4 | 9.3 |
+| tFAW and tRRD | 0.7 | 0.7 | 2.8 | 2.8 | 3.5 | 3.3 | 2.8 | 3.0 |
+| Refresh and ZQ | 3.4 | 5.6 | 3.7 | 5.7 | 2.8 | 4.8 | 1.8 | 4.1 |
+| No queued work | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 |
+| Mode-switch wait | 9.8 | 9.9 | 3.9 | 4.3 | 8.1 | 8.1 | 10.4 | 9.5 |
+| Other | 7.1 | 6.5 | 11.7 | 10.9 | 10.6 | 10.2 | 9.2 | 9.0 |
+| Used | 62.6 | 60.5 | 59.9 | 58.5 | 48.3 | 46.8 | 46.6 | 46.0 |
 
 ### Synthesis
 
