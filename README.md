@@ -88,26 +88,24 @@ It prints the wall, user and system time of each step and the compiler cache
 hits. The units and the top-level testbench are compiled once, with coverage,
 and the mutant copies reuse those builds from the cache.
 
-A fresh clone ran `.ci/run` with an empty HOME and `CI_JOBS=3` on the shared
-eight-core machine at a load average of 20 to 35. It was stopped after 79
-minutes, during `make test COVERAGE=1`, so the coverage report and the mutants
-did not run. The figures below are from the run's own step timer.
+A fresh clone ran `.ci/run` with an empty HOME on eight cores in 44.6 minutes
+of wall time and 120 minutes of CPU time (user and system), against the aims
+of 30 minutes and about 180 minutes. The machine carried other work at a load
+average of 13 to 17, so the wall time is an upper figure. The steps are listed
+below.
 
 | Step | Wall s | CPU s (user and system) |
 | --- | --- | --- |
-| `make lint` | 340 | 250 |
-| `make elab` | 113 | 85 |
-| `make formal` | 1,322 | 1,143 |
-| `make test COVERAGE=1`, testbench build | 1,123 | not separated |
+| `make lint` | 132 | 254 |
+| `make elab` | 81 | 84 |
+| `make formal` | 642 | 1,183 |
+| `make test COVERAGE=1` | 1,514 | 4,229 |
+| `make coverage-report` | 5 | 4 |
+| `make mutants-ci` | 292 | 1,429 |
 
-In the same run the unit tests `unit_port`, `unit_maint`, `unit_datapath`,
-`unit_admit` and `unit_csr` passed, each with its cold coverage build, in 506
-to 1,026 s of wall time. The scheduler's coverage build at 48 entries (429 C++
-files, 78 MB) was not finished after 25 minutes. An earlier fresh clone of the
-previous build files took 42 minutes of wall time and 217 minutes of CPU time
-on eight cores, and on the loaded machine at three jobs its `make lint` took
-683 s of wall time and 640 s of CPU time. The wall time of `make formal` is set
-by its longest task, `timing_bmc`.
+The wall time of `make formal` is set by the bounded timing task `timing_bmc`
+(641 s), and that of `make test` by the scheduler unit test and its coverage
+build (1,192 s).
 
 ## Measured results
 
@@ -149,6 +147,15 @@ DRAM command trace and the programmed timings.
 | Mode-switch wait | 9.8 | 9.9 | 3.9 | 4.3 | 8.1 | 8.1 | 10.4 | 9.5 |
 | Other | 7.1 | 6.5 | 11.7 | 10.9 | 10.6 | 10.2 | 9.2 | 9.0 |
 | Used | 62.6 | 60.5 | 59.9 | 58.5 | 48.3 | 46.8 | 46.6 | 46.0 |
+
+`make coverage` measured 99.4% of the design's lines and 99.0% of its branch
+arms against the 90% target. Of the 151 cover point bins, 143 are hit, every
+batch-end cause of the scheduler among them, and 8 are listed with their
+reasons in `dv/cov/exclusions.txt` (six raw-storage bins with DBI on, one bin
+that cannot exist and the init handshake with a command pending). The
+functions of `tdmc_pkg` read 0 of 9 lines although admission calls them in
+every cycle; why Verilator does not count them was not traced.
+`dv/README.rst` defines the figures.
 
 ### Synthesis
 
