@@ -57,6 +57,12 @@ BL8 burst.
 The specification is `doc/interface.rst`. Known issues are listed in
 `doc/known_issues.rst`.
 
+## Release
+
+Release 1.0 is not yet made. Layout has no finished run, the completion and
+age-cap proofs are open, and the streaming target is missed (see
+`doc/known_issues.rst`).
+
 ## Build and test
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, the OpenROAD
@@ -69,7 +75,7 @@ flow for ASAP7, Python 3 and ccache.
 | `make test` | Every unit testbench and top-level test in `dv/tests.list` and `dv/tests/top.list` |
 | `make coverage` | `make test COVERAGE=1`, then line, branch and cover point figures per unit against 90% (`make coverage-report` alone reports existing data) |
 | `make mutants-ci` | The deliberate test bugs of `dv/mutants/mutants.csv` for the units named in its header |
-| `make formal` | Coding proofs, bounded scheduler timing proofs in three bank layouts, and the scheduler rules as SVA in simulation |
+| `make formal` | Coding proofs, scheduler timing proofs by induction and to a bound in three bank layouts, the scheduler's queue invariants, and the scheduler rules as SVA in simulation |
 | `make model` | Murphi ordering models (rumur) |
 | `make synth` | OpenROAD flow synthesis of `tdmc_top` (or `SYNTH_TOP=<unit>`) and slow-corner timing |
 | `make pnr` | OpenROAD flow layout unit by unit (or `RUN=<run>`), timed at the slow and fast corners |
@@ -156,6 +162,19 @@ that cannot exist and the init handshake with a command pending). The
 functions of `tdmc_pkg` read 0 of 9 lines although admission calls them in
 every cycle; why Verilator does not count them was not traced.
 `dv/README.rst` defines the figures.
+
+### Formal proofs
+
+The five properties of the requirements stand as listed below. `formal/README.rst`
+gives each harness, its abstractions and every task.
+
+| Property | Status | Command |
+| --- | --- | --- |
+| Every command meets every programmed timing | Proved unbounded by k-induction in three two-bank layouts (21 rules), and to depth 32 and 20 | `make formal` |
+| Completion and order of AXI transactions with their data | Not proved. The one-port harness passes to depth 12, where no response can occur yet; the read of written data was undecided at depth 35 | `make formal-prove` |
+| Decode of encode is the identity | Proved for every mode, polarity and read DBI setting | `make formal` |
+| No stored byte holds a majority of weak values in the inversion modes | Proved | `make formal` |
+| No entry waits past the age cap | Not proved. The queue invariants are proved; the cap itself was undecided at 3,600 s | `make formal-prove` |
 
 ### Synthesis
 
