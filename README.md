@@ -171,7 +171,7 @@ gives each harness, its abstractions and every task.
 | Property | Status | Command |
 | --- | --- | --- |
 | Every command meets every programmed timing | Proved unbounded by k-induction in three two-bank layouts (21 rules), and to depth 32 and 20 | `make formal` |
-| Completion and order of AXI transactions with their data | Not proved. The one-port harness passes to depth 12, where no response can occur yet; the read of written data was undecided at depth 35 | `make formal-prove` |
+| Completion and order of AXI transactions with their data | Not proved. The one-port harness passes to depth 12, where no response can occur yet; the check of read data was undecided at cycle 34 after 30 minutes | `make formal-prove` |
 | Decode of encode is the identity | Proved for every mode, polarity and read DBI setting | `make formal` |
 | No stored byte holds a majority of weak values in the inversion modes | Proved | `make formal` |
 | No entry waits past the age cap | Not proved. The queue invariants are proved; the cap itself was undecided at 3,600 s | `make formal-prove` |
