@@ -23,8 +23,7 @@ index chosen at the grant and at the insert, S1 to S5 from the second
 reading, R13 to R17 from the review of rank batching, the ZQCS limit, the
 run-time DBI switch and the PHY master rules, and R18 to R22 from the review
 of batch preparation, the batch exits and admission. F1 and F2 are faults
-that top-level tests showed after the landing, in rules that no review row
-covered.
+found by top-level tests, in rules that no review row covered.
 
 .. list-table::
    :header-rows: 1
