@@ -114,14 +114,6 @@ requirements ask.
        current and next batch are built. The streaming target is still
        missed, and rows prepared for a next batch that changes are closed
        before use, see the failing tests above.
-   * - Power-down seeds outside CI
-     - Before the scheduler stopped picking a power-down entry for a rank
-       with pending work, ``test_power`` stopped on the age cap at seeds 105,
-       106, 117 and 118, and the batch stress test at seed 309 (16 Gb), each
-       with a rank left in power-down while requests for it waited. After the
-       fix seed 309 passes in ``make test`` and seed 105 passed once on a
-       build that also carried a precharge change not kept. Seeds 106, 117
-       and 118 have not been run again.
    * - Grant after a withdrawn request
      - A rank that gives up a requested REF, SRE or power-down entry stays
        blocked for two cycles and follows a grant that the refresh arbiter
