@@ -287,28 +287,13 @@ one read port. Three checks run on the same netlist.
   group are checked in phases with a chip select asserted. It runs once for
   each order of the resets.
 
-The netlist at ENTRIES=16 holds about 470,000 cell instances, 57,000 of them
-flops. With the flow's cell models, Verilator's front end had not finished
-after 51 minutes at 4.7 GB. With the cells written into the netlist it took
-about 9 minutes of CPU time at 3.5 GB, but 25 to 35 minutes of wall time on
-the shared machine at a load of about 27 on eight cores. It writes about 210
-MB of C++ for the netlist, 80 MB of it the initial settling code. Split into
-944 files as in the RTL build, each compilation spent about 0.9 s of CPU time
-loading the 200 MB precompiled header, more than on its own code, so the gate
-build splits the netlist into files ten times larger (134 files). One of them
-(1.5 MB) took 10 s of CPU time at -O1 and 4.4 s at -O0, so the gate build
-compiles at -O0, an estimated 10 minutes of CPU time for the netlist. These
-figures come from builds of the ENTRIES=16 netlist of an earlier RTL. With
-the netlist of this RTL the whole build took 40 minutes of wall time (25
+The netlist at ENTRIES=16 holds about 470,000 cell instances. With the cells
+written into the netlist, its testbench build took 40 minutes of wall time (25
 minutes of CPU time) at 3.7 GB on the loaded machine, and `test_smoke` ran
-8,407 cycles in 58 s.
-
-At ENTRIES=16 the synthesis took 90 minutes, the Icarus build of the reset
-check 2 minutes at 4.8 GB, and each of the three runs 12 minutes (2.5 minutes
-of CPU time) at 1.7 GB, with the runs in parallel on the loaded machine.
-`make gate` synthesizes the netlist at ENTRIES=16 under `build/gate` and says
-so in its output. `make gate GATE_ENTRIES=` takes the full-size netlist of
-`make synth` instead, which has not been synthesized from this RTL.
+8,407 cycles in 58 s. The synthesis took 90 minutes, and each reset check 12
+minutes. `make gate` synthesizes the netlist at ENTRIES=16 under `build/gate`
+and says so in its output. `make gate GATE_ENTRIES=` takes the full-size
+netlist of `make synth` instead, which has not been run through these checks.
 
 The results are listed below.
 
