@@ -40,7 +40,8 @@ failure and does not fail CI. The reason given is what the failing run showed.
        choices, not in the ZQCS placement. Letting no pressing entry close
        the row of a pressing hit that ranks above it brought the worst read
        to 159 cycles, but raised the worst top-class read under the flood in
-       ``test_perf_latency`` (16 Gb) to 460 cycles against 282, so it was
+       ``test_perf_latency`` (16 Gb) to 460 cycles against 282 and stopped
+       the batch stress test at seed 309 (16 Gb) on the age cap, so it was
        not kept.
    * - ``unit_sched_prep``
      - In the class-0 random mix 15.8% of the ACTs are closed by a PRE
