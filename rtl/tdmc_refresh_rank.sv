@@ -320,6 +320,17 @@ module tdmc_refresh_rank
   assign wake = pending || ref_wake || zq_start || sr_want || !pd_en || mstr_prep ||
                 (pd_clk_stop != pd_stop_q);
 
+  // State after the grant of a command
+  function automatic state_e granted_state(mnt_op_e op);
+    state_e next;
+    unique case (op)
+      MNT_PDE: next = ST_PD;
+      MNT_SRE: next = ST_SR;
+      default: next = ST_IDLE;
+    endcase
+    return next;
+  endfunction
+
   always_comb begin : next_state
     state_d = state_q;
     unique case (state_q)
@@ -346,11 +357,7 @@ module tdmc_refresh_rank
         if (give_up && !gnt) begin
           state_d = ST_WITHDRAW;
         end else if (gnt) begin
-          unique case (op_q)
-            MNT_PDE: state_d = ST_PD;
-            MNT_SRE: state_d = ST_SR;
-            default: state_d = ST_IDLE;
-          endcase
+          state_d = granted_state(op_q);
         end
       end
       // The arbiter may still grant a withdrawn request in the next two
@@ -358,11 +365,7 @@ module tdmc_refresh_rank
       // as if it had not been given up
       ST_WITHDRAW: begin
         if (gnt) begin
-          unique case (op_q)
-            MNT_PDE: state_d = ST_PD;
-            MNT_SRE: state_d = ST_SR;
-            default: state_d = ST_IDLE;
-          endcase
+          state_d = granted_state(op_q);
         end else if (withdraw_last_q) begin
           state_d = ST_IDLE;
         end

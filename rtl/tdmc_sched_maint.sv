@@ -99,9 +99,8 @@ module tdmc_sched_maint
 
   // A rank gives up its power-down entry as soon as it sees pending work,
   // but the request stays on the interface for another cycle and the grant
-  // lags the pick by one. A PDE picked in that window would reach the DRAM
-  // after the rank has returned to idle, leaving it powered down and
-  // unblocked, so a PDE is never picked for a rank with pending work.
+  // lags the pick by one. The rank follows such a late grant, only to wake
+  // again at once, so a PDE is never picked for a rank with pending work.
   assign pde_dropped = (maint_ref.cmd.op == MNT_PDE) &&
                        |(maint_ref.pending & maint_ref.cmd.rank_mask & RANK_MASK);
 
