@@ -10,6 +10,7 @@ module tdmc_admit
     input logic                  rst_n,
     input logic                  hold,
     input batch_hint_t           batch_hint,
+    output logic [NUM_PORTS-1:0][BUF_W:0] wr_held,
           tdmc_cfg_if.unit       csr,
           tdmc_line_req_if.admit port_rd   [NUM_PORTS],
           tdmc_line_req_if.admit port_wr   [NUM_PORTS],
@@ -77,6 +78,23 @@ module tdmc_admit
   endfunction
 
   // ==========================================================================
+  // Complete write lines held at the ports
+  // ==========================================================================
+  logic [NUM_PORTS-1:0][BUF_W:0] backlog;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_backlog
+    assign backlog[p] = port_wr[p].backlog;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_held <= '0;
+    end else begin
+      wr_held <= backlog;
+    end
+  end
+
+  // ==========================================================================
   // Quotas
   // ==========================================================================
   logic [NUM_SRC-1:0][5:0] quota_res;
@@ -87,8 +105,8 @@ module tdmc_admit
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      quota_res[p] = csr.cfg.port_qos[p].quota_res;
-      quota_max[p] = csr.cfg.port_qos[p].quota_max;
+      quota_res[p] = csr.cfg.port_qos[p].rd_res + csr.cfg.port_qos[p].wr_res;
+      quota_max[p] = csr.cfg.port_qos[p].rd_max + csr.cfg.port_qos[p].wr_max;
     end
     quota_res[SRC_SCRUB] = '0;
     quota_max[SRC_SCRUB] = 6'd1;

@@ -102,6 +102,10 @@ module tdmc_csr_decode
             sel = R_PORT_QUOTA;
             idx = INDEX_W'(n);
           end
+          if (word_addr == A_PORT_WQUOTA + APB_ADDR_W'(4 * n)) begin
+            sel = R_PORT_WQUOTA;
+            idx = INDEX_W'(n);
+          end
         end
         for (int n = 0; n < MR_TABLE_DEPTH; n++) begin
           if (word_addr == A_MRT_VALUE + APB_ADDR_W'(8 * n)) begin

@@ -46,6 +46,7 @@ package tdmc_csr_pkg;
   localparam logic [APB_ADDR_W-1:0] A_SCHED_BATCH = 12'h10C;
   localparam logic [APB_ADDR_W-1:0] A_PORT_RATE = 12'h110;
   localparam logic [APB_ADDR_W-1:0] A_PORT_QUOTA = 12'h114;
+  localparam logic [APB_ADDR_W-1:0] A_PORT_WQUOTA = 12'h130;
   localparam logic [APB_ADDR_W-1:0] A_REF_CTRL = 12'h140;
   localparam logic [APB_ADDR_W-1:0] A_ZQ_INTERVAL = 12'h144;
   localparam logic [APB_ADDR_W-1:0] A_PD_IDLE = 12'h148;
@@ -117,6 +118,7 @@ package tdmc_csr_pkg;
     R_SCHED_BATCH,
     R_PORT_RATE,
     R_PORT_QUOTA,
+    R_PORT_WQUOTA,
     R_REF_CTRL,
     R_ZQ_INTERVAL,
     R_PD_IDLE,
@@ -211,8 +213,10 @@ package tdmc_csr_pkg;
       value.port_qos[port].rate_guar = 9'd64;
       value.port_qos[port].rate_max  = 9'd256;
       value.port_qos[port].burst     = 8'd16;
-      value.port_qos[port].quota_res = 6'd8;
-      value.port_qos[port].quota_max = 6'd24;
+      value.port_qos[port].rd_res    = 6'd4;
+      value.port_qos[port].rd_max    = 6'd16;
+      value.port_qos[port].wr_res    = 6'd4;
+      value.port_qos[port].wr_max    = 6'd16;
       value.port_qos[port].def_class = '0;
     end
     value.qos_map              = 32'hFFAA_5500;

@@ -206,9 +206,13 @@ module tdmc_csr_regs
       end
       R_PORT_QUOTA: begin
         rd_word[7:0]   = cfg_q.port_qos[idx[1:0]].burst;
-        rd_word[13:8]  = cfg_q.port_qos[idx[1:0]].quota_res;
-        rd_word[21:16] = cfg_q.port_qos[idx[1:0]].quota_max;
+        rd_word[13:8]  = cfg_q.port_qos[idx[1:0]].rd_res;
+        rd_word[21:16] = cfg_q.port_qos[idx[1:0]].rd_max;
         rd_word[25:24] = cfg_q.port_qos[idx[1:0]].def_class;
+      end
+      R_PORT_WQUOTA: begin
+        rd_word[13:8]  = cfg_q.port_qos[idx[1:0]].wr_res;
+        rd_word[21:16] = cfg_q.port_qos[idx[1:0]].wr_max;
       end
       R_REF_CTRL: begin
         rd_word[3:0] = cfg_q.refresh.postpone_max;
@@ -461,9 +465,13 @@ module tdmc_csr_regs
         end
         R_PORT_QUOTA: begin
           cfg_d.port_qos[idx[1:0]].burst     = wr_word[7:0];
-          cfg_d.port_qos[idx[1:0]].quota_res = wr_word[13:8];
-          cfg_d.port_qos[idx[1:0]].quota_max = wr_word[21:16];
+          cfg_d.port_qos[idx[1:0]].rd_res    = wr_word[13:8];
+          cfg_d.port_qos[idx[1:0]].rd_max    = wr_word[21:16];
           cfg_d.port_qos[idx[1:0]].def_class = wr_word[25:24];
+        end
+        R_PORT_WQUOTA: begin
+          cfg_d.port_qos[idx[1:0]].wr_res = wr_word[13:8];
+          cfg_d.port_qos[idx[1:0]].wr_max = wr_word[21:16];
         end
         R_REF_CTRL: begin
           cfg_d.refresh.postpone_max = wr_word[3:0];

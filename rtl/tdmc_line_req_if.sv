@@ -9,6 +9,9 @@ interface tdmc_line_req_if;
   logic                        ready;
   line_req_t                   req;
 
+  // Complete full-line writes queued in the stream, head included
+  logic      [        BUF_W:0] backlog;
+
   // Exclusive write check, sampled with the handshake of an excl write line
   logic                        excl_ok;
 
@@ -25,6 +28,7 @@ interface tdmc_line_req_if;
   modport requester(
       output valid,
       output req,
+      output backlog,
       output excl_ok,
       input ready,
       input resp_valid,
@@ -38,6 +42,7 @@ interface tdmc_line_req_if;
   modport admit(
       input valid,
       input req,
+      input backlog,
       input excl_ok,
       output ready,
       output resp_valid,
@@ -52,6 +57,7 @@ interface tdmc_line_req_if;
       input valid,
       input ready,
       input req,
+      input backlog,
       input excl_ok,
       input resp_valid,
       input resp_write,

@@ -316,8 +316,10 @@ package tdmc_pkg;
     logic [8:0]         rate_guar;
     logic [8:0]         rate_max;
     logic [7:0]         burst;
-    logic [5:0]         quota_res;
-    logic [5:0]         quota_max;
+    logic [5:0]         rd_res;
+    logic [5:0]         rd_max;
+    logic [5:0]         wr_res;
+    logic [5:0]         wr_max;
     logic [CLASS_W-1:0] def_class;
   } port_qos_cfg_t;
 

@@ -16,11 +16,13 @@ module tdmc_pnr_admit
     // Admission control
     input logic        hold,
     input batch_hint_t batch_hint,
+    output logic [NUM_PORTS-1:0][BUF_W:0] wr_held,
 
     // Port read line requests, index p is port p
     input  logic      [NUM_PORTS-1:0]                  port_rd_valid,
     input  line_req_t [NUM_PORTS-1:0]                  port_rd_req,
     input  logic      [NUM_PORTS-1:0]                  port_rd_excl_ok,
+    input  logic      [NUM_PORTS-1:0][        BUF_W:0] port_rd_backlog,
     output logic      [NUM_PORTS-1:0]                  port_rd_ready,
     output logic      [NUM_PORTS-1:0]                  port_rd_resp_valid,
     output logic      [NUM_PORTS-1:0]                  port_rd_resp_write,
@@ -33,6 +35,7 @@ module tdmc_pnr_admit
     input  logic      [NUM_PORTS-1:0]                  port_wr_valid,
     input  line_req_t [NUM_PORTS-1:0]                  port_wr_req,
     input  logic      [NUM_PORTS-1:0]                  port_wr_excl_ok,
+    input  logic      [NUM_PORTS-1:0][        BUF_W:0] port_wr_backlog,
     output logic      [NUM_PORTS-1:0]                  port_wr_ready,
     output logic      [NUM_PORTS-1:0]                  port_wr_resp_valid,
     output logic      [NUM_PORTS-1:0]                  port_wr_resp_write,
@@ -45,6 +48,7 @@ module tdmc_pnr_admit
     input  logic                        scrub_valid,
     input  line_req_t                   scrub_req,
     input  logic                        scrub_excl_ok,
+    input  logic      [        BUF_W:0] scrub_backlog,
     output logic                        scrub_ready,
     output logic                        scrub_resp_valid,
     output logic                        scrub_resp_write,
@@ -57,6 +61,7 @@ module tdmc_pnr_admit
     input  logic                        prof_valid,
     input  line_req_t                   prof_req,
     input  logic                        prof_excl_ok,
+    input  logic      [        BUF_W:0] prof_backlog,
     output logic                        prof_ready,
     output logic                        prof_resp_valid,
     output logic                        prof_resp_write,
@@ -89,6 +94,7 @@ module tdmc_pnr_admit
     assign port_rd[p].valid = port_rd_valid[p];
     assign port_rd[p].req = port_rd_req[p];
     assign port_rd[p].excl_ok = port_rd_excl_ok[p];
+    assign port_rd[p].backlog = port_rd_backlog[p];
     assign port_rd_ready[p] = port_rd[p].ready;
     assign port_rd_resp_valid[p] = port_rd[p].resp_valid;
     assign port_rd_resp_write[p] = port_rd[p].resp_write;
@@ -99,6 +105,7 @@ module tdmc_pnr_admit
     assign port_wr[p].valid = port_wr_valid[p];
     assign port_wr[p].req = port_wr_req[p];
     assign port_wr[p].excl_ok = port_wr_excl_ok[p];
+    assign port_wr[p].backlog = port_wr_backlog[p];
     assign port_wr_ready[p] = port_wr[p].ready;
     assign port_wr_resp_valid[p] = port_wr[p].resp_valid;
     assign port_wr_resp_write[p] = port_wr[p].resp_write;
@@ -112,6 +119,7 @@ module tdmc_pnr_admit
   assign scrub.valid = scrub_valid;
   assign scrub.req = scrub_req;
   assign scrub.excl_ok = scrub_excl_ok;
+  assign scrub.backlog = scrub_backlog;
   assign scrub_ready = scrub.ready;
   assign scrub_resp_valid = scrub.resp_valid;
   assign scrub_resp_write = scrub.resp_write;
@@ -122,6 +130,7 @@ module tdmc_pnr_admit
   assign prof.valid = prof_valid;
   assign prof.req = prof_req;
   assign prof.excl_ok = prof_excl_ok;
+  assign prof.backlog = prof_backlog;
   assign prof_ready = prof.ready;
   assign prof_resp_valid = prof.resp_valid;
   assign prof_resp_write = prof.resp_write;
@@ -144,6 +153,7 @@ module tdmc_pnr_admit
       .rst_n     (rst_n),
       .hold      (hold),
       .batch_hint(batch_hint),
+      .wr_held   (wr_held),
       .csr       (csr_bus.unit),
       .port_rd   (port_rd),
       .port_wr   (port_wr),

@@ -64,6 +64,7 @@ module tdmc_pnr_port
     input  logic                        rd_req_ready,
     output line_req_t                   rd_req_line,
     output logic                        rd_req_excl_ok,
+    output logic      [        BUF_W:0] rd_req_backlog,
     input  logic                        rd_req_resp_valid,
     input  logic                        rd_req_resp_write,
     input  logic      [      BUF_W-1:0] rd_req_resp_buf_idx,
@@ -76,6 +77,7 @@ module tdmc_pnr_port
     input  logic                        wr_req_ready,
     output line_req_t                   wr_req_line,
     output logic                        wr_req_excl_ok,
+    output logic      [        BUF_W:0] wr_req_backlog,
     input  logic                        wr_req_resp_valid,
     input  logic                        wr_req_resp_write,
     input  logic      [      BUF_W-1:0] wr_req_resp_buf_idx,
@@ -118,6 +120,7 @@ module tdmc_pnr_port
   assign rd_req_valid           = rd_req.valid;
   assign rd_req_line            = rd_req.req;
   assign rd_req_excl_ok         = rd_req.excl_ok;
+  assign rd_req_backlog         = rd_req.backlog;
   assign rd_req.ready           = rd_req_ready;
   assign rd_req.resp_valid      = rd_req_resp_valid;
   assign rd_req.resp_write      = rd_req_resp_write;
@@ -130,6 +133,7 @@ module tdmc_pnr_port
   assign wr_req_valid           = wr_req.valid;
   assign wr_req_line            = wr_req.req;
   assign wr_req_excl_ok         = wr_req.excl_ok;
+  assign wr_req_backlog         = wr_req.backlog;
   assign wr_req.ready           = wr_req_ready;
   assign wr_req.resp_valid      = wr_req_resp_valid;
   assign wr_req.resp_write      = wr_req_resp_write;

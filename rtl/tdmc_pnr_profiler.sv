@@ -16,6 +16,7 @@ module tdmc_pnr_profiler
     input  logic                        req_ready,
     output line_req_t                   req_line,
     output logic                        req_excl_ok,
+    output logic      [        BUF_W:0] req_backlog,
     input  logic                        req_resp_valid,
     input  logic                        req_resp_write,
     input  logic      [      BUF_W-1:0] req_resp_buf_idx,
@@ -65,6 +66,7 @@ module tdmc_pnr_profiler
   assign req_valid                = prof_req.valid;
   assign req_line                 = prof_req.req;
   assign req_excl_ok              = prof_req.excl_ok;
+  assign req_backlog              = prof_req.backlog;
   assign prof_req.ready           = req_ready;
   assign prof_req.resp_valid      = req_resp_valid;
   assign prof_req.resp_write      = req_resp_write;

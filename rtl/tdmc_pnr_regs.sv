@@ -45,6 +45,7 @@ module tdmc_pnr_regs
     input  logic                        req_ready,
     output line_req_t                   req_line,
     output logic                        req_excl_ok,
+    output logic      [        BUF_W:0] req_backlog,
     input  logic                        req_resp_valid,
     input  logic                        req_resp_write,
     input  logic      [      BUF_W-1:0] req_resp_buf_idx,
@@ -92,6 +93,7 @@ module tdmc_pnr_regs
   assign req_valid                 = scrub_req.valid;
   assign req_line                  = scrub_req.req;
   assign req_excl_ok               = scrub_req.excl_ok;
+  assign req_backlog               = scrub_req.backlog;
   assign scrub_req.ready           = req_ready;
   assign scrub_req.resp_valid      = req_resp_valid;
   assign scrub_req.resp_write      = req_resp_write;

@@ -69,6 +69,7 @@ module tdmc_pnr_sched
     // Status
     output logic        [MAX_RANKS-1:0] rank_pending,
     output logic                        bus_idle,
+    input  logic [NUM_PORTS-1:0][BUF_W:0] wr_held,
     output batch_hint_t                 batch_hint
 );
 
@@ -148,6 +149,7 @@ module tdmc_pnr_sched
       .rd_result   (rd_result.sink),
       .rank_pending(rank_pending),
       .bus_idle    (bus_idle),
+      .wr_held     (wr_held),
       .batch_hint  (batch_hint)
   );
 

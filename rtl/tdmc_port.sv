@@ -136,6 +136,7 @@ module tdmc_port
   );
 
   assign rd_req.excl_ok = 1'b0;
+  assign rd_req.backlog = '0;
 
   assign fill_valid = rd_result.valid && (rd_result.info.tag.src == SRC_W'(PORT_INDEX))
                    && (rd_result.info.tag.op == OP_READ);
@@ -259,6 +260,7 @@ module tdmc_port
       .req_valid      (wr_req.valid),
       .req            (wr_req.req),
       .req_excl_ok    (wr_req.excl_ok),
+      .req_backlog    (wr_req.backlog),
       .req_ready      (wr_req.ready),
       .req_fire       (req_fire),
       .req_fire_line  (req_fire_line),

@@ -58,6 +58,7 @@ module tdmc_port_wr
     output logic                  req_valid,
     output line_req_t             req,
     output logic                  req_excl_ok,
+    output logic      [    BUF_W:0] req_backlog,
     input  logic                  req_ready,
     output logic                  req_fire,
     output logic      [BUF_W-1:0] req_fire_line,
@@ -330,6 +331,16 @@ module tdmc_port_wr
           excl: w_burst.excl,
           first: !w_pushed
       };
+    end
+  end
+
+  // Full lines of the queue, offered to the write-drain watermark
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_backlog <= '0;
+    end else begin
+      req_backlog <= req_backlog + (BUF_W + 1)'(lq_push && line_close_full) -
+          (BUF_W + 1)'(req_fire && lq_head.full);
     end
   end
 

@@ -254,6 +254,7 @@ module tdmc_profiler
     req.req.op        = req_op_q;
     req.req.line_addr = req_addr_q;
     req.excl_ok       = 1'b0;
+    req.backlog       = '0;
   end
 
   // ==========================================================================

@@ -23,6 +23,7 @@ module tdmc_sched
            tdmc_rd_result_if.sink                 rd_result,
     output logic                  [MAX_RANKS-1:0] rank_pending,
     output logic                                  bus_idle,
+    input  logic [NUM_PORTS-1:0][BUF_W:0]         wr_held,
     output batch_hint_t                           batch_hint
 );
 
@@ -355,6 +356,7 @@ module tdmc_sched
       .rank_batch     (csr.cfg.sched.rank_batch),
       .guar_floor     (csr.cfg.sched.guar_floor),
       .port_qos       (csr.cfg.port_qos),
+      .wr_held        (wr_held),
       .prof_quota     (csr.cfg.misc.prof_quota),
       .cwl            (csr.cfg.timing.cwl),
       .t_wtr_l        (csr.cfg.timing.t_wtr_l),

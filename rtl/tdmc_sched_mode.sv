@@ -16,6 +16,9 @@ module tdmc_sched_mode
     input logic          [          7:0] guar_floor,
     input port_qos_cfg_t [NUM_PORTS-1:0] port_qos,
     input logic          [          5:0] prof_quota,
+    // verilator lint_off UNUSEDSIGNAL
+    input logic          [NUM_PORTS-1:0][BUF_W:0] wr_held,
+    // verilator lint_on UNUSEDSIGNAL
     input logic          [          5:0] cwl,
     input logic          [          7:0] t_wtr_l,
     input logic          [          7:0] t_rtw,
@@ -97,8 +100,8 @@ module tdmc_sched_mode
   always_comb begin
     for (int s = 0; s < NUM_SRC; s++) begin
       if (s < NUM_PORTS) begin
-        quota[s]     = CNT_W'(port_qos[s].quota_max);
-        quota_res[s] = CNT_W'(port_qos[s].quota_res);
+        quota[s]     = CNT_W'(port_qos[s].rd_max) + CNT_W'(port_qos[s].wr_max);
+        quota_res[s] = CNT_W'(port_qos[s].wr_res);
       end else if (s == SRC_PROF) begin
         quota[s]     = CNT_W'(prof_quota);
         quota_res[s] = CNT_W'(prof_quota);

@@ -124,6 +124,7 @@ module tdmc_scrub
     req.req.line_addr = pos_q;
     req.req.buf_idx   = BUF_W'(req_slot_q);
     req.excl_ok       = 1'b0;
+    req.backlog       = '0;
   end
 
   // ==========================================================================

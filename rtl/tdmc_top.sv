@@ -162,6 +162,7 @@ module tdmc_top
   logic                                     dram_reset_n;
   logic                                     bus_idle;
   batch_hint_t                              batch_hint;
+  logic        [NUM_PORTS-1:0][    BUF_W:0] wr_held;
   logic                                     zq_done;
   logic         [            MAX_RANKS-1:0] rank_pending;
   logic         [            MAX_RANKS-1:0] prof_hold;
@@ -292,6 +293,7 @@ module tdmc_top
       .rst_n     (rst_n),
       .hold      (admit_hold),
       .batch_hint(batch_hint),
+      .wr_held   (wr_held),
       .csr       (csr_bus.unit),
       .port_rd   (port_rd_req),
       .port_wr   (port_wr_req),
@@ -332,6 +334,7 @@ module tdmc_top
       .rd_result   (rd_result.sink),
       .rank_pending(rank_pending),
       .bus_idle    (bus_idle),
+      .wr_held     (wr_held),
       .batch_hint  (batch_hint)
   );
 

@@ -57,8 +57,10 @@ package tdmc_fw_pkg;
     int              rate_guar[PORTS] = '{64, 64, 64, 64};
     int              rate_max[PORTS]  = '{256, 256, 256, 256};
     int              burst[PORTS]     = '{16, 16, 16, 16};
-    int              quota_res[PORTS] = '{8, 8, 8, 8};
-    int              quota_max[PORTS] = '{24, 24, 24, 24};
+    int              rd_res[PORTS]    = '{4, 4, 4, 4};
+    int              rd_max[PORTS]    = '{16, 16, 16, 16};
+    int              wr_res[PORTS]    = '{4, 4, 4, 4};
+    int              wr_max[PORTS]    = '{16, 16, 16, 16};
     int              def_class[PORTS] = '{0, 0, 0, 0};
     bit [31:0]       qos_map        = 32'hFFAA_5500;
     int              wm_high        = 44;
@@ -405,8 +407,10 @@ package tdmc_fw_pkg;
         write(REG_PORT_RATE + REG_PORT_STRIDE * p, {7'd0, 9'(cfg.rate_max[p]), 7'd0,
                                                     9'(cfg.rate_guar[p])});
         write(REG_PORT_QUOTA + REG_PORT_STRIDE * p, {6'd0, 2'(cfg.def_class[p]), 2'd0,
-                                                     6'(cfg.quota_max[p]), 2'd0,
-                                                     6'(cfg.quota_res[p]), 8'(cfg.burst[p])});
+                                                     6'(cfg.rd_max[p]), 2'd0,
+                                                     6'(cfg.rd_res[p]), 8'(cfg.burst[p])});
+        write(REG_PORT_WQUOTA + REG_PORT_WQUOTA_STRIDE * p, {10'd0, 6'(cfg.wr_max[p]), 2'd0,
+                                                             6'(cfg.wr_res[p]), 8'd0});
       end
     endtask
 

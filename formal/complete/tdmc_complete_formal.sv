@@ -190,7 +190,8 @@ module tdmc_complete_formal
       cfg.port_qos[p].rate_guar = 9'd256;
       cfg.port_qos[p].rate_max  = 9'd256;
       cfg.port_qos[p].burst     = 8'd16;
-      cfg.port_qos[p].quota_max = 6'(ENTRIES);
+      cfg.port_qos[p].rd_max = 6'(ENTRIES);
+      cfg.port_qos[p].wr_max = 6'(ENTRIES);
     end
 
     cfg.sched.wm_high      = 6'd6;

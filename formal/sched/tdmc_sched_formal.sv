@@ -221,7 +221,8 @@ module tdmc_sched_formal
     cfg.sched.page_policy  = policy_q;
     cfg.misc.prof_quota    = 6'(ENTRIES);
     for (int p = 0; p < NUM_PORTS; p++) begin
-      cfg.port_qos[p].quota_max = 6'(ENTRIES);
+      cfg.port_qos[p].rd_max = 6'(ENTRIES);
+      cfg.port_qos[p].wr_max = 6'(ENTRIES);
     end
   end
 

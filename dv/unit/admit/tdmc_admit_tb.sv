@@ -243,7 +243,7 @@ module tdmc_admit_tb;
   function automatic int quota_max_of(int s);
     if (s == SRC_SCRUB) return 1;
     if (s == SRC_PROF) return cfg.misc.prof_quota;
-    return cfg.port_qos[s].quota_max;
+    return cfg.port_qos[s].rd_max;
   endfunction
 
   task automatic reset_model();
@@ -326,10 +326,10 @@ module tdmc_admit_tb;
         unused = 0;
         for (int q = 0; q < NUM_SRC; q++) total += used[q];
         for (int q = 0; q < NUM_PORTS; q++)
-        if (used[q] < cfg.port_qos[q].quota_res) unused += cfg.port_qos[q].quota_res - used[q];
+        if (used[q] < cfg.port_qos[q].rd_res) unused += cfg.port_qos[q].rd_res - used[q];
         if (used[s] + 1 > quota_max_of(s)) fail($sformatf("source %0d over its quota maximum", s));
         if (total + 1 > ENTRIES) fail("more lines in flight than entries");
-        if (!(s < NUM_PORTS && used[s] < cfg.port_qos[s].quota_res) && ENTRIES - total <= unused)
+        if (!(s < NUM_PORTS && used[s] < cfg.port_qos[s].rd_res) && ENTRIES - total <= unused)
           fail($sformatf("source %0d took a reserved entry", s));
       end
       used[s]++;
@@ -605,8 +605,8 @@ module tdmc_admit_tb;
       cfg.port_qos[p].rate_guar = 9'($urandom_range(16, 96));
       cfg.port_qos[p].rate_max  = 9'($urandom_range(128, 511));
       cfg.port_qos[p].burst     = 8'($urandom_range(1, 16));
-      cfg.port_qos[p].quota_res = 6'($urandom_range(0, ENTRIES / 8));
-      cfg.port_qos[p].quota_max = 6'($urandom_range(2, ENTRIES / 2));
+      cfg.port_qos[p].rd_res = 6'($urandom_range(0, ENTRIES / 8));
+      cfg.port_qos[p].rd_max = 6'($urandom_range(2, ENTRIES / 2));
       cfg.port_qos[p].def_class = CLASS_W'($urandom);
     end
     cfg.misc.prof_quota = 6'($urandom_range(1, 4));
@@ -635,14 +635,14 @@ module tdmc_admit_tb;
     cfg.misc.rank_offline = '0;
     cfg.port_qos[0].rate_guar = 9'd16;
     cfg.port_qos[0].rate_max = 9'd511;
-    cfg.port_qos[0].quota_res = 6'(ENTRIES / 8);
-    cfg.port_qos[0].quota_max = 6'(ENTRIES / 2);
+    cfg.port_qos[0].rd_res = 6'(ENTRIES / 8);
+    cfg.port_qos[0].rd_max = 6'(ENTRIES / 2);
     for (int p = 1; p < NUM_PORTS; p++) begin
       cfg.port_qos[p].rate_guar = 9'(guar_other);
       cfg.port_qos[p].rate_max  = 9'(max_other);
       cfg.port_qos[p].burst     = 8'd8;
-      cfg.port_qos[p].quota_res = 6'(ENTRIES / 8);
-      cfg.port_qos[p].quota_max = 6'(ENTRIES / 4);
+      cfg.port_qos[p].rd_res = 6'(ENTRIES / 8);
+      cfg.port_qos[p].rd_max = 6'(ENTRIES / 4);
     end
     for (int r = 0; r < NUM_REQ; r++) valid_pct[r] = 0;
     valid_pct[REQ_WR] = 100;
@@ -691,8 +691,8 @@ module tdmc_admit_tb;
       cfg.port_qos[p].rate_guar = 9'd256;
       cfg.port_qos[p].rate_max  = 9'd256;
       cfg.port_qos[p].burst     = 8'd4;
-      cfg.port_qos[p].quota_res = '0;
-      cfg.port_qos[p].quota_max = 6'(ENTRIES / 4);
+      cfg.port_qos[p].rd_res = '0;
+      cfg.port_qos[p].rd_max = 6'(ENTRIES / 4);
     end
     line        = pool[0] & LINE_ADDR_W'(24'hffffff);
     generate_on = 0;
@@ -744,8 +744,8 @@ module tdmc_admit_tb;
       cfg.port_qos[p].rate_guar = 9'd256;
       cfg.port_qos[p].rate_max  = 9'd256;
       cfg.port_qos[p].burst     = 8'd16;
-      cfg.port_qos[p].quota_res = '0;
-      cfg.port_qos[p].quota_max = 6'(ENTRIES - 1);
+      cfg.port_qos[p].rd_res = '0;
+      cfg.port_qos[p].rd_max = 6'(ENTRIES - 1);
     end
     for (int r = 0; r < NUM_REQ; r++) valid_pct[r] = 100;
     valid_pct[REQ_PROF] = 0;
@@ -786,11 +786,11 @@ module tdmc_admit_tb;
       cfg.port_qos[p].rate_guar = 9'd256;
       cfg.port_qos[p].rate_max  = 9'd511;
       cfg.port_qos[p].burst     = 8'd16;
-      cfg.port_qos[p].quota_res = '0;
-      cfg.port_qos[p].quota_max = 6'(ENTRIES / 4);
+      cfg.port_qos[p].rd_res = '0;
+      cfg.port_qos[p].rd_max = 6'(ENTRIES / 4);
     end
-    cfg.port_qos[0].quota_max = 6'(ENTRIES - 2);
-    cfg.port_qos[1].quota_res = 6'(ENTRIES / 8 + 1);
+    cfg.port_qos[0].rd_max = 6'(ENTRIES - 2);
+    cfg.port_qos[1].rd_res = 6'(ENTRIES / 8 + 1);
     for (int r = 0; r < NUM_REQ; r++) valid_pct[r] = 0;
     valid_pct[0]         = 100;
     valid_pct[REQ_WR]    = 100;
@@ -832,11 +832,11 @@ module tdmc_admit_tb;
       cfg.port_qos[p].rate_guar = 9'd256;
       cfg.port_qos[p].rate_max  = 9'd256;
       cfg.port_qos[p].burst     = 8'd16;
-      cfg.port_qos[p].quota_res = '0;
-      cfg.port_qos[p].quota_max = 6'(ENTRIES);
+      cfg.port_qos[p].rd_res = '0;
+      cfg.port_qos[p].rd_max = 6'(ENTRIES);
     end
-    cfg.port_qos[0].quota_res = 6'(EDGE_RES_FLOOD);
-    cfg.port_qos[1].quota_res = 6'(EDGE_RES_IDLE);
+    cfg.port_qos[0].rd_res = 6'(EDGE_RES_FLOOD);
+    cfg.port_qos[1].rd_res = 6'(EDGE_RES_IDLE);
     fill = ENTRIES - EDGE_RES_FLOOD - EDGE_RES_IDLE;
     for (int r = 0; r < NUM_REQ; r++) valid_pct[r] = 0;
     excl_pct    = 0;
@@ -1092,8 +1092,8 @@ module tdmc_admit_tb;
       cfg.port_qos[p].rate_guar = 9'(guar_rate);
       cfg.port_qos[p].rate_max  = 9'(max_rate);
       cfg.port_qos[p].burst     = 8'd16;
-      cfg.port_qos[p].quota_res = '0;
-      cfg.port_qos[p].quota_max = 6'(ENTRIES / 4);
+      cfg.port_qos[p].rd_res = '0;
+      cfg.port_qos[p].rd_max = 6'(ENTRIES / 4);
     end
     for (int r = 0; r < NUM_REQ; r++) begin
       valid_pct[r]  = 0;
@@ -1199,7 +1199,7 @@ module tdmc_admit_tb;
     end
     cycles = 4000;
     order_config(0, 256);
-    cfg.port_qos[0].quota_max = 6'(ENTRIES / 2);
+    cfg.port_qos[0].rd_max = 6'(ENTRIES / 2);
     batch_hint = '{cur_write: 1'b0, cur_rank: 1'b0, next_write: 1'b1, next_rank: 1'b1};
     valid_pct[0]  = 100;
     rank_force[0] = 0;

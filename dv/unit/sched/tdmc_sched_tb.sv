@@ -264,7 +264,8 @@ module tdmc_sched_tb
     cfg_bus.cfg.sched.rank_batch   = 8'd32;
     cfg_bus.cfg.sched.guar_floor   = 8'd32;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      cfg_bus.cfg.port_qos[p].quota_max = 6'(ENTRIES);
+      cfg_bus.cfg.port_qos[p].rd_max = 6'(ENTRIES);
+      cfg_bus.cfg.port_qos[p].wr_max = 6'(ENTRIES);
     end
     cfg_bus.cfg.misc.prof_quota = 6'(ENTRIES);
     cfg_bus.cfg.dfi.tphy_wrlat = 4;
