@@ -994,8 +994,9 @@ is high.
 
 The idle exit never reverses a direction chosen by a direction rule or a
 pressing exit before that batch has issued its first CAS. RANK_BATCH 0 turns
-the length exit off. In the cycle a batch ends no CAS is picked, so a batch
-that ends by length holds exactly RANK_BATCH CAS.
+the length exit off. In the cycle a batch ends, the CAS pick already takes the
+batch that starts, so the change itself costs no slot and a batch that ends by
+length holds exactly RANK_BATCH CAS.
 
 The settle time of a batch, in cycles, is ``ceil(G/4) + 2``, with ``G`` equal to
 CWL + 4 + T_WTR_L after a write batch on the same rank, T_RTW after a read
@@ -1022,17 +1023,69 @@ rank, are at WM_LOW or below. A batch that turns picks its rank as the
 direction rules do. A batch that does not turn is followed by the other rank
 in the same direction.
 
-ACT and PRE go, in order of preference, to pressing entries (urgent first,
-then by class, then those of the current batch, then those of the next
-batch, then age), to the next batch's entries, and to the current
-batch's entries whose bank has no hit of the current batch waiting, oldest
-first within each group. Entries of any other batch are not prepared. In
-each bank only the oldest ready entry of the next batch is prepared. A PRE never closes a row that a queued entry of the
-current or the next batch hits. An urgent or class-3 entry may close such a
-row, unless a ready hit of the current batch with a higher key, or the same
-key and older, is queued. An urgent or class-3 entry that needs another row
-holds back lower-ranked CASs of the current batch to the open row until its
-PRE has issued.
+Each bank has at most one owner, and an ACT opens only the owner's row. While
+the bank is not held, the owner is chosen again in every cycle as the bank's
+first entry in the order of the groups below. Within a group, entries of the
+current batch come first, then entries of the next batch, then the others,
+and the older entry first among equals. An entry that waits on a predecessor
+or a read result, or that is in none of the groups, never owns a bank.
+
+The owner groups are listed below, highest first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Group
+     - Entries
+   * - 1
+     - urgent entries
+   * - 2
+     - class-3 and inheriting entries
+   * - 3
+     - entries of the current batch that hit the open row
+   * - 4
+     - other entries of the current batch
+   * - 5
+     - entries of the next batch
+   * - 6
+     - entries of a port below its guaranteed rate
+
+The owner holds the bank from the ACT of its row until its CAS issues or it
+is cancelled. A held bank passes to the bank's first entry only in the cases
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - First entry
+     - Owner
+   * - urgent or of class 3
+     - neither urgent nor of class 3
+   * - of the current batch
+     - not urgent, not of class 3, and in neither the current nor the next
+       batch
+   * - urgent or of class 3, of the current batch
+     - not of the current batch
+
+Two urgent or class-3 entries of one batch therefore never take a bank from
+each other, and two class-3 reads of one bank with different rows are served
+one after the other. The last case keeps an urgent write that holds a bank
+from stopping an urgent read of that bank in a read batch, which could
+otherwise not reach MIN_BATCH CAS.
+
+A PRE closes the open row only when it is not the owner's row and either no
+entry of the current batch hits that row or the owner is urgent or of class
+3. When such an owner needs another row, the CASs of the other entries to the
+open row wait until its PRE has issued. A bank with no work of the current
+batch is owned by an entry of the next batch, so rows for the next batch open
+while the current batch runs, on either rank.
+
+The owner is chosen over two pipeline stages, so it follows the queue with a
+delay of up to two cycles. An ACT or PRE picked for an entry that loses its
+bank in the same cycle is dropped. An entry's earliest ACT is four cycles after
+it is queued.
 
 The current and next batch are offered to admission on ``batch_hint``
 (``cur_write``, ``cur_rank``, ``next_write``, ``next_rank``).

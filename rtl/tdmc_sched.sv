@@ -34,11 +34,7 @@ module tdmc_sched
   localparam int unsigned KEY_W = CLASS_W + 1;
   localparam logic [KEY_W-1:0] KEY_URGENT = {1'b1, {CLASS_W{1'b0}}};
 
-  // ACT and PRE order: urgent, top-class and inheriting entries by key, the
-  // current batch's first, then the next batch, then age. Without the batch
-  // order among equal keys, an urgent read and an older urgent write of one
-  // bank can open and close each other's rows forever.
-  localparam int unsigned ROW_KEY_W = KEY_W + 3;
+  localparam int unsigned GROUP_W = 3;
 
   // ==========================================================================
   // Entry state
@@ -77,6 +73,9 @@ module tdmc_sched
   // Read by the coverage points only
   batch_end_e                                  batch_end_cause;
   // verilator lint_on UNUSEDSIGNAL
+  logic                                        end_write;
+  logic       [   RANK_W-1:0]                  end_rank;
+  logic       [NUM_PORTS-1:0]                  below_rate;
   logic       [MAX_RANKS-1:0]                  rank_block;
 
   always_comb begin
@@ -186,33 +185,26 @@ module tdmc_sched
   // ==========================================================================
   // Stage 1: eligibility
   // ==========================================================================
-  logic [ENTRIES-1:0]                s1_cas;
-  logic [ENTRIES-1:0]                s1_act;
-  logic [ENTRIES-1:0]                s1_pre;
-  logic [ENTRIES-1:0]                s1_write;
-  logic [ENTRIES-1:0][    KEY_W-1:0] s1_key;
-  logic [ENTRIES-1:0][ROW_KEY_W-1:0] s1_row_key;
-  logic [ENTRIES-1:0]                s1_ap;
-  logic [ENTRIES-1:0]                s1_final;
+  logic [ENTRIES-1:0]              s1_cas;
+  logic [ENTRIES-1:0]              s1_act;
+  logic [ENTRIES-1:0]              s1_pre;
+  logic [ENTRIES-1:0]              s1_write;
+  logic [ENTRIES-1:0][  KEY_W-1:0] s1_key;
+  logic [ENTRIES-1:0][GROUP_W-1:0] s1_group;
+  logic [ENTRIES-1:0]              s1_ap;
+  logic [ENTRIES-1:0]              s1_final;
 
-  logic [ENTRIES-1:0][    KEY_W-1:0] key;
-  logic [ENTRIES-1:0][ROW_KEY_W-1:0] row_key;
-  logic [ENTRIES-1:0]                pressing;
-  logic [ENTRIES-1:0]                lead;
-  logic [ENTRIES-1:0]                cas_ready;
-  logic [ENTRIES-1:0]                pre_need;
-  logic [ENTRIES-1:0]                act_need;
-  logic [ENTRIES-1:0]                in_cur;
-  logic [ENTRIES-1:0]                in_next;
-  logic [ENTRIES-1:0]                pre_blocked;
-  logic [ENTRIES-1:0]                pre_guarded;
-  logic [ENTRIES-1:0]                withheld;
-  logic [ENTRIES-1:0]                other_hit;
-  logic [ENTRIES-1:0]                cur_hit_waits;
-  logic [ENTRIES-1:0]                next_younger;
-  logic [ENTRIES-1:0]                prepare;
-  logic [ENTRIES-1:0]                auto_pre;
-  logic [ENTRIES-1:0]                cur_legal;
+  logic [ENTRIES-1:0][  KEY_W-1:0] key;
+  logic [ENTRIES-1:0]              pressing;
+  logic [ENTRIES-1:0]              lead;
+  logic [ENTRIES-1:0]              owed;
+  logic [ENTRIES-1:0]              cas_ready;
+  logic [ENTRIES-1:0]              pre_need;
+  logic [ENTRIES-1:0]              act_need;
+  logic [ENTRIES-1:0]              in_cur;
+  logic [ENTRIES-1:0]              in_next;
+  logic [ENTRIES-1:0]              auto_pre;
+  logic [ENTRIES-1:0]              cur_legal;
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -221,75 +213,72 @@ module tdmc_sched
       key[i] = urgent[i] ? KEY_URGENT : {1'b0, cls[i]};
       pressing[i] = urgent[i] || (cls[i] == CLASS_W'(CLASS_TOP));
       lead[i] = pressing[i] || blocks_read[i];
+      owed[i] = (entry[i].src < SRC_W'(NUM_PORTS)) &&
+          below_rate[entry[i].src[$clog2(NUM_PORTS)-1:0]];
       cas_ready[i] = ready[i] && row_hit[i];
       pre_need[i] = ready[i] && row_open[i] && !row_hit[i];
       act_need[i] = ready[i] && !row_open[i];
-      in_cur[i]    = (want_read[i] || want_write[i]) && (entry_write == mode_write) &&
-          (entry[i].addr.rank == cur_rank);
-      in_next[i]   = (want_read[i] || want_write[i]) && (entry_write == next_write) &&
-          (entry[i].addr.rank == next_rank);
-      row_key[i] = lead[i] ? {1'b1, key[i], in_cur[i], in_next[i]} :
-          {1'b0, {KEY_W{1'b0}}, in_next[i], 1'b0};
+      in_cur[i] = ready[i] && (entry_write == mode_write) && (entry[i].addr.rank == cur_rank);
+      in_next[i] = ready[i] && (entry_write == next_write) && (entry[i].addr.rank == next_rank);
       cur_legal[i] = cas_ready[i] && in_cur[i] && !rank_block[entry[i].addr.rank] &&
           (entry_write ? bank.wr_ok[entry_bank[i]] : bank.rd_ok[entry_bank[i]]);
     end
   end
 
-  // An entry j ranks above i on the same bank when its key is higher, or
-  // equal and j is older. An urgent or top-class miss holds back the CASs
-  // of the hits below it until its PRE has issued, so a stream of hits
-  // cannot keep tRTP running. A PRE never closes a row that a queued entry
-  // of the current or next batch hits, unless an urgent or top-class entry
-  // needs the bank, and then only below a current-batch hit that ranks
-  // above it.
-  logic [ENTRIES-1:0][ENTRIES-1:0] blocks_pre;
-  logic [ENTRIES-1:0][ENTRIES-1:0] guards_pre;
-  logic [ENTRIES-1:0][ENTRIES-1:0] holds_cas;
-  logic [ENTRIES-1:0][ENTRIES-1:0] hits_too;
-  logic [ENTRIES-1:0][ENTRIES-1:0] cur_hits;
-  logic [ENTRIES-1:0][ENTRIES-1:0] next_older;
+  // ==========================================================================
+  // Bank owners
+  // ==========================================================================
+  logic [  ENTRIES-1:0]                lose;
+  logic [  ENTRIES-1:0]                act_elig;
+  logic [  ENTRIES-1:0]                pre_elig;
+  logic [  ENTRIES-1:0]                cas_withheld;
+  logic [  ENTRIES-1:0]                other_hit;
+  logic [  ENTRIES-1:0][  GROUP_W-1:0] owner_group;
+  logic [  ENTRIES-1:0]                act_picked;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the bound checker only
+  logic [  ENTRIES-1:0]                owns;
+  logic [  ENTRIES-1:0]                owner_pressed;
+  logic [  ENTRIES-1:0]                owner_member;
+  logic [  ENTRIES-1:0]                owner_current;
+  logic [NUM_BANKS-1:0]                owner_valid;
+  logic [NUM_BANKS-1:0][  ENTRY_W-1:0] owner_idx;
+  logic [NUM_BANKS-1:0]                owner_hold;
+  // verilator lint_on UNUSEDSIGNAL
 
-  for (genvar i = 0; i < ENTRIES; i++) begin : g_row
-    for (genvar j = 0; j < ENTRIES; j++) begin : g_col
-      if (i == j) begin : g_self
-        assign blocks_pre[i][j] = 1'b0;
-        assign guards_pre[i][j] = 1'b0;
-        assign holds_cas[i][j]  = 1'b0;
-        assign hits_too[i][j]   = 1'b0;
-        assign cur_hits[i][j]   = 1'b0;
-        assign next_older[i][j] = 1'b0;
-      end else begin : g_other
-        logic same_bank;
-        logic above;
-
-        assign same_bank = (entry_bank[j] == entry_bank[i]);
-        assign above = (key[j] > key[i]) || ((key[j] == key[i]) && older[j][i]);
-
-        assign blocks_pre[i][j] = same_bank && cas_ready[j] && in_cur[j] && above;
-        assign guards_pre[i][j] = same_bank && row_hit[j] && (in_cur[j] || in_next[j]);
-        assign holds_cas[i][j] = same_bank && above && in_cur[j] && pressing[j] && pre_need[j];
-        assign hits_too[i][j] = same_bank && row_hit[j];
-        assign cur_hits[i][j] = same_bank && row_hit[j] && in_cur[j];
-        assign next_older[i][j] = same_bank && ready[j] && in_next[j] && older[j][i];
-      end
-    end
-
-    assign pre_blocked[i]   = |blocks_pre[i];
-    assign pre_guarded[i]   = pressing[i] ? pre_blocked[i] : |guards_pre[i];
-    assign withheld[i]      = |holds_cas[i];
-    assign other_hit[i]     = |hits_too[i];
-    assign cur_hit_waits[i] = |cur_hits[i];
-    assign next_younger[i]  = |next_older[i];
-  end
-
-  // Rows are prepared for urgent, top-class and inheriting entries, for the
-  // oldest entry of the next batch in each bank, and for entries of the
-  // current batch whose bank has no hit of the batch waiting.
-  always_comb begin
-    for (int i = 0; i < ENTRIES; i++) begin
-      prepare[i] = lead[i] || (in_next[i] && !next_younger[i]) || (in_cur[i] && !cur_hit_waits[i]);
-    end
-  end
+  tdmc_sched_owner #(
+      .ENTRIES(ENTRIES),
+      .GROUP_W(GROUP_W)
+  ) u_owner (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ready       (ready),
+      .urgent      (urgent),
+      .pressing    (pressing),
+      .lead        (lead),
+      .in_cur      (in_cur),
+      .in_next     (in_next),
+      .owed        (owed),
+      .row_hit     (row_hit),
+      .act_need    (act_need),
+      .pre_need    (pre_need),
+      .entry_bank  (entry_bank),
+      .older       (older),
+      .act_picked  (act_picked),
+      .owns        (owns),
+      .lose        (lose),
+      .act_elig    (act_elig),
+      .pre_elig    (pre_elig),
+      .cas_withheld(cas_withheld),
+      .other_hit   (other_hit),
+      .group       (owner_group),
+      .pressed     (owner_pressed),
+      .member      (owner_member),
+      .current     (owner_current),
+      .owner_valid (owner_valid),
+      .owner_idx   (owner_idx),
+      .owner_hold  (owner_hold)
+  );
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -303,23 +292,23 @@ module tdmc_sched
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s1_cas     <= '0;
-      s1_act     <= '0;
-      s1_pre     <= '0;
-      s1_write   <= '0;
-      s1_key     <= '0;
-      s1_row_key <= '0;
-      s1_ap      <= '0;
-      s1_final   <= '0;
+      s1_cas   <= '0;
+      s1_act   <= '0;
+      s1_pre   <= '0;
+      s1_write <= '0;
+      s1_key   <= '0;
+      s1_group <= '0;
+      s1_ap    <= '0;
+      s1_final <= '0;
     end else begin
-      s1_cas     <= cas_ready & ~withheld;
-      s1_act     <= act_need & prepare;
-      s1_pre     <= pre_need & prepare & ~pre_guarded;
-      s1_write   <= want_write;
-      s1_key     <= key;
-      s1_row_key <= row_key;
-      s1_ap      <= auto_pre;
-      s1_final   <= final_cas;
+      s1_cas   <= cas_ready & ~cas_withheld;
+      s1_act   <= act_elig;
+      s1_pre   <= pre_elig;
+      s1_write <= want_write;
+      s1_key   <= key;
+      s1_group <= owner_group;
+      s1_ap    <= auto_pre;
+      s1_final <= final_cas;
     end
   end
 
@@ -381,7 +370,10 @@ module tdmc_sched
       .next_write     (next_write),
       .next_rank      (next_rank),
       .batch_end_valid(batch_end_valid),
-      .batch_end_cause(batch_end_cause)
+      .batch_end_cause(batch_end_cause),
+      .end_write      (end_write),
+      .end_rank       (end_rank),
+      .below_rate     (below_rate)
   );
 
   // ==========================================================================
@@ -427,8 +419,8 @@ module tdmc_sched
 
   tdmc_sched_pick #(
       .ENTRIES(ENTRIES),
-      .KEY_W(KEY_W),
-      .ROW_KEY_W(ROW_KEY_W)
+      .KEY_W  (KEY_W),
+      .GROUP_W(GROUP_W)
   ) u_pick (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -437,11 +429,12 @@ module tdmc_sched
       .s1_pre      (s1_pre),
       .s1_write    (s1_write),
       .s1_key      (s1_key),
-      .s1_row_key  (s1_row_key),
+      .s1_group    (s1_group),
       .s1_ap       (s1_ap),
       .s1_final    (s1_final),
       .entry       (entry),
       .older       (older),
+      .lose        (lose),
       .act_ok      (bank.act_ok),
       .pre_ok      (bank.pre_ok),
       .rd_ok       (bank.rd_ok),
@@ -449,12 +442,15 @@ module tdmc_sched
       .mode_write  (mode_write),
       .cur_rank    (cur_rank),
       .batch_end   (batch_end_valid),
+      .end_write   (end_write),
+      .end_rank    (end_rank),
       .rank_block  (rank_block),
       .prea_sel    (prea_sel),
       .prea_rank   (prea_rank),
       .mnt_sel     (mnt_sel),
       .mnt_sel_cmd (mnt_sel_cmd),
       .cas_picked  (cas_picked),
+      .act_picked  (act_picked),
       .act_q       (act_q),
       .pre_q       (pre_q),
       .cas_q       (cas_q),

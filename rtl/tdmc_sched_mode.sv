@@ -47,7 +47,10 @@ module tdmc_sched_mode
     output logic                    next_write,
     output logic       [RANK_W-1:0] next_rank,
     output logic                    batch_end_valid,
-    output batch_end_e              batch_end_cause
+    output batch_end_e              batch_end_cause,
+    output logic                    end_write,
+    output logic       [RANK_W-1:0] end_rank,
+    output logic       [NUM_PORTS-1:0] below_rate
 );
 
   localparam int unsigned CNT_W = 7;
@@ -92,7 +95,6 @@ module tdmc_sched_mode
   logic                                by_rule;
   logic [   RANK_W-1:0]                last_wr_rank;
   logic [NUM_PORTS-1:0][DEFICIT_W-1:0] deficit;
-  logic [NUM_PORTS-1:0]                below_rate;
 
   // ==========================================================================
   // Issuable entries per source, rank and direction
@@ -291,8 +293,6 @@ module tdmc_sched_mode
   logic                       wr_rank;
   logic                       end_valid;
   batch_end_e                 end_cause;
-  logic                       end_write;
-  logic       [   RANK_W-1:0] end_rank;
   logic                       end_rule;
   logic                       settled;
   logic                       idle_pick_valid;

@@ -4,26 +4,29 @@
 module tdmc_sched_pick
   import tdmc_pkg::*;
 #(
-    parameter int unsigned ENTRIES   = NUM_ENTRIES,
-    parameter int unsigned KEY_W     = CLASS_W + 1,
-    parameter int unsigned ROW_KEY_W = KEY_W + 3
+    parameter int unsigned ENTRIES = NUM_ENTRIES,
+    parameter int unsigned KEY_W   = CLASS_W + 1,
+    parameter int unsigned GROUP_W = 3
 ) (
     input logic clk,
     input logic rst_n,
 
     // First stage results
-    input logic [ENTRIES-1:0]                s1_cas,
-    input logic [ENTRIES-1:0]                s1_act,
-    input logic [ENTRIES-1:0]                s1_pre,
-    input logic [ENTRIES-1:0]                s1_write,
-    input logic [ENTRIES-1:0][    KEY_W-1:0] s1_key,
-    input logic [ENTRIES-1:0][ROW_KEY_W-1:0] s1_row_key,
-    input logic [ENTRIES-1:0]                s1_ap,
-    input logic [ENTRIES-1:0]                s1_final,
+    input logic [ENTRIES-1:0]              s1_cas,
+    input logic [ENTRIES-1:0]              s1_act,
+    input logic [ENTRIES-1:0]              s1_pre,
+    input logic [ENTRIES-1:0]              s1_write,
+    input logic [ENTRIES-1:0][  KEY_W-1:0] s1_key,
+    input logic [ENTRIES-1:0][GROUP_W-1:0] s1_group,
+    input logic [ENTRIES-1:0]              s1_ap,
+    input logic [ENTRIES-1:0]              s1_final,
 
     // Entry payload
     input entry_t [ENTRIES-1:0]              entry,
     input logic   [ENTRIES-1:0][ENTRIES-1:0] older,
+
+    // Owners that lose their bank this cycle
+    input logic [ENTRIES-1:0] lose,
 
     // Timing engine masks
     input logic [NUM_BANKS-1:0] act_ok,
@@ -35,6 +38,8 @@ module tdmc_sched_pick
     input logic                     mode_write,
     input logic     [   RANK_W-1:0] cur_rank,
     input logic                     batch_end,
+    input logic                     end_write,
+    input logic     [   RANK_W-1:0] end_rank,
     input logic     [MAX_RANKS-1:0] rank_block,
     input logic                     prea_sel,
     input logic     [   RANK_W-1:0] prea_rank,
@@ -42,6 +47,7 @@ module tdmc_sched_pick
     input mnt_cmd_t                 mnt_sel_cmd,
 
     output logic     [ENTRIES-1:0] cas_picked,
+    output logic     [ENTRIES-1:0] act_picked,
     output act_cmd_t               act_q,
     output pre_cmd_t               pre_q,
     output cas_cmd_t               cas_q,
@@ -55,12 +61,16 @@ module tdmc_sched_pick
   logic     [ENTRIES-1:0]                  act_cand;
   logic     [ENTRIES-1:0]                  pre_cand;
   logic     [ENTRIES-1:0]                  cas_bonus;
+  logic     [ENTRIES-1:0]                  cas_best;
+  logic     [ENTRIES-1:0]                  cas_batch;
   logic     [ENTRIES-1:0]                  cas_win;
   logic     [ENTRIES-1:0]                  act_win;
   logic     [ENTRIES-1:0]                  pre_win;
   logic     [ RANK_W-1:0]                  last_rank;
   logic     [   BG_W-1:0]                  last_bg;
   logic                                    last_write;
+  logic                                    pick_write;
+  logic     [ RANK_W-1:0]                  pick_rank;
 
   act_cmd_t                                act_d;
   pre_cmd_t                                pre_d;
@@ -84,13 +94,16 @@ module tdmc_sched_pick
   // ==========================================================================
   // Candidates against the current masks
   // ==========================================================================
+  // CAS candidates of every rank and direction take part, each pair picking
+  // its own winner. The batch is applied to the winners at the end, so the
+  // first CAS of a new batch goes in the cycle the old batch ends.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       logic urgent;
       bank[i] = flat_bank(entry[i].addr.rank, entry[i].addr.bg, entry[i].addr.ba);
       urgent = s1_key[i][KEY_W-1];
-      cas_cand[i]  = s1_cas[i] && !picked_prev[i] && (s1_write[i] == mode_write) &&
-          (entry[i].addr.rank == cur_rank) && !rank_block[entry[i].addr.rank] && (s1_write[i] ? wr_ok[bank[i]] : rd_ok[bank[i]]);
+      cas_cand[i]  = s1_cas[i] && !picked_prev[i] && !rank_block[entry[i].addr.rank] &&
+          (s1_write[i] ? wr_ok[bank[i]] : rd_ok[bank[i]]);
       act_cand[i]  = s1_act[i] && !picked_prev[i] && !rank_block[entry[i].addr.rank] &&
           act_ok[bank[i]];
       pre_cand[i]  = s1_pre[i] && !picked_prev[i] && !rank_block[entry[i].addr.rank] &&
@@ -103,6 +116,9 @@ module tdmc_sched_pick
   // ==========================================================================
   // Priority through the age matrix
   // ==========================================================================
+  assign pick_write = batch_end ? end_write : mode_write;
+  assign pick_rank  = batch_end ? end_rank : cur_rank;
+
   logic [ENTRIES-1:0][ENTRIES-1:0] cas_beats;
   logic [ENTRIES-1:0][ENTRIES-1:0] row_beats;
 
@@ -112,17 +128,22 @@ module tdmc_sched_pick
         assign cas_beats[i][j] = 1'b1;
         assign row_beats[i][j] = 1'b1;
       end else begin : g_other
-        assign cas_beats[i][j] = beats(
+        logic same_pair;
+        assign same_pair = (entry[i].addr.rank == entry[j].addr.rank) &&
+            (s1_write[i] == s1_write[j]);
+        assign cas_beats[i][j] = !same_pair || beats(
             s1_key[i], s1_key[j], cas_bonus[i], cas_bonus[j], older[i][j]
         );
-        assign row_beats[i][j] = (s1_row_key[i] != s1_row_key[j]) ?
-            (s1_row_key[i] > s1_row_key[j]) : older[i][j];
+        assign row_beats[i][j] = (s1_group[i] != s1_group[j]) ?
+            (s1_group[i] < s1_group[j]) : older[i][j];
       end
     end
 
-    assign cas_win[i] = cas_cand[i] && (&(~cas_cand | cas_beats[i]));
-    assign act_win[i] = act_cand[i] && (&(~act_cand | row_beats[i]));
-    assign pre_win[i] = pre_cand[i] && (&(~pre_cand | row_beats[i]));
+    assign cas_best[i]  = cas_cand[i] && (&(~cas_cand | cas_beats[i]));
+    assign cas_batch[i] = (s1_write[i] == pick_write) && (entry[i].addr.rank == pick_rank);
+    assign cas_win[i]   = cas_best[i] && cas_batch[i];
+    assign act_win[i]   = act_cand[i] && (&(~act_cand | row_beats[i]));
+    assign pre_win[i]   = pre_cand[i] && (&(~pre_cand | row_beats[i]));
   end
 
   // ==========================================================================
@@ -182,24 +203,30 @@ module tdmc_sched_pick
   // Picks of one cycle against each other
   // ==========================================================================
   // Maintenance and PREA win their rank for the cycle. A PRE is dropped when
-  // it names the bank of this cycle's ACT or CAS. No CAS goes in the cycle a
-  // batch ends, and the gate sits here, off the arbitration path.
+  // it names the bank of this cycle's ACT or CAS. An ACT or PRE of an owner
+  // that loses its bank in this cycle is dropped as well, so that no row
+  // opens or closes for an entry that no longer owns the bank.
   always_comb begin
     logic act_clash;
     logic cas_clash;
+    logic act_lost;
+    logic pre_lost;
+    act_lost = |(act_win & lose);
+    pre_lost = |(pre_win & lose);
     act_clash = (mnt_sel && mnt_sel_cmd.rank_mask[act_d.rank]) ||
         (prea_sel && (prea_rank == act_d.rank));
     cas_clash = (mnt_sel && mnt_sel_cmd.rank_mask[cas_d.rank]) ||
         (prea_sel && (prea_rank == cas_d.rank));
 
-    act_go = act_d.valid && !act_clash;
-    cas_go = cas_d.valid && !cas_clash && !batch_end;
-    pre_go = pre_d.valid && !prea_sel && !(mnt_sel && mnt_sel_cmd.rank_mask[pre_d.rank]) &&
+    act_go = act_d.valid && !act_clash && !act_lost;
+    cas_go = cas_d.valid && !cas_clash;
+    pre_go = pre_d.valid && !pre_lost && !prea_sel && !(mnt_sel && mnt_sel_cmd.rank_mask[pre_d.rank]) &&
         !(act_d.valid && ({act_d.rank, act_d.bg, act_d.ba} == {pre_d.rank, pre_d.bg, pre_d.ba})) &&
         !(cas_d.valid && ({cas_d.rank, cas_d.bg, cas_d.ba} == {pre_d.rank, pre_d.bg, pre_d.ba}));
   end
 
   assign cas_picked = cas_go ? cas_win : '0;
+  assign act_picked = act_go ? act_win : '0;
 
   // ==========================================================================
   // Command registers

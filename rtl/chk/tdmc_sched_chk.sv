@@ -43,6 +43,17 @@ module tdmc_sched_chk
     input logic                           batch_write,
     input logic     [   RANK_W-1:0]       batch_rank,
 
+    // Bank owners
+    input logic [  ENTRIES-1:0]              ready,
+    input logic [  ENTRIES-1:0]              owns,
+    input logic [  ENTRIES-1:0]              owner_pressed,
+    input logic [  ENTRIES-1:0]              owner_member,
+    input logic [  ENTRIES-1:0]              owner_current,
+    input logic [NUM_BANKS-1:0]              owner_valid,
+    input logic [NUM_BANKS-1:0][ENTRY_W-1:0] owner_idx,
+    input logic [NUM_BANKS-1:0]              owner_hold,
+    input logic [NUM_BANKS-1:0][  ROW_W-1:0] open_row,
+
     // Maintenance sources
     input logic                     init_req,
     input mnt_cmd_t                 init_cmd,
@@ -349,24 +360,121 @@ module tdmc_sched_chk
   // verilator lint_on UNUSEDSIGNAL
 
   // ==========================================================================
-  // CAS from the current batch
+  // CAS from its batch
   // ==========================================================================
-  logic              batch_write_q;
-  logic [RANK_W-1:0] batch_rank_q;
+  // A CAS picked in the cycle a batch ends belongs to the batch that starts,
+  // so every CAS on the interface matches the batch of its own cycle.
+  a_cas_in_batch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cas.valid || ((cas.write == batch_write) && (cas.rank == batch_rank)))
+  else $error("CAS outside its batch");
+
+  // ==========================================================================
+  // Bank owners
+  // ==========================================================================
+  logic [  ENTRIES-1:0]              ready_q;
+  logic [  ENTRIES-1:0]              strong_q;
+  logic [  ENTRIES-1:0]              member_q;
+  logic [  ENTRIES-1:0]              current_q;
+  logic [NUM_BANKS-1:0]              owner_valid_q;
+  logic [NUM_BANKS-1:0][ENTRY_W-1:0] owner_idx_q;
+  logic [NUM_BANKS-1:0]              owner_hold_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      batch_write_q <= 1'b0;
-      batch_rank_q  <= '0;
+      ready_q       <= '0;
+      strong_q      <= '0;
+      member_q      <= '0;
+      current_q     <= '0;
+      owner_valid_q <= '0;
+      owner_idx_q   <= '0;
+      owner_hold_q  <= '0;
     end else begin
-      batch_write_q <= batch_write;
-      batch_rank_q  <= batch_rank;
+      ready_q       <= ready;
+      strong_q      <= owner_pressed;
+      member_q      <= owner_member;
+      current_q     <= owner_current;
+      owner_valid_q <= owner_valid;
+      owner_idx_q   <= owner_idx;
+      owner_hold_q  <= owner_hold;
     end
   end
 
-  a_cas_in_batch :
+  function automatic entry_t entry_at(logic [ENTRY_W-1:0] idx);
+    for (int j = 0; j < ENTRIES; j++) begin
+      if (ENTRY_W'(j) == idx) begin
+        return entry[j];
+      end
+    end
+    return '0;
+  endfunction
+
+  function automatic logic [FLAT_BANK_W-1:0] bank_of(entry_t item);
+    return flat_bank(item.addr.rank, item.addr.bg, item.addr.ba);
+  endfunction
+
+  // The takeover rules, with the flags of the cycle the choice was made in
+  function automatic logic may_take(logic [ENTRY_W-1:0] taker, logic [ENTRY_W-1:0] holder);
+    return (bit_at(strong_q, taker) && !bit_at(strong_q, holder)) ||
+        (bit_at(current_q, taker) && !bit_at(strong_q, holder) && !bit_at(member_q, holder)) ||
+        (bit_at(strong_q, taker) && bit_at(current_q, taker) && !bit_at(current_q, holder));
+  endfunction
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_owner_entry
+    a_owner_unique :
+    assert property (@(posedge clk) disable iff (!rst_n) !owns[i] || (owner_valid[bank_of(
+        entry[i]
+    )] && (owner_idx[bank_of(
+        entry[i]
+    )] == ENTRY_W'(i))))
+    else $error("entry %0d owns a bank that names another owner", i);
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_owner_bank
+    a_owner_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !owner_valid[b] || ((owner_idx[b] < ENTRY_W'(ENTRIES)) && bit_at(
+        owns, owner_idx[b]
+    ) && (bank_of(
+        entry_at(owner_idx[b])
+    ) == FLAT_BANK_W'(b))))
+    else $error("owner of bank %0d is not an entry of that bank", b);
+
+    a_owner_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) !owner_hold[b] || owner_valid[b])
+    else $error("bank %0d held without an owner", b);
+
+    // A held owner keeps the bank until its CAS issues, or until an entry
+    // allowed by the takeover rules replaces it.
+    a_owner_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(owner_valid_q[b] && owner_hold_q[b] && bit_at(
+        ready_q, owner_idx_q[b]
+    )) || (owner_valid[b] && ((owner_idx[b] == owner_idx_q[b]) || may_take(
+        owner_idx[b], owner_idx_q[b]
+    ))))
+    else $error("held owner of bank %0d displaced against the takeover rules", b);
+  end
+
+  a_act_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !act.valid || (owner_valid[flat_bank(
+      act.rank, act.bg, act.ba
+  )] && owner_hold[flat_bank(
+      act.rank, act.bg, act.ba
+  )] && (entry_at(
+      owner_idx[flat_bank(act.rank, act.bg, act.ba)]
+  ).addr.row == act.row)))
+  else $error("ACT for a row other than the owner's");
+
+  a_pre_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !cas.valid || ((cas.write == batch_write_q) && (cas.rank == batch_rank_q)))
-  else $error("CAS outside the batch it was picked in");
+      !(pre.valid && !pre.all) || (owner_valid[flat_bank(
+      pre.rank, pre.bg, pre.ba
+  )] && (entry_at(
+      owner_idx[flat_bank(pre.rank, pre.bg, pre.ba)]
+  ).addr.row != open_row[flat_bank(
+      pre.rank, pre.bg, pre.ba
+  )])))
+  else $error("PRE of the owner's row or of a bank without an owner");
 
 endmodule

@@ -16,6 +16,7 @@ rtl/tdmc_sched_entry.sv
 rtl/tdmc_age_matrix.sv
 rtl/tdmc_sched_mode.sv
 rtl/tdmc_sched_maint.sv
+rtl/tdmc_sched_owner.sv
 rtl/tdmc_sched_pick.sv
 rtl/tdmc_sched.sv
 rtl/chk/tdmc_timing_chk.sv

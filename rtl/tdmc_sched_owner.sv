@@ -1,0 +1,214 @@
+// ============================================================================
+// tdmc_sched_owner.sv : bank owners for ACT and PRE
+// ============================================================================
+module tdmc_sched_owner
+  import tdmc_pkg::*;
+#(
+    parameter int unsigned ENTRIES = NUM_ENTRIES,
+    parameter int unsigned GROUP_W = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Entry state
+    input logic [ENTRIES-1:0]                  ready,
+    input logic [ENTRIES-1:0]                  urgent,
+    input logic [ENTRIES-1:0]                  pressing,
+    input logic [ENTRIES-1:0]                  lead,
+    input logic [ENTRIES-1:0]                  in_cur,
+    input logic [ENTRIES-1:0]                  in_next,
+    input logic [ENTRIES-1:0]                  owed,
+    input logic [ENTRIES-1:0]                  row_hit,
+    input logic [ENTRIES-1:0]                  act_need,
+    input logic [ENTRIES-1:0]                  pre_need,
+    input logic [ENTRIES-1:0][FLAT_BANK_W-1:0] entry_bank,
+    input logic [ENTRIES-1:0][    ENTRIES-1:0] older,
+
+    // ACT picked this cycle, one-hot or zero
+    input logic [ENTRIES-1:0] act_picked,
+
+    // Per entry
+    output logic [ENTRIES-1:0]              owns,
+    output logic [ENTRIES-1:0]              lose,
+    output logic [ENTRIES-1:0]              act_elig,
+    output logic [ENTRIES-1:0]              pre_elig,
+    output logic [ENTRIES-1:0]              cas_withheld,
+    output logic [ENTRIES-1:0]              other_hit,
+    output logic [ENTRIES-1:0][GROUP_W-1:0] group,
+    output logic [ENTRIES-1:0]              pressed,
+    output logic [ENTRIES-1:0]              member,
+    output logic [ENTRIES-1:0]              current,
+
+    // Per bank
+    output logic [NUM_BANKS-1:0]              owner_valid,
+    output logic [NUM_BANKS-1:0][ENTRY_W-1:0] owner_idx,
+    output logic [NUM_BANKS-1:0]              owner_hold
+);
+
+  localparam logic [GROUP_W-1:0] GROUP_URGENT = GROUP_W'(0);
+  localparam logic [GROUP_W-1:0] GROUP_LEAD = GROUP_W'(1);
+  localparam logic [GROUP_W-1:0] GROUP_CUR_HIT = GROUP_W'(2);
+  localparam logic [GROUP_W-1:0] GROUP_CUR = GROUP_W'(3);
+  localparam logic [GROUP_W-1:0] GROUP_NEXT = GROUP_W'(4);
+  localparam logic [GROUP_W-1:0] GROUP_OWED = GROUP_W'(5);
+  localparam logic [GROUP_W-1:0] GROUP_NONE = '1;
+
+  // Group, then current batch, then next batch
+  localparam int unsigned ORDER_W = GROUP_W + 2;
+
+  // ==========================================================================
+  // Stage A: owner group per entry
+  // ==========================================================================
+  logic [ENTRIES-1:0][GROUP_W-1:0] group_d;
+  logic [ENTRIES-1:0][ORDER_W-1:0] order;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (!ready[i]) begin
+        group_d[i] = GROUP_NONE;
+      end else if (urgent[i]) begin
+        group_d[i] = GROUP_URGENT;
+      end else if (lead[i]) begin
+        group_d[i] = GROUP_LEAD;
+      end else if (in_cur[i] && row_hit[i]) begin
+        group_d[i] = GROUP_CUR_HIT;
+      end else if (in_cur[i]) begin
+        group_d[i] = GROUP_CUR;
+      end else if (in_next[i]) begin
+        group_d[i] = GROUP_NEXT;
+      end else if (owed[i]) begin
+        group_d[i] = GROUP_OWED;
+      end else begin
+        group_d[i] = GROUP_NONE;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group   <= {ENTRIES{GROUP_NONE}};
+      order   <= '1;
+      pressed <= '0;
+      member  <= '0;
+      current <= '0;
+    end else begin
+      group <= group_d;
+      for (int i = 0; i < ENTRIES; i++) begin
+        order[i] <= {group_d[i], !in_cur[i], !in_next[i]};
+      end
+      pressed <= ready & pressing;
+      member  <= ready & (in_cur | in_next);
+      current <= ready & in_cur;
+    end
+  end
+
+  // ==========================================================================
+  // Stage B: first-ranked entry per bank and the hold rules
+  // ==========================================================================
+  logic [ENTRIES-1:0][ENTRIES-1:0] same_bank;
+  logic [ENTRIES-1:0][ENTRIES-1:0] not_below;
+  logic [ENTRIES-1:0]              holds;
+  logic [ENTRIES-1:0]              cand;
+  logic [ENTRIES-1:0]              held;
+  logic [ENTRIES-1:0]              best;
+  logic [ENTRIES-1:0]              held_other;
+  logic [ENTRIES-1:0]              held_pressed;
+  logic [ENTRIES-1:0]              held_member;
+  logic [ENTRIES-1:0]              held_current;
+  logic [ENTRIES-1:0]              takes;
+  logic [ENTRIES-1:0]              displaced;
+  logic [ENTRIES-1:0]              cur_hit_other;
+  logic [ENTRIES-1:0]              own_d;
+  logic [ENTRIES-1:0]              hold_d;
+
+  // A held owner that has issued its CAS drops out here, a cycle before
+  // its own hold register clears.
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      cand[i] = ready[i] && (group[i] != GROUP_NONE);
+      held[i] = holds[i] && ready[i];
+    end
+  end
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_row
+    for (genvar j = 0; j < ENTRIES; j++) begin : g_col
+      if (i == j) begin : g_self
+        assign same_bank[i][j] = 1'b0;
+        assign not_below[i][j] = 1'b1;
+      end else begin : g_other
+        logic above;
+        assign same_bank[i][j] = (entry_bank[i] == entry_bank[j]);
+        assign above = (order[i] < order[j]) || ((order[i] == order[j]) && older[i][j]);
+        assign not_below[i][j] = !cand[j] || !same_bank[i][j] || above;
+      end
+    end
+
+    assign best[i]          = cand[i] && (&not_below[i]);
+    assign held_other[i]    = |(same_bank[i] & held);
+    assign held_pressed[i]  = |(same_bank[i] & held & pressed);
+    assign held_member[i]   = |(same_bank[i] & held & member);
+    assign held_current[i]  = |(same_bank[i] & held & current);
+    assign cur_hit_other[i] = |(same_bank[i] & in_cur & row_hit);
+    assign other_hit[i]     = |(same_bank[i] & row_hit);
+    assign cas_withheld[i]  = |(same_bank[i] & owns & pressing & pre_need);
+  end
+
+  // A held bank passes only to an urgent or top-class entry over an owner
+  // that is neither, to a current-batch entry over an owner that is neither
+  // pressing nor in the current or next batch, and to a pressing entry of
+  // the current batch over an owner outside it. Without the last rule an
+  // urgent write holding the bank of an urgent read in a read batch stops
+  // both, because the write waits for MIN_BATCH reads.
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      takes[i] = best[i] && (!held_other[i] || (pressed[i] && !held_pressed[i]) ||
+                             (current[i] && !held_pressed[i] && !held_member[i]) ||
+                             (pressed[i] && current[i] && !held_current[i]));
+    end
+  end
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_keep
+    assign displaced[i] = |(same_bank[i] & takes);
+    assign own_d[i]     = takes[i] || (held[i] && !displaced[i]);
+    assign hold_d[i]    = own_d[i] && (held[i] || act_picked[i]);
+  end
+
+  assign lose     = owns & ~own_d;
+  assign act_elig = own_d & act_need;
+  assign pre_elig = own_d & pre_need & (pressing | ~cur_hit_other);
+
+  // ==========================================================================
+  // Owner registers
+  // ==========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owns        <= '0;
+      holds       <= '0;
+      owner_valid <= '0;
+      owner_idx   <= '0;
+      owner_hold  <= '0;
+    end else begin
+      owns  <= own_d;
+      holds <= hold_d;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        logic               any;
+        logic               hold_any;
+        logic [ENTRY_W-1:0] idx;
+        any      = 1'b0;
+        hold_any = 1'b0;
+        idx      = '0;
+        for (int i = 0; i < ENTRIES; i++) begin
+          if (entry_bank[i] == FLAT_BANK_W'(b)) begin
+            any      = any | own_d[i];
+            hold_any = hold_any | hold_d[i];
+            idx      = idx | (own_d[i] ? ENTRY_W'(i) : '0);
+          end
+        end
+        owner_valid[b] <= any;
+        owner_idx[b]   <= idx;
+        owner_hold[b]  <= hold_any;
+      end
+    end
+  end
+
+endmodule
