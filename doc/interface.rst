@@ -924,31 +924,59 @@ that blocks a waiting read through the chain (an inheriting entry).
 Direction rules
 ~~~~~~~~~~~~~~~
 
-The direction follows the watermarks of SCHED_WM. The counts below take only
+The direction follows the watermarks of SCHED_WM. The counts take only
 entries that could issue in that direction (predecessor done, a partial write
-counting as a read before its read CAS and as a write once merged), and each
-source counts at most QUOTA_MAX entries. Toward WM_LOW each source's writes
-count only up to its QUOTA_RES. The scrubber counts at most one entry and the
-profiler at most PROF_CTRL.QUOTA.
+counting as a read before its read CAS and as a write once merged). Each port
+counts at most RD_MAX reads and WR_MAX writes, the scrubber one entry and the
+profiler PROF_CTRL.QUOTA. Toward WM_HIGH a port also counts the complete write
+lines waiting in its write stream, with its queued and waiting writes together
+capped at WR_MAX. Toward WM_LOW a port's queued writes count only up to
+WR_RES. Every other rule counts queued entries only.
 
-A read batch is followed by a write batch when the counted writes reach
-WM_HIGH, when no read is counted, when a write is urgent or when a write
-blocks a waiting read. While a read is urgent or of class 3, the last two
-wait until MIN_BATCH CAS have been issued since the direction last changed.
-A write batch is followed by a read batch when the counted writes fall to
-WM_LOW while a read is counted and no write is urgent or blocking, when no
-write has been counted for WR_IDLE_EXIT cycles, or when a read is urgent or
-of class 3 and MIN_BATCH CAS have been issued since the direction last
-changed. The watermark rules (WM_HIGH and WM_LOW) do not end a batch that a
-rank, idle or guaranteed-rate exit opened until that batch has issued
-MIN_BATCH CAS.
+The table below gives the rules. A pressing rule ends the current batch
+(section 10.5.2). A watermark rule is applied when the next batch is
+announced (section 10.5.3), so the turn follows the batch that was already
+announced.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - From
+     - To the other direction when
+   * - reads
+     - the counted writes reach WM_HIGH, or no read is counted while a write
+       is (watermark rules)
+   * - reads
+     - a write is urgent or blocks a waiting read (pressing rule). While a
+       read is urgent or of class 3, this waits until MIN_BATCH CAS have
+       been issued since the direction last changed.
+   * - writes
+     - the writes counted toward WM_LOW fall to WM_LOW while a read is
+       counted and no write is urgent or blocking, or no write has been
+       counted for WR_IDLE_EXIT cycles (watermark rules)
+   * - writes
+     - a read is urgent or of class 3 and MIN_BATCH CAS have been issued
+       since the direction last changed (pressing rule)
+
+Through the announcement, reads turn to writes by a watermark rule only
+after they have had one batch length (RANK_BATCH CAS) on each rank that has
+reads, counted since the direction last changed over however many batches.
+Writes turn to reads after one batch length on each rank that has writes,
+whatever the watermarks, or earlier at the low watermark. Under sustained
+load, with complete write lines waiting at the ports, reads and writes
+therefore alternate batch by batch. Writes start on the rank of the last
+read batch and reads on the rank written least recently (R0, R1, W1, W0, R1,
+R0 and so on).
 
 Batch exits
 ~~~~~~~~~~~
 
-A batch ends on the first exit of the table below that applies, in the order
-given. ``batch_end_cause`` names the exit in the cycle that ``batch_end_valid``
-is high.
+A batch ends at its programmed length (RANK_BATCH CAS), when it has no work,
+or by one of the other exits of the table below. The first exit that applies
+is taken, in the order given. ``batch_end_cause`` names the exit in the cycle
+that ``batch_end_valid`` is high. A batch has work while its rank has an
+issuable entry of its direction.
 
 .. list-table::
    :header-rows: 1
@@ -957,14 +985,14 @@ is high.
    * - Cause
      - Condition
      - Next batch
-   * - NO_READ, WR_URGENT, WR_BLOCKING, WM_HIGH
-     - a read batch meets a write rule above
-     - writes, on the rank of a pressing write if there is one, otherwise on
-       the batch's rank if it has writes, otherwise the other rank
-   * - PRESSING, WR_IDLE, WM_LOW
-     - a write batch meets a read rule above
-     - reads, on the rank of a pressing read if there is one, otherwise on
-       the rank written least recently if it has reads
+   * - WR_URGENT, WR_BLOCKING
+     - a read batch meets the pressing rule for writes
+     - writes, on the rank of a pressing write if there is one (the batch's
+       rank first), otherwise as for WM_HIGH
+   * - PRESSING
+     - a write batch meets the pressing rule for reads
+     - reads, on the rank of a pressing read if there is one (the batch's
+       rank first), otherwise as for WM_LOW
    * - PRESSING
      - an urgent entry of the batch's direction on the other rank is ready
        and the batch has no ready urgent entry, or a pressing entry of the
@@ -972,13 +1000,11 @@ is high.
        ready pressing entry
      - the other rank, same direction
    * - EMPTY
-     - the batch's rank has no issuable entry of its direction and the other
-       rank has one
-     - the other rank, same direction
+     - the batch has no work and the announced batch has work
+     - the announced batch
    * - LENGTH
-     - the batch has issued RANK_BATCH CAS and the other rank has an issuable
-       entry of its direction
-     - the other rank, same direction
+     - the batch has issued RANK_BATCH CAS and the announced batch has work
+     - the announced batch
    * - GUAR
      - the batch is GUAR_FLOOR cycles old and past its settle time, and a
        port below its guaranteed rate has a ready entry in the other
@@ -989,13 +1015,31 @@ is high.
    * - IDLE
      - past its settle time the batch has had no legal CAS for two cycles, and
        another rank and direction has a ready entry
-     - the rank and direction with the most ready entries, reads first from
-       the rank written least recently
+     - the announced batch if it has a ready entry, otherwise the rank and
+       direction with the most ready entries, reads first from the rank
+       written least recently
+   * - WM_HIGH, NO_READ
+     - a read batch meets a watermark rule, and the batch may fall back
+       (below)
+     - writes, on the batch's rank if it has issuable writes or the other
+       rank has none, otherwise the other rank
+   * - WM_LOW, WR_IDLE
+     - a write batch meets a watermark rule, and the batch may fall back
+     - reads, on the rank written least recently if it has issuable reads
+       or the other rank has none, otherwise the other rank
+   * - EMPTY, LENGTH
+     - the batch may fall back, and it has no work or has issued RANK_BATCH
+       CAS while the other rank has work in its direction
+     - the other rank, same direction
 
-The idle exit never reverses a direction chosen by a direction rule or a
-pressing exit before that batch has issued its first CAS. RANK_BATCH 0 turns
-the length exit off. In the cycle a batch ends no CAS is picked, so a batch
-that ends by length holds exactly RANK_BATCH CAS.
+A batch may fall back when the announced batch has no work or RANK_BATCH is
+0, and the batch has issued MIN_BATCH CAS, has no work, or was opened by a
+direction rule. A batch is opened by a direction rule when it is entered by
+a pressing or watermark exit, or by an exit into an announced batch of the
+other direction, and it keeps that mark through later exits within its
+direction. The idle exit never turns the direction of a batch so opened
+before the batch has issued its first CAS. RANK_BATCH 0 turns the length
+exit off.
 
 The settle time of a batch, in cycles, is ``ceil(G/4) + 2``, with ``G`` equal to
 CWL + 4 + T_WTR_L after a write batch on the same rank, T_RTW after a read
@@ -1010,17 +1054,45 @@ least one line.
 Next batch and row preparation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The next batch is the one the exits are expected to choose. A pressing entry
-outside the current batch names it, preferring the same direction on the
-other rank. Otherwise a port below its guaranteed rate with a ready entry in
-the other direction names the batch its exit would choose. Otherwise a read
-batch is expected to turn to writes when the
-other rank has no issuable read or the counted writes have reached WM_HIGH,
-and a write batch to turn to reads when the other rank has no issuable write
-or the writes counted toward WM_LOW, less the ready writes of the batch's
-rank, are at WM_LOW or below. A batch that turns picks its rank as the
-direction rules do. A batch that does not turn is followed by the other rank
-in the same direction.
+The next batch is announced in the cycle that the announced batch starts,
+or that any batch starts while the announced batch has no work, from the
+state of that cycle. A batch entered by another exit leaves the
+announcement in place, so the rows opened for it stay in use. Only a
+pressing entry renames it. When the announced batch has no issuable pressing
+entry and a rank and direction other than the current batch has one, that
+pair becomes the announced batch, preferring the current direction on the
+other rank, then the other direction on the current rank.
+
+The announcement for a batch of direction D on rank R is the first of the
+rules below that applies. In them, D is done on the other rank when D has
+issued RANK_BATCH CAS there since it last changed (with RANK_BATCH 0, when
+it has had a batch there), when the other rank has no issuable entry of D,
+or when one rank is configured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Rule
+     - Announced batch
+   * - 1
+     - A pressing entry names it: D on the other rank, otherwise the other
+       direction on R, otherwise the other direction on the other rank.
+   * - 2
+     - Writes, when D is reads, reads are done on the other rank, and
+       either the counted writes have reached WM_HIGH or no read is counted
+       while a write is. The writes go to R if R has issuable writes or the
+       other rank has none, otherwise to the other rank.
+   * - 3
+     - Reads, when D is writes and writes are done on the other rank, no
+       write is counted, or the writes counted toward WM_LOW, less the ready
+       writes of R, are at WM_LOW or below while a read is counted and no
+       write is urgent or blocking. Reads waiting at the ports cannot be
+       seen, so the first case does not wait for a counted read. The reads
+       go to the other rank if it has issuable reads or R has none,
+       otherwise to R.
+   * - 4
+     - D on the other rank, or with one rank configured the batch itself.
 
 ACT and PRE go, in order of preference, to pressing entries (urgent first,
 then by class, then those of the current batch, then those of the next

@@ -74,8 +74,11 @@ module tdmc_sched
   logic       [   RANK_W-1:0]                  next_rank;
   logic                                        batch_end_valid;
   // verilator lint_off UNUSEDSIGNAL
-  // Read by the coverage points only
+  // Read by the coverage points and the bound checker only
   batch_end_e                                  batch_end_cause;
+  logic                                        end_write;
+  logic       [   RANK_W-1:0]                  end_rank;
+  logic       [NUM_PORTS-1:0]                  below_rate;
   // verilator lint_on UNUSEDSIGNAL
   logic       [MAX_RANKS-1:0]                  rank_block;
 
@@ -355,6 +358,7 @@ module tdmc_sched
       .wr_idle_exit   (csr.cfg.sched.wr_idle_exit),
       .rank_batch     (csr.cfg.sched.rank_batch),
       .guar_floor     (csr.cfg.sched.guar_floor),
+      .two_ranks      ((RANKS > 1) && csr.cfg.geom.two_ranks),
       .port_qos       (csr.cfg.port_qos),
       .wr_held        (wr_held),
       .prof_quota     (csr.cfg.misc.prof_quota),
@@ -381,7 +385,10 @@ module tdmc_sched
       .next_write     (next_write),
       .next_rank      (next_rank),
       .batch_end_valid(batch_end_valid),
-      .batch_end_cause(batch_end_cause)
+      .batch_end_cause(batch_end_cause),
+      .end_write      (end_write),
+      .end_rank       (end_rank),
+      .below_rate     (below_rate)
   );
 
   // ==========================================================================

@@ -6,23 +6,22 @@ module tdmc_sched_mode
 #(
     parameter int unsigned ENTRIES = NUM_ENTRIES
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic          [          5:0] wm_high,
-    input logic          [          5:0] wm_low,
-    input logic          [          7:0] min_batch,
-    input logic          [          7:0] wr_idle_exit,
-    input logic          [          7:0] rank_batch,
-    input logic          [          7:0] guar_floor,
-    input port_qos_cfg_t [NUM_PORTS-1:0] port_qos,
-    input logic          [          5:0] prof_quota,
-    // verilator lint_off UNUSEDSIGNAL
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic          [          5:0]          wm_high,
+    input logic          [          5:0]          wm_low,
+    input logic          [          7:0]          min_batch,
+    input logic          [          7:0]          wr_idle_exit,
+    input logic          [          7:0]          rank_batch,
+    input logic          [          7:0]          guar_floor,
+    input logic                                   two_ranks,
+    input port_qos_cfg_t [NUM_PORTS-1:0]          port_qos,
+    input logic          [          5:0]          prof_quota,
     input logic          [NUM_PORTS-1:0][BUF_W:0] wr_held,
-    // verilator lint_on UNUSEDSIGNAL
-    input logic          [          5:0] cwl,
-    input logic          [          7:0] t_wtr_l,
-    input logic          [          7:0] t_rtw,
-    input logic          [          7:0] t_rtrs,
+    input logic          [          5:0]          cwl,
+    input logic          [          7:0]          t_wtr_l,
+    input logic          [          7:0]          t_rtw,
+    input logic          [          7:0]          t_rtrs,
 
     // Entry state
     input logic [  ENTRIES-1:0]             rd_issuable,
@@ -42,33 +41,36 @@ module tdmc_sched_mode
     input logic [RANK_W-1:0] cas_rank,
     input logic [ SRC_W-1:0] cas_src,
 
-    output logic                    mode_write,
-    output logic       [RANK_W-1:0] cur_rank,
-    output logic                    next_write,
-    output logic       [RANK_W-1:0] next_rank,
-    output logic                    batch_end_valid,
-    output batch_end_e              batch_end_cause
+    output logic                       mode_write,
+    output logic       [   RANK_W-1:0] cur_rank,
+    output logic                       next_write,
+    output logic       [   RANK_W-1:0] next_rank,
+    output logic                       batch_end_valid,
+    output batch_end_e                 batch_end_cause,
+    output logic                       end_write,
+    output logic       [   RANK_W-1:0] end_rank,
+    output logic       [NUM_PORTS-1:0] below_rate
 );
 
   localparam int unsigned CNT_W = 7;
+  localparam int unsigned HIGH_W = 9;
   localparam int unsigned DEFICIT_W = 13;
   localparam logic [DEFICIT_W-1:0] LINE = DEFICIT_W'(256);
   localparam logic [DEFICIT_W-1:0] DEFICIT_CAP = DEFICIT_W'(4096);
   localparam int unsigned SETTLE_W = 7;
+  localparam int unsigned PAIR_W = RANK_W + 1;
   localparam int unsigned PAIRS = 2 * MAX_RANKS;
 
   // Index of a rank and direction pair
-  function automatic logic [1:0] pair(logic [RANK_W-1:0] r, logic write);
+  function automatic logic [PAIR_W-1:0] pair(logic [RANK_W-1:0] r, logic write);
     return {r, write};
   endfunction
 
+  // ==========================================================================
+  // Stage 1: sums over the entries
+  // ==========================================================================
   logic [  NUM_SRC-1:0][    CNT_W-1:0] rd_count;
   logic [  NUM_SRC-1:0][    CNT_W-1:0] wr_count;
-  logic [  NUM_SRC-1:0][    CNT_W-1:0] quota;
-  logic [  NUM_SRC-1:0][    CNT_W-1:0] quota_res;
-  logic [    CNT_W-1:0]                rd_total;
-  logic [    CNT_W-1:0]                wr_total;
-  logic [    CNT_W-1:0]                wr_reserved;
   logic [          1:0]                wr_urgent;
   logic [          1:0]                wr_blocking;
   logic [          1:0]                rd_pressing;
@@ -81,36 +83,6 @@ module tdmc_sched_mode
   logic [    PAIRS-1:0]                lead_work;
   logic [NUM_PORTS-1:0][MAX_RANKS-1:0] port_other_rank;
   logic                                batch_legal;
-
-  logic [          7:0]                batch_cas;
-  logic [          7:0]                dir_cas;
-  logic [          7:0]                batch_cycles;
-  logic [          7:0]                wr_idle;
-  logic [          1:0]                idle;
-  logic [ SETTLE_W-1:0]                settle;
-  logic                                first_cas;
-  logic                                by_rule;
-  logic [   RANK_W-1:0]                last_wr_rank;
-  logic [NUM_PORTS-1:0][DEFICIT_W-1:0] deficit;
-  logic [NUM_PORTS-1:0]                below_rate;
-
-  // ==========================================================================
-  // Issuable entries per source, rank and direction
-  // ==========================================================================
-  always_comb begin
-    for (int s = 0; s < NUM_SRC; s++) begin
-      if (s < NUM_PORTS) begin
-        quota[s]     = CNT_W'(port_qos[s].rd_max) + CNT_W'(port_qos[s].wr_max);
-        quota_res[s] = CNT_W'(port_qos[s].wr_res);
-      end else if (s == SRC_PROF) begin
-        quota[s]     = CNT_W'(prof_quota);
-        quota_res[s] = CNT_W'(prof_quota);
-      end else begin
-        quota[s]     = CNT_W'(1);
-        quota_res[s] = CNT_W'(1);
-      end
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -190,30 +162,107 @@ module tdmc_sched_mode
   end
 
   // ==========================================================================
-  // Totals capped per source
+  // Stage 2: totals capped per source
   // ==========================================================================
   // Toward the low watermark a source's writes count only up to its
-  // reservation, so one port's slow writes cannot hold write mode.
+  // reservation, so one port's slow writes cannot hold write mode. Complete
+  // write lines held at a port count toward the high watermark only, with
+  // the port's queued and held writes together capped at WR_MAX.
+  logic [NUM_SRC-1:0][ CNT_W-1:0] rd_quota;
+  logic [NUM_SRC-1:0][ CNT_W-1:0] wr_quota;
+  logic [NUM_SRC-1:0][ CNT_W-1:0] wr_quota_res;
+  logic [NUM_SRC-1:0][HIGH_W-1:0] wr_pending;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SRC; s++) begin
+      if (s < NUM_PORTS) begin
+        rd_quota[s]     = CNT_W'(port_qos[s].rd_max);
+        wr_quota[s]     = CNT_W'(port_qos[s].wr_max);
+        wr_quota_res[s] = CNT_W'(port_qos[s].wr_res);
+        wr_pending[s]   = HIGH_W'(wr_count[s]) + HIGH_W'(wr_held[s]);
+      end else if (s == SRC_PROF) begin
+        rd_quota[s]     = CNT_W'(prof_quota);
+        wr_quota[s]     = CNT_W'(prof_quota);
+        wr_quota_res[s] = CNT_W'(prof_quota);
+        wr_pending[s]   = HIGH_W'(wr_count[s]);
+      end else begin
+        rd_quota[s]     = CNT_W'(1);
+        wr_quota[s]     = CNT_W'(1);
+        wr_quota_res[s] = CNT_W'(1);
+        wr_pending[s]   = HIGH_W'(wr_count[s]);
+      end
+    end
+  end
+
+  logic [ CNT_W-1:0] rd_total;
+  logic [ CNT_W-1:0] wr_total;
+  logic [ CNT_W-1:0] wr_reserved;
+  logic [HIGH_W-1:0] wr_high_total;
+  logic              held_any;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rd_total    <= '0;
-      wr_total    <= '0;
-      wr_reserved <= '0;
+      rd_total      <= '0;
+      wr_total      <= '0;
+      wr_reserved   <= '0;
+      wr_high_total <= '0;
+      held_any      <= 1'b0;
     end else begin
-      logic [CNT_W-1:0] rd_sum;
-      logic [CNT_W-1:0] wr_sum;
-      logic [CNT_W-1:0] res_sum;
-      rd_sum  = '0;
-      wr_sum  = '0;
-      res_sum = '0;
+      logic [ CNT_W-1:0] rd_sum;
+      logic [ CNT_W-1:0] wr_sum;
+      logic [ CNT_W-1:0] res_sum;
+      logic [HIGH_W-1:0] high_sum;
+      logic              held;
+      rd_sum   = '0;
+      wr_sum   = '0;
+      res_sum  = '0;
+      high_sum = '0;
+      held     = 1'b0;
       for (int s = 0; s < NUM_SRC; s++) begin
-        rd_sum  = rd_sum + ((rd_count[s] > quota[s]) ? quota[s] : rd_count[s]);
-        wr_sum  = wr_sum + ((wr_count[s] > quota[s]) ? quota[s] : wr_count[s]);
-        res_sum = res_sum + ((wr_count[s] > quota_res[s]) ? quota_res[s] : wr_count[s]);
+        rd_sum = rd_sum + ((rd_count[s] > rd_quota[s]) ? rd_quota[s] : rd_count[s]);
+        wr_sum = wr_sum + ((wr_count[s] > wr_quota[s]) ? wr_quota[s] : wr_count[s]);
+        res_sum = res_sum + ((wr_count[s] > wr_quota_res[s]) ? wr_quota_res[s] : wr_count[s]);
+        high_sum = high_sum + ((wr_pending[s] > HIGH_W'(wr_quota[s])) ?
+            HIGH_W'(wr_quota[s]) : wr_pending[s]);
       end
-      rd_total    <= rd_sum;
-      wr_total    <= wr_sum;
-      wr_reserved <= res_sum;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        held = held || (wr_held[p] != '0);
+      end
+      rd_total      <= rd_sum;
+      wr_total      <= wr_sum;
+      wr_reserved   <= res_sum;
+      wr_high_total <= high_sum;
+      held_any      <= held;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 3: watermark flags
+  // ==========================================================================
+  // A write batch expects to turn to reads when the writes counted toward
+  // WM_LOW, less the ready writes of its own rank, are at WM_LOW or below.
+  logic                 rd_any;
+  logic                 wr_any;
+  logic                 high_mark;
+  logic                 low_mark;
+  logic [MAX_RANKS-1:0] low_soon;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_any    <= 1'b0;
+      wr_any    <= 1'b0;
+      high_mark <= 1'b0;
+      low_mark  <= 1'b0;
+      low_soon  <= '0;
+    end else begin
+      rd_any    <= (rd_total != '0);
+      wr_any    <= (wr_total != '0);
+      high_mark <= (wr_high_total >= HIGH_W'(wm_high));
+      low_mark  <= (wr_reserved <= CNT_W'(wm_low));
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        low_soon[r] <= ((CNT_W + 1)'(wr_reserved) <=
+            (CNT_W + 1)'(wm_low) + (CNT_W + 1)'(ready_count[pair(RANK_W'(r), 1'b1)]));
+      end
     end
   end
 
@@ -223,6 +272,8 @@ module tdmc_sched_mode
   // A port earns its guaranteed rate only in cycles in which it has a ready
   // entry in the direction opposite to the batch, and pays one line for each
   // of its CASs.
+  logic [NUM_PORTS-1:0][DEFICIT_W-1:0] deficit;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       deficit <= '0;
@@ -248,55 +299,128 @@ module tdmc_sched_mode
   end
 
   // ==========================================================================
-  // Direction rules
+  // Batch state
   // ==========================================================================
-  // A read that is urgent or of the top class holds off a switch to writes
-  // until the batch has reached min_batch, so two pressing directions
-  // alternate in batches instead of starving each other. The watermarks do
-  // not end a batch that another exit opened until it has reached min_batch.
-  logic to_write;
-  logic to_read;
-  logic batch_done;
-  logic batch_done_pressing;
-  logic mark_ok;
+  logic [          7:0]      batch_cas;
+  logic [          7:0]      dir_cas;
+  logic [          7:0]      batch_cycles;
+  logic [          7:0]      wr_idle;
+  logic [          1:0]      idle;
+  logic [ SETTLE_W-1:0]      settle;
+  logic                      first_cas;
+  logic                      by_rule;
+  logic [   RANK_W-1:0]      last_wr_rank;
+  logic [MAX_RANKS-1:0]      run_ranks;
+  logic [MAX_RANKS-1:0][7:0] run_cas;
+  logic [MAX_RANKS-1:0]      run_full;
+
+  logic [   RANK_W-1:0]      other_rank;
+  logic [   PAIR_W-1:0]      cur_pair;
+  logic [   PAIR_W-1:0]      next_pair;
+  logic                      settled;
+  logic                      next_work;
+  logic                      next_ready;
 
   // CASs of the batch and of the direction, counting the one on the DFI
   // this cycle. The pressing rules count the direction, so that rank
   // switches inside it cannot hold off a turn for an urgent entry.
-  logic [8:0] batch_count;
-  logic [8:0] dir_count;
+  logic [          8:0]      batch_count;
+  logic [          8:0]      dir_count;
 
   assign batch_count = 9'(batch_cas) + 9'(cas_issued);
   assign dir_count   = 9'(dir_cas) + 9'(cas_issued);
 
   always_comb begin
-    logic low_mark;
-    batch_done = (dir_count >= 9'(min_batch));
-    mark_ok = by_rule || (batch_count >= 9'(min_batch));
-    low_mark = mark_ok && (wr_reserved <= CNT_W'(wm_low)) && (rd_total != '0) &&
-        !wr_urgent[1] && !wr_blocking[1];
+    other_rank = ~cur_rank;
+    cur_pair   = pair(cur_rank, mode_write);
+    next_pair  = pair(next_rank, next_write);
+    settled    = (settle == '0);
+    next_work  = has_work[next_pair] && (next_pair != cur_pair);
+    next_ready = (ready_count[next_pair] != '0) && (next_pair != cur_pair);
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      run_full[r] = (rank_batch == '0) ? run_ranks[r] : (run_cas[r] >= rank_batch);
+    end
+  end
 
-    to_write = (wr_total != '0) && ((rd_total == '0) ||
-        ((batch_done || !rd_pressing[1]) &&
-         ((mark_ok && (wr_total >= CNT_W'(wm_high))) || wr_urgent[1] || wr_blocking[1])));
-    batch_done_pressing = batch_done && rd_pressing[1];
-    to_read = low_mark || ((wr_total == '0) && (wr_idle >= wr_idle_exit)) || batch_done_pressing;
+  // ==========================================================================
+  // Direction rules
+  // ==========================================================================
+  // A read that is urgent or of the top class holds off a pressing write
+  // until the direction has issued min_batch CAS, so two pressing
+  // directions alternate in batches instead of starving each other.
+  logic batch_done;
+  logic wr_press;
+  logic rd_press;
+  logic mark_ok;
+  logic rule_write;
+  logic rule_read;
+
+  always_comb begin
+    batch_done = (dir_count >= 9'(min_batch));
+    wr_press = wr_any && (wr_urgent[1] || wr_blocking[1]) && (batch_done || !rd_pressing[1]);
+    rd_press = batch_done && rd_pressing[1];
+    mark_ok = by_rule || (batch_count >= 9'(min_batch)) || !has_work[cur_pair];
+    rule_write = wr_any && (!rd_any || high_mark);
+    rule_read = (rd_any && low_mark && !wr_urgent[1] && !wr_blocking[1]) ||
+        (!wr_any && (wr_idle >= wr_idle_exit));
+  end
+
+  // ==========================================================================
+  // Announced next batch
+  // ==========================================================================
+  // The batch that follows a batch of pair (write, r), fixed when that batch
+  // starts. A direction turns once it has had one batch length on each rank
+  // that has work, counted in CAS over batches that ended early: reads only
+  // when the write rules call for writes, writes whenever reads may wait.
+  // Reads cannot be seen before admission, so they are assumed to wait:
+  // otherwise both batches can stay writes while the ports offer only write
+  // heads. The low watermark turns writes at once, because it means the
+  // batch drains what is left.
+  function automatic logic [PAIR_W-1:0] plan(logic write, logic [RANK_W-1:0] r);
+    logic              rank_done;
+    logic              turn;
+    logic [RANK_W-1:0] turn_rank;
+
+    rank_done = !two_ranks || !has_work[pair(~r, write)] || ((write == mode_write) && run_full[~r]);
+
+    if (write) begin
+      turn = rank_done || !wr_any || (rd_any && low_soon[r] && !wr_urgent[1] && !wr_blocking[1]);
+      turn_rank = (two_ranks && (has_work[pair(~r, 1'b0)] || !has_work[pair(r, 1'b0)])) ? ~r : r;
+    end else begin
+      turn = rank_done && ((high_mark && (wr_any || held_any)) || (!rd_any && wr_any));
+      turn_rank = (two_ranks && !has_work[pair(r, 1'b1)] && has_work[pair(~r, 1'b1)]) ? ~r : r;
+    end
+
+    if (two_ranks && lead_work[pair(~r, write)]) begin
+      return pair(~r, write);
+    end else if (lead_work[pair(r, !write)]) begin
+      return pair(r, !write);
+    end else if (two_ranks && lead_work[pair(~r, !write)]) begin
+      return pair(~r, !write);
+    end else if (turn) begin
+      return pair(turn_rank, !write);
+    end
+    return pair(two_ranks ? ~r : r, write);
+  endfunction
+
+  logic [PAIRS-1:0][PAIR_W-1:0] plans;
+
+  always_comb begin
+    for (int p = 0; p < PAIRS; p++) begin
+      plans[p] = plan(p[0], RANK_W'(p >> 1));
+    end
   end
 
   // ==========================================================================
   // Batch exits
   // ==========================================================================
-  logic                       other_rank;
-  logic                       rd_rank;
-  logic                       wr_rank;
   logic                       end_valid;
   batch_end_e                 end_cause;
-  logic                       end_write;
-  logic       [   RANK_W-1:0] end_rank;
   logic                       end_rule;
-  logic                       settled;
+  logic       [   RANK_W-1:0] rd_rank;
+  logic       [   RANK_W-1:0] wr_rank;
   logic                       idle_pick_valid;
-  logic       [          1:0] idle_pick;
+  logic       [   PAIR_W-1:0] idle_pick;
   logic       [MAX_RANKS-1:0] guar_ranks;
   logic       [   RANK_W-1:0] guar_first;
   logic       [   RANK_W-1:0] guar_rank;
@@ -304,10 +428,10 @@ module tdmc_sched_mode
   // Reads go first to the rank written least recently, writes stay on the
   // rank of the batch when it has writes.
   always_comb begin
-    other_rank = ~cur_rank;
-    rd_rank = has_work[pair(~last_wr_rank, 1'b0)] ? ~last_wr_rank : last_wr_rank;
-    wr_rank = has_work[pair(cur_rank, 1'b1)] ? cur_rank : other_rank;
-    settled = (settle == '0);
+    rd_rank = (two_ranks && (has_work[pair(~last_wr_rank, 1'b0)] ||
+                             !has_work[pair(last_wr_rank, 1'b0)])) ? ~last_wr_rank : last_wr_rank;
+    wr_rank = (two_ranks && !has_work[pair(cur_rank, 1'b1)] && has_work[pair(other_rank, 1'b1)]) ?
+        other_rank : cur_rank;
   end
 
   // Ranks where a port below its rate has ready work in the other direction.
@@ -325,31 +449,42 @@ module tdmc_sched_mode
   end
 
   // The pair with the most ready entries other than the batch, reads first
-  // from the rank written least recently. A direction set by a rule is not
-  // reversed before the first CAS of its batch.
-  always_comb begin
-    logic [CNT_W-1:0] best;
-    logic [      1:0] order[4];
-    order[0] = pair(~last_wr_rank, 1'b0);
-    order[1] = pair(last_wr_rank, 1'b0);
-    order[2] = pair(~last_wr_rank, 1'b1);
-    order[3] = pair(last_wr_rank, 1'b1);
-    best = '0;
-    idle_pick = '0;
-    idle_pick_valid = 1'b0;
-    for (int k = 0; k < 4; k++) begin
-      logic allowed;
-      allowed = (order[k] != pair(cur_rank, mode_write)) &&
-          (first_cas || !by_rule || (order[k][0] == mode_write));
-      if (allowed && (ready_count[order[k]] > best)) begin
-        best = ready_count[order[k]];
-        idle_pick = order[k];
-        idle_pick_valid = 1'b1;
+  // from the rank written least recently. It is registered, because the idle
+  // exit needs two quiet cycles of the same batch before it uses it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      idle_pick       <= '0;
+      idle_pick_valid <= 1'b0;
+    end else begin
+      logic [ CNT_W-1:0] best;
+      logic [PAIR_W-1:0] order      [PAIRS];
+      logic [PAIR_W-1:0] pick;
+      logic              pick_valid;
+      order[0]   = pair(~last_wr_rank, 1'b0);
+      order[1]   = pair(last_wr_rank, 1'b0);
+      order[2]   = pair(~last_wr_rank, 1'b1);
+      order[3]   = pair(last_wr_rank, 1'b1);
+      best       = '0;
+      pick       = '0;
+      pick_valid = 1'b0;
+      for (int k = 0; k < PAIRS; k++) begin
+        logic allowed;
+        allowed = (order[k] != cur_pair) && (first_cas || !by_rule || (order[k][0] == mode_write));
+        if (allowed && (ready_count[order[k]] > best)) begin
+          best       = ready_count[order[k]];
+          pick       = order[k];
+          pick_valid = 1'b1;
+        end
       end
+      idle_pick       <= pick;
+      idle_pick_valid <= pick_valid;
     end
   end
 
   always_comb begin
+    logic              length_done;
+    logic              rule_turn;
+    logic              next_allowed;
     logic              lead_other_dir;
     logic [RANK_W-1:0] lead_rank;
     logic              guar_exit;
@@ -360,76 +495,91 @@ module tdmc_sched_mode
     end_rank = cur_rank;
     end_rule = 1'b0;
 
+    length_done = (rank_batch != '0) && (batch_count >= 9'(rank_batch));
+    rule_turn = (next_write != mode_write);
+    next_allowed = first_cas || !by_rule || !rule_turn;
+
     lead_other_dir = lead_work[pair(1'b0, !mode_write)] || lead_work[pair(1'b1, !mode_write)];
     lead_rank = lead_work[pair(cur_rank, !mode_write)] ? cur_rank : other_rank;
 
     guar_exit = settled && (batch_cycles >= guar_floor) && (guar_ranks != '0);
 
-    if (!mode_write && to_write) begin
+    // Pressing entries of the other direction
+    if (!mode_write && wr_press) begin
       end_valid = 1'b1;
       end_write = 1'b1;
       end_rule  = 1'b1;
-      end_rank  = wr_rank;
-      if (rd_total == '0) begin
-        end_cause = BATCH_END_NO_READ;
-      end else if (wr_urgent[1]) begin
-        end_cause = BATCH_END_WR_URGENT;
-        end_rank  = lead_other_dir ? lead_rank : wr_rank;
-      end else if (wr_blocking[1]) begin
-        end_cause = BATCH_END_WR_BLOCKING;
-        end_rank  = lead_other_dir ? lead_rank : wr_rank;
-      end else begin
-        end_cause = BATCH_END_WM_HIGH;
-      end
-    end else if (mode_write && to_read) begin
+      end_rank  = lead_other_dir ? lead_rank : wr_rank;
+      end_cause = wr_urgent[1] ? BATCH_END_WR_URGENT : BATCH_END_WR_BLOCKING;
+    end else if (mode_write && rd_press) begin
       end_valid = 1'b1;
       end_write = 1'b0;
       end_rule  = 1'b1;
-      end_rank  = rd_rank;
-      if (batch_done_pressing) begin
-        end_cause = BATCH_END_PRESSING;
-        end_rank  = lead_other_dir ? lead_rank : rd_rank;
-      end else if (wr_total == '0) begin
-        end_cause = BATCH_END_WR_IDLE;
-      end else begin
-        end_cause = BATCH_END_WM_LOW;
-      end
-    end else if ((urgent_ready[pair(
+      end_rank  = lead_other_dir ? lead_rank : rd_rank;
+      end_cause = BATCH_END_PRESSING;
+
+      // Pressing entries of the direction on the other rank
+    end else if (two_ranks && ((urgent_ready[pair(
             other_rank, mode_write
-        )] && !urgent_ready[pair(
-            cur_rank, mode_write
-        )]) || (lead_ready[pair(
+        )] && !urgent_ready[cur_pair]) || (lead_ready[pair(
             other_rank, mode_write
-        )] && !lead_ready[pair(
-            cur_rank, mode_write
-        )])) begin
+        )] && !lead_ready[cur_pair]))) begin
       end_valid = 1'b1;
       end_rank  = other_rank;
       end_cause = BATCH_END_PRESSING;
-    end else if (!has_work[pair(
-            cur_rank, mode_write
-        )] && has_work[pair(
-            other_rank, mode_write
-        )]) begin
+
+      // Hand-over to the announced batch
+    end else if (!has_work[cur_pair] && next_work) begin
       end_valid = 1'b1;
-      end_rank  = other_rank;
+      end_write = next_write;
+      end_rank  = next_rank;
+      end_rule  = rule_turn;
       end_cause = BATCH_END_EMPTY;
-    end else if ((rank_batch != '0) && (batch_count >= 9'(rank_batch)) && has_work[pair(
-            other_rank, mode_write
-        )]) begin
+    end else if (length_done && next_work) begin
       end_valid = 1'b1;
-      end_rank  = other_rank;
+      end_write = next_write;
+      end_rank  = next_rank;
+      end_rule  = rule_turn;
       end_cause = BATCH_END_LENGTH;
     end else if (guar_exit) begin
       end_valid = 1'b1;
       end_write = !mode_write;
       end_rank  = guar_rank;
       end_cause = BATCH_END_GUAR;
+    end else if (settled && (idle == 2'd2) && next_allowed && next_ready) begin
+      end_valid = 1'b1;
+      end_write = next_write;
+      end_rank  = next_rank;
+      end_rule  = rule_turn;
+      end_cause = BATCH_END_IDLE;
     end else if (settled && (idle == 2'd2) && idle_pick_valid) begin
       end_valid = 1'b1;
       end_write = idle_pick[0];
-      end_rank  = idle_pick[1];
+      end_rank  = idle_pick[PAIR_W-1:1];
       end_cause = BATCH_END_IDLE;
+
+      // Direction rules, when the announced batch has no work. Without a
+      // length exit they apply whatever the announced batch holds.
+    end else if ((!next_work || (rank_batch == '0)) && mark_ok) begin
+      if (!mode_write && rule_write) begin
+        end_valid = 1'b1;
+        end_write = 1'b1;
+        end_rank  = wr_rank;
+        end_rule  = 1'b1;
+        end_cause = rd_any ? BATCH_END_WM_HIGH : BATCH_END_NO_READ;
+      end else if (mode_write && rule_read) begin
+        end_valid = 1'b1;
+        end_write = 1'b0;
+        end_rank  = rd_rank;
+        end_rule  = 1'b1;
+        end_cause = wr_any ? BATCH_END_WM_LOW : BATCH_END_WR_IDLE;
+      end else if (two_ranks && has_work[pair(
+              other_rank, mode_write
+          )] && (!has_work[cur_pair] || length_done)) begin
+        end_valid = 1'b1;
+        end_rank  = other_rank;
+        end_cause = has_work[cur_pair] ? BATCH_END_LENGTH : BATCH_END_EMPTY;
+      end
     end
   end
 
@@ -437,45 +587,36 @@ module tdmc_sched_mode
   assign batch_end_cause = end_cause;
 
   // ==========================================================================
-  // Next batch
+  // Next batch register
   // ==========================================================================
-  // The batch the exits will most likely choose next, for row preparation
-  // and admission. A pressing entry outside the batch names it; otherwise
-  // the direction turns when the watermarks or an empty other rank say so.
+  // A batch that starts by an exit other than into the announced batch
+  // leaves the announcement in place while it has work, so the rows opened
+  // for it stay in use. Only a pressing entry renames it, preferring the
+  // direction of the batch on the other rank.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      next_write <= 1'b1;
-      next_rank  <= '0;
-    end else begin
-      logic turn;
-      if (mode_write) begin
-        turn = !has_work[pair(other_rank, 1'b1)] ||
-            (wr_reserved <= CNT_W'(wm_low) + ready_count[pair(cur_rank, 1'b1)]);
-      end else begin
-        turn = !has_work[pair(other_rank, 1'b0)] || (wr_total >= CNT_W'(wm_high));
+      next_write <= 1'b0;
+      next_rank  <= RANK_W'(1);
+    end else if (end_valid) begin
+      if ((pair(end_rank, end_write) == next_pair) || !next_work) begin
+        {next_rank, next_write} <= plans[pair(end_rank, end_write)];
       end
-
-      if (lead_work[pair(other_rank, mode_write)]) begin
+    end else if (!lead_work[next_pair] || (next_pair == cur_pair)) begin
+      if (two_ranks && lead_work[pair(other_rank, mode_write)]) begin
         next_write <= mode_write;
         next_rank  <= other_rank;
-      end else if (lead_work[pair(1'b0, !mode_write)] || lead_work[pair(1'b1, !mode_write)]) begin
+      end else if (lead_work[pair(cur_rank, !mode_write)]) begin
         next_write <= !mode_write;
-        next_rank  <= lead_work[pair(cur_rank, !mode_write)] ? cur_rank : other_rank;
-      end else if (guar_ranks != '0) begin
+        next_rank  <= cur_rank;
+      end else if (two_ranks && lead_work[pair(other_rank, !mode_write)]) begin
         next_write <= !mode_write;
-        next_rank  <= guar_rank;
-      end else if (turn) begin
-        next_write <= !mode_write;
-        next_rank  <= mode_write ? rd_rank : wr_rank;
-      end else begin
-        next_write <= mode_write;
         next_rank  <= other_rank;
       end
     end
   end
 
   // ==========================================================================
-  // Batch state
+  // Batch counters
   // ==========================================================================
   // The idle exit waits for the batch's own turnaround or rank switch, the
   // longest of which is write to read on one rank.
@@ -506,6 +647,8 @@ module tdmc_sched_mode
       first_cas    <= 1'b0;
       by_rule      <= 1'b1;
       last_wr_rank <= '0;
+      run_ranks    <= MAX_RANKS'(1);
+      run_cas      <= '0;
     end else begin
       if (end_valid) begin
         mode_write   <= end_write;
@@ -514,9 +657,14 @@ module tdmc_sched_mode
         batch_cycles <= '0;
         idle         <= '0;
         if (end_write != mode_write) begin
-          dir_cas <= '0;
-        end else if (cas_issued && (dir_cas != '1)) begin
-          dir_cas <= dir_cas + 8'd1;
+          dir_cas   <= '0;
+          run_ranks <= MAX_RANKS'(1) << end_rank;
+          run_cas   <= '0;
+        end else begin
+          if (cas_issued && (dir_cas != '1)) begin
+            dir_cas <= dir_cas + 8'd1;
+          end
+          run_ranks <= run_ranks | (MAX_RANKS'(1) << end_rank);
         end
         settle    <= settle_load;
         first_cas <= 1'b0;
@@ -548,7 +696,12 @@ module tdmc_sched_mode
         last_wr_rank <= cas_rank;
       end
 
-      if (!mode_write || (wr_total != '0)) begin
+      if (cas_issued && (cas_write == mode_write) && (run_cas[cas_rank] != '1) &&
+          !(end_valid && (end_write != mode_write))) begin
+        run_cas[cas_rank] <= run_cas[cas_rank] + 8'd1;
+      end
+
+      if (!mode_write || wr_any) begin
         wr_idle <= '0;
       end else if (wr_idle != '1) begin
         wr_idle <= wr_idle + 8'd1;

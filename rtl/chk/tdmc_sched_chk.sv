@@ -29,19 +29,24 @@ module tdmc_sched_chk
     input rd_info_t                            result_info,
 
     // Masks and commands
-    input logic     [NUM_BANKS-1:0]       act_ok,
-    input logic     [NUM_BANKS-1:0]       pre_ok,
-    input logic     [NUM_BANKS-1:0]       rd_ok,
-    input logic     [NUM_BANKS-1:0]       wr_ok,
-    input logic     [MAX_RANKS-1:0]       prea_ok,
-    input logic     [MAX_RANKS-1:0][15:0] mnt_ok,
-    input act_cmd_t                       act,
-    input pre_cmd_t                       pre,
-    input cas_cmd_t                       cas,
-    input mnt_cmd_t                       mnt,
-    input logic     [MAX_RANKS-1:0]       rank_block,
-    input logic                           batch_write,
-    input logic     [   RANK_W-1:0]       batch_rank,
+    input logic       [NUM_BANKS-1:0]       act_ok,
+    input logic       [NUM_BANKS-1:0]       pre_ok,
+    input logic       [NUM_BANKS-1:0]       rd_ok,
+    input logic       [NUM_BANKS-1:0]       wr_ok,
+    input logic       [MAX_RANKS-1:0]       prea_ok,
+    input logic       [MAX_RANKS-1:0][15:0] mnt_ok,
+    input act_cmd_t                         act,
+    input pre_cmd_t                         pre,
+    input cas_cmd_t                         cas,
+    input mnt_cmd_t                         mnt,
+    input logic       [MAX_RANKS-1:0]       rank_block,
+    input logic                             batch_write,
+    input logic       [   RANK_W-1:0]       batch_rank,
+    input logic                             batch_end_valid,
+    input batch_end_e                       batch_end_cause,
+    input logic                             end_write,
+    input logic       [   RANK_W-1:0]       end_rank,
+    input logic       [NUM_PORTS-1:0]       below_rate,
 
     // Maintenance sources
     input logic                     init_req,
@@ -351,22 +356,66 @@ module tdmc_sched_chk
   // ==========================================================================
   // CAS from the current batch
   // ==========================================================================
+  // A CAS picked in the cycle a batch ends may belong to the batch that
+  // starts, which is the batch of the cycle after.
   logic              batch_write_q;
   logic [RANK_W-1:0] batch_rank_q;
+  logic              batch_end_q;
+  logic              end_write_q;
+  logic [RANK_W-1:0] end_rank_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       batch_write_q <= 1'b0;
       batch_rank_q  <= '0;
+      batch_end_q   <= 1'b0;
+      end_write_q   <= 1'b0;
+      end_rank_q    <= '0;
     end else begin
       batch_write_q <= batch_write;
       batch_rank_q  <= batch_rank;
+      batch_end_q   <= batch_end_valid;
+      end_write_q   <= end_write;
+      end_rank_q    <= end_rank;
     end
   end
 
   a_cas_in_batch :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !cas.valid || ((cas.write == batch_write_q) && (cas.rank == batch_rank_q)))
+      !cas.valid || ((cas.write == batch_write_q) && (cas.rank == batch_rank_q)) ||
+      (batch_end_q && (cas.write == batch_write) && (cas.rank == batch_rank)))
   else $error("CAS outside the batch it was picked in");
+
+  // ==========================================================================
+  // Batch changes
+  // ==========================================================================
+  logic batch_same;
+  logic batch_taken;
+
+  assign batch_same  = (batch_write == batch_write_q) && (batch_rank == batch_rank_q);
+  assign batch_taken = (batch_write == end_write_q) && (batch_rank == end_rank_q);
+
+  a_end_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      batch_end_valid |-> ((end_write != batch_write) || (end_rank != batch_rank)))
+  else $error("batch ends into its own rank and direction");
+
+  a_end_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) batch_end_q |-> batch_taken)
+  else $error("batch after an end is not the pair the end named");
+
+  a_batch_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !batch_end_q |-> batch_same)
+  else $error("batch changed without an end");
+
+  a_end_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      batch_end_valid == (batch_end_cause != BATCH_END_NONE))
+  else $error("batch end and its cause disagree");
+
+  a_guar_below :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (batch_end_valid && (batch_end_cause == BATCH_END_GUAR)) |-> (below_rate != '0))
+  else $error("guaranteed-rate exit with no port below its rate");
 
 endmodule
