@@ -17,42 +17,34 @@ failure and does not fail CI. The reason given is what the failing run showed.
    * - Test
      - Reason
    * - ``test_perf_stream``
-     - Utilization 62.6% at 8 Gb and 60.5% at 16 Gb against the 85%
-       target (seed 25, 64,000-cycle windows) with rank batches, next-batch
-       preparation and the admission batch preference. The largest losses at
-       8 Gb are mode-switch waits (9.8%), other slots (7.1%) and
-       read-to-write turnarounds (4.9%). The direction-only
-       scheduler reached 68.3% and 66.7%, and two earlier rank-batching
-       attempts 65.4% and 63.7%, and 59.7% and 58.4%.
+     - Utilization 61.5% at 8 Gb and 59.5% at 16 Gb against the 85%
+       target (seed 25, 64,000-cycle windows) with bank owners, the CAS pick
+       that takes the new batch in the cycle the old one ends, and the
+       announced next batch. The largest losses at 8 Gb are row misses with
+       no other CAS (9.4%), other slots (6.9%), rank switches (5.6%) and
+       mode-switch waits (5.4%). The same build without the announced next
+       batch reached 66.8% and 66.2%. Earlier schedulers reached 62.6% and
+       60.5% (rank batches with row guards) and 68.3% and 66.7% (direction
+       only).
    * - ``test_zq_top_class``
-     - The worst top-class read is 201 cycles against a bound of 88 in the
-       short timing set (seed 44). It starts in cycle 6280 on rank 1, with no
-       REF or ZQCS of the rank near it. The DRAM command trace shows the
-       queued top-class reads of one bank (rank 1, bank group 0, bank 3)
-       needing different rows. Each row is activated and then precharged
-       again at tRAS before its read CAS issues, row 0x16 four times, while
-       the bus carries row hits of ports 0 and 1 and their write batches.
-       Reads that meet a forced ZQCS reach 144 cycles, of which the ZQCS
-       itself (block, PREA, tRP and tZQCS) accounts for about 45. By the
-       architecture's arithmetic a ZQCS costs a top-class read at most tZQCS
-       + the precharge + the read, 16 + 19 + 29 = 64 cycles, within the
-       bound, so the excess lies in the scheduler's precharge and batch
-       choices, not in the ZQCS placement. Letting no pressing entry close
-       the row of a pressing hit that ranks above it brought the worst read
-       to 159 cycles, but raised the worst top-class read under the flood in
-       ``test_perf_latency`` (16 Gb) to 460 cycles against 282 and stopped
-       the batch stress test at seed 309 (16 Gb) on the age cap, so it was
-       not kept.
+     - The worst top-class read is 138 cycles against a bound of 90 in the
+       short timing set (seed 44). This build was not traced. In the build
+       without the announced next batch (worst 131 cycles) the DRAM command
+       trace showed the read's bank (rank 1, bank group 3, bank 3) opening
+       five rows in turn for the queued reads ahead of it, each row waiting
+       for a read batch of rank 1 before its CAS. The row guards before the
+       bank owners gave 201 cycles, with top-class reads of one bank closing
+       each other's rows.
    * - ``unit_sched_prep``
-     - In the class-0 random mix 15.8% of the ACTs are closed by a PRE
-       before any CAS to their row, against a limit of 2%. A row opened for
-       the expected next batch loses its guard when that expectation
-       changes, and an urgent entry may close any row. Keeping the guard on
-       a row until its first CAS lowered the share in ``test_perf_random``
-       from 1.6% to 0.3%, but the same build raised the worst top-class
-       read after a write in ``test_perf_latency`` (16 Gb) from 250 to 338
-       cycles against 282, so it was not kept. The cause of that rise was
-       not traced.
+     - In the class-0 random mix 9.5% of the ACTs are closed by a PRE
+       before any CAS to their row (206 of 2,168 at seed 1, 207 of 2,157 at
+       seed 2), against a limit of 2%. In a traced run of the build without
+       the announced next batch, 356 of 361 bank takeovers were by a
+       current-batch entry from an owner that had become neither current
+       nor next, and 355 of 478 batch ends were idle exits. The row guards
+       before the bank owners gave 15.8%. ``test_perf_random`` counts 10.0%
+       (8 Gb) and 10.5% (16 Gb) of its ACTs closed before any CAS, against
+       1.6% with the row guards, and still meets its utilization target.
 
 Missed targets
 ==============
@@ -67,22 +59,22 @@ measured it.
    * - Target
      - Status
    * - Streaming utilization 85%
-     - Missed after two attempts with rank batches: 62.6% (8 Gb) and 60.5%
-       (16 Gb), ``test_perf_stream``. The direction-only scheduler gave 68.3%
-       and 66.7%, and the best figure of an earlier attempt not kept is 73.5%.
+     - Missed: 61.5% (8 Gb) and 59.5% (16 Gb), ``test_perf_stream``. The
+       best figures so far are 68.3% and 66.7% (direction-only scheduler)
+       and 73.5% (an earlier attempt not kept).
    * - Random utilization 55%
-     - Met: 59.9% (8 Gb) and 58.5% (16 Gb), ``test_perf_random``.
+     - Met: 63.2% (8 Gb) and 62.1% (16 Gb), ``test_perf_random``.
    * - 95% of the guaranteed share under a port-0 flood
      - Met: 103.8% (8 Gb) and 98.7% (16 Gb) for full lines,
        ``test_perf_share``, 107.8% and 107.0% while port 0 floods write row
        misses, ``test_perf_share_write``, and 0.202 lines a cycle against
        0.119 for partial writes, ``test_dr11_partial_share``.
    * - Latency-class bound
-     - Met with little margin at 16 Gb: worst 177 cycles against 202 (8 Gb)
-       and 277 against 282 (16 Gb) under the flood, 170 and 242 for a read of
+     - Met with little margin at 16 Gb: worst 189 cycles against 204 (8 Gb)
+       and 260 against 284 (16 Gb) under the flood, 153 and 245 for a read of
        a line just written on rank 0, ``test_perf_latency``. With a row
-       conflict on the read's bank timed against a forced refresh, 201
-       against 202 (8 Gb) and 281 against 282 (16 Gb),
+       conflict on the read's bank timed against a forced refresh, 194
+       against 204 (8 Gb) and 275 against 284 (16 Gb),
        ``test_refresh_row_conflict``. ``test_zq_top_class`` misses it in the
        short timing set, see above.
    * - Coverage: 90% of lines and branches, every cover point
