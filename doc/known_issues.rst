@@ -17,11 +17,12 @@ failure and does not fail CI. The reason given is what the failing run showed.
    * - Test
      - Reason
    * - ``test_perf_stream``
-     - Utilization 62.6% at 8 Gb and 60.5% at 16 Gb against the 85%
-       target (seed 25, 64,000-cycle windows) with rank batches, next-batch
-       preparation and the admission batch preference. The largest losses at
-       8 Gb are mode-switch waits (9.8%), other slots (7.1%) and
-       read-to-write turnarounds (4.9%). The direction-only
+     - Utilization 61.5% at 8 Gb and 59.5% at 16 Gb against the 85%
+       target (seed 25, 64,000-cycle windows) with bank owners, the next
+       batch announced when a batch starts and reads and writes alternating
+       by batch length. The largest losses at 8 Gb are row misses with no
+       other CAS (9.4%), other slots (6.9%), rank switches (5.6%) and
+       mode-switch waits (5.4%). The direction-only
        scheduler reached 68.3% and 66.7%, and two earlier rank-batching
        attempts 65.4% and 63.7%, and 59.7% and 58.4%.
    * - ``test_zq_top_class``
@@ -44,15 +45,14 @@ failure and does not fail CI. The reason given is what the failing run showed.
        the batch stress test at seed 309 (16 Gb) on the age cap, so it was
        not kept.
    * - ``unit_sched_prep``
-     - In the class-0 random mix 15.8% of the ACTs are closed by a PRE
-       before any CAS to their row, against a limit of 2%. A row opened for
-       the expected next batch loses its guard when that expectation
-       changes, and an urgent entry may close any row. Keeping the guard on
-       a row until its first CAS lowered the share in ``test_perf_random``
-       from 1.6% to 0.3%, but the same build raised the worst top-class
-       read after a write in ``test_perf_latency`` (16 Gb) from 250 to 338
-       cycles against 282, so it was not kept. The cause of that rise was
-       not traced.
+     - In the class-0 random mix 9.5% of the ACTs (206 of 2168, seed 1) are
+       closed by a PRE before any CAS to their row, against a limit of 2%,
+       and ``test_perf_random`` shows 10.5%. The earlier scheduler, with row
+       guards in place of bank owners, showed 15.8% here and 1.6% in
+       ``test_perf_random``. A batch that ends early by the idle exit can
+       leave an entry whose row was opened for it in neither the current nor
+       the next batch, and such an entry can lose its bank. This cause is
+       inferred, not traced.
 
 Missed targets
 ==============
@@ -67,15 +67,15 @@ measured it.
    * - Target
      - Status
    * - Streaming utilization 85%
-     - Missed after two attempts with rank batches: 62.6% (8 Gb) and 60.5%
+     - Missed with rank batches: 61.5% (8 Gb) and 59.5%
        (16 Gb), ``test_perf_stream``. The direction-only scheduler gave 68.3%
        and 66.7%, and the best figure of an earlier attempt not kept is 73.5%.
    * - Random utilization 55%
-     - Met: 59.9% (8 Gb) and 58.5% (16 Gb), ``test_perf_random``.
+     - Met: 63.2% (8 Gb) and 62.1% (16 Gb), ``test_perf_random``.
    * - 95% of the guaranteed share under a port-0 flood
-     - Met: 103.8% (8 Gb) and 98.7% (16 Gb) for full lines,
-       ``test_perf_share``, 107.8% and 107.0% while port 0 floods write row
-       misses, ``test_perf_share_write``, and 0.202 lines a cycle against
+     - Met: 108.9% (8 Gb) and 107.0% (16 Gb) for full lines,
+       ``test_perf_share``, 110.8% and 109.4% while port 0 floods write row
+       misses, ``test_perf_share_write``, and 0.172 lines a cycle against
        0.119 for partial writes, ``test_dr11_partial_share``.
    * - Latency-class bound
      - Met with little margin at 16 Gb: worst 177 cycles against 202 (8 Gb)
