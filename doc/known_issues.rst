@@ -26,6 +26,13 @@ failure and does not fail CI. The reason given is what the failing run showed.
        batch reached 66.8% and 66.2%. Earlier schedulers reached 62.6% and
        60.5% (rank batches with row guards) and 68.3% and 66.7% (direction
        only).
+       target (seed 25, 64,000-cycle windows) with bank owners, the next
+       batch announced when a batch starts and reads and writes alternating
+       by batch length. The largest losses at 8 Gb are row misses with no
+       other CAS (9.4%), other slots (6.9%), rank switches (5.6%) and
+       mode-switch waits (5.4%). The direction-only
+       scheduler reached 68.3% and 66.7%, and two earlier rank-batching
+       attempts 65.4% and 63.7%, and 59.7% and 58.4%.
    * - ``test_zq_top_class``
      - The worst top-class read is 138 cycles against a bound of 90 in the
        short timing set (seed 44). This build was not traced. In the build
@@ -45,6 +52,14 @@ failure and does not fail CI. The reason given is what the failing run showed.
        before the bank owners gave 15.8%. ``test_perf_random`` counts 10.0%
        (8 Gb) and 10.5% (16 Gb) of its ACTs closed before any CAS, against
        1.6% with the row guards, and still meets its utilization target.
+     - In the class-0 random mix 9.5% of the ACTs (206 of 2168, seed 1) are
+       closed by a PRE before any CAS to their row, against a limit of 2%,
+       and ``test_perf_random`` shows 10.5%. The earlier scheduler, with row
+       guards in place of bank owners, showed 15.8% here and 1.6% in
+       ``test_perf_random``. A batch that ends early by the idle exit can
+       leave an entry whose row was opened for it in neither the current nor
+       the next batch, and such an entry can lose its bank. This cause is
+       inferred, not traced.
 
 Missed targets
 ==============
@@ -62,12 +77,15 @@ measured it.
      - Missed: 61.5% (8 Gb) and 59.5% (16 Gb), ``test_perf_stream``. The
        best figures so far are 68.3% and 66.7% (direction-only scheduler)
        and 73.5% (an earlier attempt not kept).
+     - Missed with rank batches: 61.5% (8 Gb) and 59.5%
+       (16 Gb), ``test_perf_stream``. The direction-only scheduler gave 68.3%
+       and 66.7%, and the best figure of an earlier attempt not kept is 73.5%.
    * - Random utilization 55%
      - Met: 63.2% (8 Gb) and 62.1% (16 Gb), ``test_perf_random``.
    * - 95% of the guaranteed share under a port-0 flood
-     - Met: 103.8% (8 Gb) and 98.7% (16 Gb) for full lines,
-       ``test_perf_share``, 107.8% and 107.0% while port 0 floods write row
-       misses, ``test_perf_share_write``, and 0.202 lines a cycle against
+     - Met: 108.9% (8 Gb) and 107.0% (16 Gb) for full lines,
+       ``test_perf_share``, 110.8% and 109.4% while port 0 floods write row
+       misses, ``test_perf_share_write``, and 0.172 lines a cycle against
        0.119 for partial writes, ``test_dr11_partial_share``.
    * - Latency-class bound
      - Met with little margin at 16 Gb: worst 189 cycles against 204 (8 Gb)
