@@ -645,14 +645,124 @@ sources are listed below.
 Quality of service
 ==================
 
-Admission grants one line a cycle among the read and write streams of the four
-ports, the scrubber and the profiler. Each port has two token buckets that fill
-at RATE_GUAR and RATE_MAX (1/256 line a cycle) up to BURST lines. A request
-costs one line, a partial write two. A port with guaranteed tokens is preferred
-over a port with only maximum-rate tokens, and a port with no maximum-rate
-tokens waits. Within a standing, requests of the scheduler's current and next
-batch go first (section 9.1). The scrubber is granted only when no other
-requester is.
+Admission grants at most one line a cycle. It has ten requesters: the read
+stream and the write stream of each port, the scrubber and the profiler. The
+head of a stream is the line it currently offers. Each port has two token
+buckets that fill at RATE_GUAR and RATE_MAX (1/256 line a cycle) up to BURST
+lines, a guaranteed bucket and a maximum-rate bucket. A grant of a port is
+charged to its maximum-rate bucket, and to its guaranteed bucket when that
+bucket held a line of tokens at the grant. A request costs one line and a
+partial write two. Buckets start empty after reset, and a bucket counts only
+once it holds a whole line of tokens.
+
+Every stream holds queue entries within its quota, a maximum and a
+reservation. An entry counts against the stream that offered the request, from
+the grant until the entry leaves the queue or the line is answered without one.
+A partial write therefore counts against its port's write quota for its whole
+life, although its first CAS is a read. The quotas and their reset values are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 18 18
+
+   * - Stream
+     - Maximum, reservation
+     - Reset maximum
+     - Reset reservation
+   * - read stream of port ``n``
+     - PORT_QUOTA.RD_MAX, PORT_QUOTA.RD_RES
+     - 16
+     - 4
+   * - write stream of port ``n``
+     - PORT_WQUOTA.WR_MAX, PORT_WQUOTA.WR_RES
+     - 16
+     - 4
+   * - scrubber
+     - 1, none
+     - 1
+     - 0
+   * - profiler
+     - PROF_CTRL.QUOTA, none
+     - 8
+     - 0
+
+A stream below its maximum may take a free entry while it holds fewer entries
+than its reservation. Any other take must leave free at least the unused
+reservations of all streams, where a stream's unused reservation is its
+reservation less the entries it holds, or 0. An entry that leaves the queue
+counts as free one cycle after the scheduler frees it. Because each direction
+has its own reservation, the entries that one direction of a port holds never
+keep its other direction out of the queue.
+
+A port is a candidate when it has a head within its quota and a line of
+maximum-rate tokens, so BURST or RATE_MAX set to 0 blocks the port. The
+profiler is a candidate when it has a request within its quota. Candidates are
+granted in the order of the groups below, first group first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Group
+     - Candidates
+   * - 1
+     - ports offering a head of class 3
+   * - 2
+     - ports whose guaranteed bucket is full
+   * - 3, 4
+     - candidates whose head belongs to the current or to the next batch,
+       which take turns (section 9.1)
+   * - 5
+     - ports that hold a line of guaranteed tokens
+   * - 6
+     - every other candidate
+
+A candidate belongs to the first group that fits it. The profiler belongs to
+group 3 or 4 when its head matches a batch and to group 6 otherwise, so it
+stands with the ports that hold only maximum-rate tokens. Within a group the
+candidates take turns in port order, the profiler last: the first candidate
+after the group's last winner goes first, and each group keeps its own turn.
+The scrubber is granted only when no candidate requests and its one entry is
+free. The later lines of an exclusive write follow their first line without
+arbitration and without the token test, but they need a free entry within
+their quota and are charged. A discarded exclusive write line costs neither
+tokens nor a queue entry.
+
+A guaranteed bucket is full when it holds BURST lines and RATE_GUAR is not 0.
+A grant is charged one cycle after it, and a bucket is not full in that
+cycle. A port's guaranteed bucket stops filling when it is full, so the
+guarantee is kept by the bucket. While a port's bucket is not full it loses no
+guaranteed tokens, and admission may serve the ports of the current and next
+batch for as long as no other port's guaranteed bucket is full. A full bucket
+puts its port ahead of every batch head, so when the guaranteed rates add up
+to at most one line a cycle each port is granted at least RATE_GUAR while its
+head is within its quota and no class-3 heads take the grants. Class-3 heads
+rank above full buckets.
+
+A head of a port that holds only maximum-rate tokens and matches neither
+batch is in group 6. It waits while any candidate of groups 1 to 5 requests.
+Its port moves to group 5 once its guaranteed bucket holds a line again, at
+most 256/RATE_GUAR cycles after its last guaranteed charge, and to group 2
+when the bucket is full. With RATE_GUAR 0 the head waits until its rank and
+direction become the current or next batch, or until no other candidate
+requests. Under sustained load the latter happens at the latest when every
+free entry is held for unused reservations, because a stream above its
+reservation cannot take them and the waiting stream's own reservation is
+among them.
+
+A request's latency class is the larger of its port's DEF_CLASS and QOS_MAP
+for its AxQOS. At admission only class 3 matters, through group 1 and the
+port's choice of head. In the queue the class rises by one for every
+ESCAL_TIME cycles the request waits, up to 3. An entry becomes urgent once it
+has waited AGE_THRESH cycles. Urgent entries go first, oldest first. The age
+cap, the longest time an entry may wait in the queue, is AGE_THRESH plus the
+margin given in section 10.5, not counting cycles in which the entry's rank is
+blocked for maintenance.
+
+Each cycle admission also gives the scheduler, for each port, the complete
+full-line writes waiting in its write stream (head included), capped at
+WR_MAX. The value is registered, so it is that of the previous cycle.
 
 The guaranteed rates hold while another port floods the channel. With ports 1
 to 3 at RATE_GUAR 32 (0.125 lines a cycle each), each offering 0.14 lines a
@@ -660,26 +770,6 @@ cycle of random full-line accesses over all banks at 70% reads, and port 0 at
 the reset rates sending full-line row misses into one bank group as fast as it
 is admitted, each of ports 1 to 3 completes at least 95% of its guaranteed
 rate, with refresh running at the timing sets of both device densities.
-
-Each port holds at most QUOTA_MAX queue entries and is always granted an entry
-while it holds fewer than QUOTA_RES. Above its reservation it takes only entries
-beyond every other port's unused reservation. The scrubber holds at most one
-entry and the profiler at most PROF_CTRL.QUOTA.
-
-Buckets start empty after reset, and a bucket counts only once it holds a
-whole line of tokens. BURST or RATE_MAX set to 0 blocks the port. The later
-lines of an exclusive write skip the token test but are charged. A discarded
-exclusive write line costs neither tokens nor a queue entry. The scrubber and the
-profiler take only entries beyond the ports' unused reservations. The latency
-class orders requests in the scheduler only and plays no part in admission.
-
-A request's latency class is the larger of its port's DEF_CLASS and QOS_MAP for
-its AxQOS. The class rises by one for every ESCAL_TIME cycles the request waits
-in the queue, up to 3. An entry becomes urgent once it has waited AGE_THRESH
-cycles. Urgent entries go first, oldest first. The age cap, the longest time an
-entry may wait in the queue, is AGE_THRESH plus the margin given in section
-10.5, not counting cycles in which the entry's rank is blocked for
-maintenance.
 
 Batch preference
 ----------------
@@ -690,12 +780,11 @@ streams of the four ports would allow if they shared the queue evenly. The
 scheduler reports the rank and direction of both batches on ``batch_hint``,
 and admission uses the value of the previous cycle.
 
-A stream's head is the request it currently offers: the oldest line of a
-port's read stream or write stream, or the profiler's request. Its rank is
-taken from the address map (section 6.1), in which the rank bit is never
-hashed. Its direction is that of its first CAS, so a read, a partial write and
-a profiler compare count as reads, and a full-line write and a profiler fill
-count as writes. Each head has the level given below.
+A head's rank is taken from the address map (section 6.1), in which the rank
+bit is never hashed. For the batch match its direction is that of its first
+CAS, so a read, a partial write and a profiler compare count as reads, and a
+full-line write and a profiler fill count as writes. Each head has the level
+given below.
 
 .. list-table::
    :header-rows: 1
@@ -710,45 +799,22 @@ count as writes. Each head has the level given below.
    * - 0
      - any other
 
-Each port forwards one head: the one of higher level, or, when both streams
-have a head of equal level, the two streams in turn (the write stream first
-after reset). The candidates are the ports that have a head, a quota entry and
-tokens, and the profiler while it has a request and an entry. They are ordered
-by the keys below, most significant first, and candidates with equal keys take
-turns in port order, the profiler last, each key keeping its own turn.
+Each port offers one of its two heads, chosen among those within their
+stream's quota. A head of class 3 goes before one of a lower class, then the
+head of higher level goes first, and heads equal in both are offered in turn
+(the write stream first after reset, then the stream not granted last). The
+offered head decides the port's group. A port whose head of class 3 is at its
+quota offers its other head.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
+Heads of level 2 form group 3 and heads of level 1 group 4. The two groups
+take turns: after a grant from the current batch's group a head of the next
+batch goes first, and after a grant from the next batch's group a head of the
+current batch. When only one of the two groups has a candidate it is granted,
+and the turn stays with the other group. The current batch has the first turn
+after reset.
 
-   * - Key
-     - Order
-   * - Standing
-     - guaranteed tokens before maximum-rate tokens only. The profiler has
-       the lower standing.
-   * - Round
-     - at the guaranteed standing, a port not yet granted in the current round
-       before one that has been. A grant at this standing marks its port as
-       granted, unless no other requesting port of the standing is left
-       unmarked, in which case every mark is cleared and a new round begins.
-   * - Level
-     - the level of the forwarded head, or 3 for a raised candidate of the
-       maximum-rate standing (below)
-
-At the maximum-rate standing, a candidate that requests and loses a grant to a
-candidate of that standing with a higher key counts the loss. After 16 counted
-losses it is raised until it is granted, and its count clears on the grant. A
-candidate whose heads never match either batch therefore waits at most 16
-grants of better-matching candidates of its standing and then takes turns with
-the other raised candidates.
-
-The rounds give every port of the guaranteed standing one grant per round, as
-plain turns would, so the preference only reorders grants within a round. The
-preference never admits a request
-without tokens and an entry. The later lines of an exclusive write follow
-their first line without arbitration, and the scrubber is granted only when no
-candidate requests. The preference adds no stage and no idle cycle to
-admission.
+The preference never admits a request without tokens and an entry, and it adds
+no stage and no idle cycle to admission.
 
 DRAM commands
 =============

@@ -151,7 +151,8 @@ module tdmc_addr_map
       .insert_idx  (queue.insert_idx),
       .insert_entry(queue.insert_entry),
       .free_valid  (grant.free_valid),
-      .free_src    (grant.free_src)
+      .free_src    (grant.free_src),
+      .free_write  (grant.free_write)
   );
 
 endmodule

@@ -6,22 +6,23 @@ module tdmc_admit
 #(
     parameter int unsigned ENTRIES = NUM_ENTRIES
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  hold,
-    input batch_hint_t           batch_hint,
-    output logic [NUM_PORTS-1:0][BUF_W:0] wr_held,
-          tdmc_cfg_if.unit       csr,
-          tdmc_line_req_if.admit port_rd   [NUM_PORTS],
-          tdmc_line_req_if.admit port_wr   [NUM_PORTS],
-          tdmc_line_req_if.admit scrub,
-          tdmc_line_req_if.admit prof,
-          tdmc_admit_if.admit    grant
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic                                           hold,
+    input  batch_hint_t                                    batch_hint,
+    output logic                  [NUM_PORTS-1:0][BUF_W:0] wr_held,
+           tdmc_cfg_if.unit                                csr,
+           tdmc_line_req_if.admit                          port_rd   [NUM_PORTS],
+           tdmc_line_req_if.admit                          port_wr   [NUM_PORTS],
+           tdmc_line_req_if.admit                          scrub,
+           tdmc_line_req_if.admit                          prof,
+           tdmc_admit_if.admit                             grant
 );
 
   // ==========================================================================
   // Requester numbering
   // ==========================================================================
+  // Quota streams are numbered like the requesters
   localparam int unsigned NUM_REQ = 2 * NUM_PORTS + 2;
   localparam int unsigned REQ_W = $clog2(NUM_REQ);
   localparam int unsigned REQ_WR = NUM_PORTS;
@@ -30,20 +31,20 @@ module tdmc_admit
   localparam int unsigned NUM_CAND = NUM_PORTS + 1;
   localparam int unsigned CAND_PROF = NUM_PORTS;
 
-  // Arbitration key: standing, turn in the round, batch match level
+  // Batch match level of a head
   localparam int unsigned LEVEL_W = 2;
-  localparam int unsigned KEY_W = 2 + LEVEL_W;
-  localparam int unsigned KEY_GUAR = KEY_W - 1;
-  localparam int unsigned KEY_FRESH = KEY_W - 2;
   localparam logic [LEVEL_W-1:0] LEVEL_NONE = 2'd0;
   localparam logic [LEVEL_W-1:0] LEVEL_NEXT = 2'd1;
   localparam logic [LEVEL_W-1:0] LEVEL_CUR = 2'd2;
-  localparam logic [LEVEL_W-1:0] LEVEL_RAISED = 2'd3;
 
-  // Grants lost to a better batch match before a candidate of the
-  // maximum-rate standing is raised
-  localparam int unsigned PASS_LIMIT = 16;
-  localparam int unsigned PASS_W = $clog2(PASS_LIMIT + 1);
+  // Candidate groups, highest first
+  localparam int unsigned NUM_GROUPS = 6;
+  localparam int unsigned GROUP_TOP = 0;
+  localparam int unsigned GROUP_FULL = 1;
+  localparam int unsigned GROUP_CUR = 2;
+  localparam int unsigned GROUP_NEXT = 3;
+  localparam int unsigned GROUP_GUAR = 4;
+  localparam int unsigned GROUP_REST = 5;
 
   logic      [  NUM_REQ-1:0] req_valid;
   line_req_t [  NUM_REQ-1:0] req_line;
@@ -73,6 +74,19 @@ module tdmc_admit
     return SRC_W'(id % NUM_PORTS);
   endfunction
 
+  // A port's line counts against the stream that offered it, so a partial
+  // write is on the write quota although its first CAS is a read
+  function automatic logic [NUM_REQ-1:0] stream_of(logic [SRC_W-1:0] src, logic write);
+    logic [NUM_REQ-1:0] hit;
+    hit = '0;
+    for (int unsigned id = 0; id < NUM_REQ; id++) begin
+      if (src == source_of(id) && (id >= REQ_SCRUB || write == (id >= REQ_WR))) begin
+        hit[id] = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
   function automatic logic is_write_op(req_op_e op);
     return op == OP_WRITE || op == OP_PWRITE || op == OP_FILL;
   endfunction
@@ -90,43 +104,58 @@ module tdmc_admit
     if (!rst_n) begin
       wr_held <= '0;
     end else begin
-      wr_held <= backlog;
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (backlog[p] > (BUF_W + 1)'(csr.cfg.port_qos[p].wr_max)) begin
+          wr_held[p] <= (BUF_W + 1)'(csr.cfg.port_qos[p].wr_max);
+        end else begin
+          wr_held[p] <= backlog[p];
+        end
+      end
     end
   end
 
   // ==========================================================================
   // Quotas
   // ==========================================================================
-  logic [NUM_SRC-1:0][5:0] quota_res;
-  logic [NUM_SRC-1:0][5:0] quota_max;
-  logic [NUM_SRC-1:0]      quota_ok;
-  logic                    take_valid;
-  logic [  SRC_W-1:0]      take_src;
+  logic [NUM_REQ-1:0][        5:0] quota_res;
+  logic [NUM_REQ-1:0][        5:0] quota_max;
+  logic [NUM_REQ-1:0]              quota_ok;
+  logic [NUM_REQ-1:0]              take;
+  logic [NUM_REQ-1:0]              drop_stream;
+  logic [        1:0][NUM_REQ-1:0] free_stream;
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      quota_res[p] = csr.cfg.port_qos[p].rd_res + csr.cfg.port_qos[p].wr_res;
-      quota_max[p] = csr.cfg.port_qos[p].rd_max + csr.cfg.port_qos[p].wr_max;
+      quota_res[p]        = csr.cfg.port_qos[p].rd_res;
+      quota_max[p]        = csr.cfg.port_qos[p].rd_max;
+      quota_res[REQ_WR+p] = csr.cfg.port_qos[p].wr_res;
+      quota_max[REQ_WR+p] = csr.cfg.port_qos[p].wr_max;
     end
-    quota_res[SRC_SCRUB] = '0;
-    quota_max[SRC_SCRUB] = 6'd1;
-    quota_res[SRC_PROF]  = '0;
-    quota_max[SRC_PROF]  = csr.cfg.misc.prof_quota;
+    quota_res[REQ_SCRUB] = '0;
+    quota_max[REQ_SCRUB] = 6'd1;
+    quota_res[REQ_PROF]  = '0;
+    quota_max[REQ_PROF]  = csr.cfg.misc.prof_quota;
+  end
+
+  assign drop_stream = stream_of(grant.drop_src, grant.drop_write);
+
+  for (genvar i = 0; i < 2; i++) begin : g_free
+    assign free_stream[i] = stream_of(grant.free_src[i], grant.free_write[i]);
   end
 
   tdmc_admit_quota #(
-      .ENTRIES(ENTRIES)
+      .ENTRIES(ENTRIES),
+      .STREAMS(NUM_REQ)
   ) u_quota (
       .clk       (clk),
       .rst_n     (rst_n),
       .quota_res (quota_res),
       .quota_max (quota_max),
-      .take_valid(take_valid),
-      .take_src  (take_src),
+      .take      (take),
       .drop_valid(grant.drop_valid),
-      .drop_src  (grant.drop_src),
+      .drop      (drop_stream),
       .free_valid(grant.free_valid),
-      .free_src  (grant.free_src),
+      .free      (free_stream),
       .quota_ok  (quota_ok)
   );
 
@@ -135,6 +164,7 @@ module tdmc_admit
   // ==========================================================================
   logic [NUM_PORTS-1:0] tokens_guar;
   logic [NUM_PORTS-1:0] tokens_max;
+  logic [NUM_PORTS-1:0] guar_full;
   logic [NUM_PORTS-1:0] charge_valid;
   logic                 charge_double;
   logic                 charge_guar;
@@ -150,29 +180,43 @@ module tdmc_admit
         .charge_double(charge_double),
         .charge_guar  (charge_guar),
         .tokens_guar  (tokens_guar[p]),
-        .tokens_max   (tokens_max[p])
+        .tokens_max   (tokens_max[p]),
+        .guar_full    (guar_full[p])
     );
   end
 
   // ==========================================================================
-  // Batch match of each head
+  // Registered lookups
   // ==========================================================================
   // Geometry is written only while the controller is stopped, so the rank
   // select is decoded into a register and a head's rank is a single AND-OR.
   // The hint is registered to keep the scheduler's paths out of arbitration.
-  logic        [LINE_ADDR_W-1:0] rank_mask_q;
-  batch_hint_t                   hint_q;
+  // The top-class test of each port and AxQOS value is a registered table,
+  // so a head's class costs one bit select on the arbitration path.
+  logic        [LINE_ADDR_W-1:0]       rank_mask_q;
+  batch_hint_t                         hint_q;
+  logic        [  NUM_PORTS-1:0][15:0] top_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rank_mask_q <= '0;
       hint_q      <= '0;
+      top_q       <= '0;
     end else begin
       rank_mask_q <= map_select(csr.cfg.geom.map_rank);
       hint_q      <= batch_hint;
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        for (int unsigned q = 0; q < 16; q++) begin
+          top_q[p][q] <= csr.cfg.qos_map[q] == CLASS_W'(CLASS_TOP) ||
+              csr.cfg.port_qos[p].def_class == CLASS_W'(CLASS_TOP);
+        end
+      end
     end
   end
 
+  // ==========================================================================
+  // Batch match and class of each head
+  // ==========================================================================
   // A head's direction is that of its first CAS, so a partial write is a read
   function automatic logic [LEVEL_W-1:0] batch_level(req_op_e op, logic [LINE_ADDR_W-1:0] line_addr,
                                                      logic [LINE_ADDR_W-1:0] rank_mask,
@@ -193,30 +237,18 @@ module tdmc_admit
   logic [NUM_PORTS-1:0][LEVEL_W-1:0] rd_level;
   logic [NUM_PORTS-1:0][LEVEL_W-1:0] wr_level;
   logic [  LEVEL_W-1:0]              prof_level;
-
-  always_comb begin
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      rd_level[p] = batch_level(req_line[p].op, req_line[p].line_addr, rank_mask_q, hint_q);
-      wr_level[p] =
-          batch_level(req_line[REQ_WR+p].op, req_line[REQ_WR+p].line_addr, rank_mask_q, hint_q);
-    end
-    prof_level =
-        batch_level(req_line[REQ_PROF].op, req_line[REQ_PROF].line_addr, rank_mask_q, hint_q);
-  end
-
-  // ==========================================================================
-  // Stream choice and latency class per port
-  // ==========================================================================
-  // The better-matching head goes forward, and heads of equal level alternate
-  logic [NUM_PORTS-1:0]              last_wr_q;
-  logic [NUM_PORTS-1:0]              pick_wr;
-  logic [NUM_PORTS-1:0]              port_valid;
-  logic [NUM_PORTS-1:0][LEVEL_W-1:0] port_level;
+  logic [NUM_PORTS-1:0]              rd_top;
+  logic [NUM_PORTS-1:0]              wr_top;
   logic [  NUM_REQ-1:0][CLASS_W-1:0] req_cls;
 
   always_comb begin
     req_cls = '0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      rd_level[p] = batch_level(req_line[p].op, req_line[p].line_addr, rank_mask_q, hint_q);
+      wr_level[p] =
+          batch_level(req_line[REQ_WR+p].op, req_line[REQ_WR+p].line_addr, rank_mask_q, hint_q);
+      rd_top[p] = top_q[p][req_line[p].qos];
+      wr_top[p] = top_q[p][req_line[REQ_WR+p].qos];
       for (int unsigned stream = 0; stream < 2; stream++) begin
         logic        [CLASS_W-1:0] mapped;
         int unsigned               id;
@@ -225,71 +257,101 @@ module tdmc_admit
         req_cls[id] = (mapped > csr.cfg.port_qos[p].def_class) ? mapped
                                                                : csr.cfg.port_qos[p].def_class;
       end
-      if (!req_valid[p] || !req_valid[REQ_WR+p]) begin
-        pick_wr[p] = req_valid[REQ_WR+p];
+    end
+    prof_level =
+        batch_level(req_line[REQ_PROF].op, req_line[REQ_PROF].line_addr, rank_mask_q, hint_q);
+  end
+
+  // ==========================================================================
+  // Head offered by each port
+  // ==========================================================================
+  // Of the heads that pass their quota, a top-class head goes first, then the
+  // better batch match, and heads alike in both take turns
+  logic [NUM_PORTS-1:0]              last_wr_q;
+  logic [NUM_PORTS-1:0]              rd_ok;
+  logic [NUM_PORTS-1:0]              wr_ok;
+  logic [NUM_PORTS-1:0]              pick_wr;
+  logic [NUM_PORTS-1:0]              port_top;
+  logic [NUM_PORTS-1:0][LEVEL_W-1:0] port_level;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      rd_ok[p] = req_valid[p] & quota_ok[p];
+      wr_ok[p] = req_valid[REQ_WR+p] & quota_ok[REQ_WR+p];
+      if (!rd_ok[p] || !wr_ok[p]) begin
+        pick_wr[p] = wr_ok[p];
+      end else if (wr_top[p] != rd_top[p]) begin
+        pick_wr[p] = wr_top[p];
       end else if (wr_level[p] != rd_level[p]) begin
         pick_wr[p] = wr_level[p] > rd_level[p];
       end else begin
         pick_wr[p] = ~last_wr_q[p];
       end
+      port_top[p]   = pick_wr[p] ? wr_top[p] : rd_top[p];
       port_level[p] = pick_wr[p] ? wr_level[p] : rd_level[p];
-      port_valid[p] = req_valid[p] | req_valid[REQ_WR+p];
     end
   end
 
   // ==========================================================================
   // Candidates
   // ==========================================================================
-  // Ports with guaranteed tokens are served in rounds: a port granted in the
-  // current round waits until every other requesting port of the standing
-  // has been granted, so the preference reorders grants only within a round
-  // and each port keeps its turns. At the maximum-rate standing a candidate
-  // that has lost PASS_LIMIT grants to better-matching candidates is raised
-  // above every match until it is granted.
-  logic [NUM_CAND-1:0]              cand_request;
-  logic [NUM_CAND-1:0][  KEY_W-1:0] cand_key;
-  logic [NUM_CAND-1:0][LEVEL_W-1:0] cand_level;
-  logic [NUM_CAND-1:0][ PASS_W-1:0] passed_q;
-  logic [NUM_CAND-1:0]              passed_full;
-  logic [NUM_CAND-1:0]              served_q;
+  // A port needs a head within its quota and a line of maximum-rate tokens.
+  // The profiler stands with the ports that hold only maximum-rate tokens.
+  logic [  NUM_CAND-1:0]               cand_request;
+  logic [  NUM_CAND-1:0][ LEVEL_W-1:0] cand_level;
+  logic [NUM_GROUPS-1:0][NUM_CAND-1:0] member;
 
   always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      cand_request[p] = (rd_ok[p] | wr_ok[p]) & tokens_max[p];
+      cand_level[p]   = port_level[p];
+    end
+    cand_request[CAND_PROF] = req_valid[REQ_PROF] & quota_ok[REQ_PROF];
+    cand_level[CAND_PROF] = prof_level;
+
+    member = '0;
     for (int unsigned c = 0; c < NUM_CAND; c++) begin
-      passed_full[c] = passed_q[c] == PASS_W'(PASS_LIMIT);
+      member[GROUP_CUR][c]  = cand_request[c] & (cand_level[c] == LEVEL_CUR);
+      member[GROUP_NEXT][c] = cand_request[c] & (cand_level[c] == LEVEL_NEXT);
+      member[GROUP_REST][c] = cand_request[c];
     end
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      cand_request[p] = port_valid[p] & quota_ok[p] & (tokens_guar[p] | tokens_max[p]);
-      cand_level[p]   = passed_full[p] ? LEVEL_RAISED : port_level[p];
-      cand_key[p]     = {tokens_guar[p], ~(tokens_guar[p] & served_q[p]), cand_level[p]};
+      member[GROUP_TOP][p]  = cand_request[p] & port_top[p];
+      member[GROUP_FULL][p] = cand_request[p] & guar_full[p];
+      member[GROUP_GUAR][p] = cand_request[p] & tokens_guar[p];
     end
-    cand_request[CAND_PROF] = req_valid[REQ_PROF] & quota_ok[SRC_PROF];
-    cand_level[CAND_PROF]   = passed_full[CAND_PROF] ? LEVEL_RAISED : prof_level;
-    cand_key[CAND_PROF]     = {1'b0, 1'b1, cand_level[CAND_PROF]};
   end
 
   // ==========================================================================
   // Arbitration
   // ==========================================================================
-  logic [NUM_CAND-1:0] cand_grant;
-  logic                accept;
-  logic                lock_q;
-  logic [   REQ_W-1:0] lock_id_q;
-  logic [ NUM_REQ-1:0] win;
+  logic [  NUM_CAND-1:0] cand_grant;
+  logic [NUM_GROUPS-1:0] grant_group;
+  logic                  turn_next_q;
+  logic                  accept;
+  logic                  arb_win;
+  logic                  lock_q;
+  logic [     REQ_W-1:0] lock_id_q;
+  logic [   NUM_REQ-1:0] win;
 
   // Requests are never accepted while the unit is held in reset or held for
   // a DBI switch. A hold never splits the lines of an exclusive write.
-  assign accept = rst_n & ~lock_q & ~hold;
+  assign accept  = rst_n & ~lock_q & ~hold;
+  assign arb_win = accept & (|cand_grant);
 
+  // The next batch ranks above the current one on its turn
   tdmc_admit_arb #(
-      .WIDTH(NUM_CAND),
-      .KEY_W(KEY_W)
+      .WIDTH  (NUM_CAND),
+      .GROUPS (NUM_GROUPS),
+      .SWAP_AT(GROUP_CUR)
   ) u_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(cand_request),
-      .key    (cand_key),
-      .accept (accept),
-      .grant  (cand_grant)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .member     (member),
+      .swap       (turn_next_q),
+      .accept     (arb_win),
+      .grant      (cand_grant),
+      .grant_group(grant_group)
   );
 
   // A locked requester keeps the grant without a token test, so the lines of
@@ -299,7 +361,7 @@ module tdmc_admit
     if (!rst_n) begin
       win = '0;
     end else if (lock_q) begin
-      win[lock_id_q] = req_valid[lock_id_q] & quota_ok[source_of(32'(lock_id_q))];
+      win[lock_id_q] = req_valid[lock_id_q] & quota_ok[lock_id_q];
     end else if (hold) begin
       win = '0;
     end else if (|cand_grant) begin
@@ -309,56 +371,20 @@ module tdmc_admit
       end
       win[REQ_PROF] = cand_grant[CAND_PROF];
     end else begin
-      win[REQ_SCRUB] = req_valid[REQ_SCRUB] & quota_ok[SRC_SCRUB];
+      win[REQ_SCRUB] = req_valid[REQ_SCRUB] & quota_ok[REQ_SCRUB];
     end
   end
 
   assign req_ready = win;
 
-  // ==========================================================================
-  // Rounds and pass counts
-  // ==========================================================================
-  logic                arb_win;
-  logic [   KEY_W-1:0] win_key;
-  logic [NUM_CAND-1:0] round_left;
-
-  always_comb begin
-    win_key = '0;
-    for (int unsigned c = 0; c < NUM_CAND; c++) begin
-      win_key = win_key | (cand_key[c] & {KEY_W{cand_grant[c]}});
-    end
-  end
-
-  assign arb_win = accept & (|cand_grant);
-
-  // Requesting ports of the guaranteed standing still owed a grant this round
-  always_comb begin
-    for (int unsigned c = 0; c < NUM_CAND; c++) begin
-      round_left[c] = cand_request[c] & cand_key[c][KEY_GUAR] & cand_key[c][KEY_FRESH] &
-          ~cand_grant[c];
-    end
-  end
-
+  // A grant of either batch hands the turn to the other
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      served_q <= '0;
-    end else if (arb_win && win_key[KEY_GUAR]) begin
-      served_q <= (|round_left) ? (served_q | cand_grant) : '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      passed_q <= '0;
-    end else if (arb_win) begin
-      for (int unsigned c = 0; c < NUM_CAND; c++) begin
-        if (cand_grant[c]) begin
-          passed_q[c] <= '0;
-        end else if (cand_request[c] && !passed_full[c] && !cand_key[c][KEY_GUAR] &&
-                     !win_key[KEY_GUAR] && cand_key[c] < win_key) begin
-          passed_q[c] <= passed_q[c] + PASS_W'(1);
-        end
-      end
+      turn_next_q <= 1'b0;
+    end else if (arb_win && grant_group[GROUP_CUR]) begin
+      turn_next_q <= 1'b1;
+    end else if (arb_win && grant_group[GROUP_NEXT]) begin
+      turn_next_q <= 1'b0;
     end
   end
 
@@ -400,10 +426,9 @@ module tdmc_admit
     end
   end
 
-  assign win_any    = |win;
-  assign granted    = win_any & ~win_discard;
-  assign take_valid = granted;
-  assign take_src   = win_src;
+  assign win_any = |win;
+  assign granted = win_any & ~win_discard;
+  assign take    = win & {NUM_REQ{~win_discard}};
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin

@@ -20,6 +20,7 @@ interface tdmc_admit_if;
   // Queue entries freed this cycle, for the quota counts
   logic      [        1:0]            free_valid;
   logic      [        1:0][SRC_W-1:0] free_src;
+  logic      [        1:0]            free_write;
 
   modport admit(
       output valid,
@@ -32,7 +33,8 @@ interface tdmc_admit_if;
       input drop_buf_idx,
       input drop_code,
       input free_valid,
-      input free_src
+      input free_src,
+      input free_write
   );
 
   modport map(
@@ -46,6 +48,7 @@ interface tdmc_admit_if;
       output drop_buf_idx,
       output drop_code,
       output free_valid,
-      output free_src
+      output free_src,
+      output free_write
   );
 endinterface

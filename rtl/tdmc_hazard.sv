@@ -24,7 +24,8 @@ module tdmc_hazard
 
     // Quota return
     output logic [1:0]            free_valid,
-    output logic [1:0][SRC_W-1:0] free_src
+    output logic [1:0][SRC_W-1:0] free_src,
+    output logic [1:0]            free_write
 );
 
   // ==========================================================================
@@ -34,6 +35,7 @@ module tdmc_hazard
   logic [    ENTRIES-1:0] tail_q;
   logic [LINE_ADDR_W-1:0] line_q   [ENTRIES];
   logic [      SRC_W-1:0] src_q    [ENTRIES];
+  logic [    ENTRIES-1:0] write_q;
   logic [    ENTRIES-1:0] retiring;
 
   always_comb begin
@@ -188,11 +190,18 @@ module tdmc_hazard
     end
   end
 
+  // Write-stream lines return to their port's write quota
+  logic ins_write;
+
+  assign ins_write = ins_entry_q.op == OP_WRITE || ins_entry_q.op == OP_PWRITE ||
+      ins_entry_q.op == OP_FILL;
+
   always_ff @(posedge clk) begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       if (insert_valid && slot == ENTRY_W'(e)) begin
-        line_q[e] <= ins_entry_q.line_addr;
-        src_q[e]  <= ins_entry_q.src;
+        line_q[e]  <= ins_entry_q.line_addr;
+        src_q[e]   <= ins_entry_q.src;
+        write_q[e] <= ins_write;
       end
     end
   end
@@ -202,6 +211,7 @@ module tdmc_hazard
   // ==========================================================================
   logic [1:0]            free_valid_q;
   logic [1:0][SRC_W-1:0] free_src_q;
+  logic [1:0]            free_write_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -213,12 +223,15 @@ module tdmc_hazard
 
   // The retired index selects one source, so an AND-OR mux is enough
   logic [1:0][SRC_W-1:0] retired_src;
+  logic [1:0]            retired_write;
 
   always_comb begin
-    retired_src = '0;
+    retired_src   = '0;
+    retired_write = '0;
     for (int unsigned i = 0; i < 2; i++) begin
       for (int unsigned e = 0; e < ENTRIES; e++) begin
-        retired_src[i] = retired_src[i] | (src_q[e] & {SRC_W{retire_idx[i] == ENTRY_W'(e)}});
+        retired_src[i]   = retired_src[i] | (src_q[e] & {SRC_W{retire_idx[i] == ENTRY_W'(e)}});
+        retired_write[i] = retired_write[i] | (write_q[e] & (retire_idx[i] == ENTRY_W'(e)));
       end
     end
   end
@@ -226,7 +239,8 @@ module tdmc_hazard
   always_ff @(posedge clk) begin
     for (int unsigned i = 0; i < 2; i++) begin
       if (retire_valid[i]) begin
-        free_src_q[i] <= retired_src[i];
+        free_src_q[i]   <= retired_src[i];
+        free_write_q[i] <= retired_write[i];
       end
     end
   end
@@ -234,5 +248,6 @@ module tdmc_hazard
 
   assign free_valid = free_valid_q;
   assign free_src   = free_src_q;
+  assign free_write = free_write_q;
 
 endmodule

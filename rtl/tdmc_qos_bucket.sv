@@ -15,7 +15,8 @@ module tdmc_qos_bucket (
     input logic charge_guar,
 
     output logic tokens_guar,
-    output logic tokens_max
+    output logic tokens_max,
+    output logic guar_full
 );
 
   // ==========================================================================
@@ -38,6 +39,8 @@ module tdmc_qos_bucket (
   charge_t       charge_q;
   token_t        level_guar_q;
   token_t        level_max_q;
+  token_t        sum_guar;
+  token_t        sum_max;
   token_t        level_guar_next;
   token_t        level_max_next;
   token_t        cap;
@@ -45,17 +48,17 @@ module tdmc_qos_bucket (
   logic    [2:0] max_ge_q;
   logic    [2:0] guar_ge_next;
   logic    [2:0] max_ge_next;
+  logic          guar_full_q;
+  logic          guar_full_next;
 
   function automatic token_t refill(token_t level, logic [8:0] rate, logic charge,
-                                    logic double_cost, token_t depth);
-    token_t sum;
+                                    logic double_cost);
     token_t cost;
     cost = '0;
     if (charge) begin
       cost = double_cost ? token_t'(2 * LINE_UNIT) : token_t'(LINE_UNIT);
     end
-    sum = level + token_t'(rate) - cost;
-    return (sum > depth) ? depth : sum;
+    return level + token_t'(rate) - cost;
   endfunction
 
   // At least one, two and three lines of tokens
@@ -72,12 +75,17 @@ module tdmc_qos_bucket (
   endfunction
 
   assign cap = token_t'({burst, 8'h00});
-  assign level_guar_next = refill(
-      level_guar_q, rate_guar, charge_q.valid & charge_q.guar, charge_q.double_cost, cap
+  assign sum_guar = refill(
+      level_guar_q, rate_guar, charge_q.valid & charge_q.guar, charge_q.double_cost
   );
-  assign level_max_next = refill(level_max_q, rate_max, charge_q.valid, charge_q.double_cost, cap);
+  assign sum_max = refill(level_max_q, rate_max, charge_q.valid, charge_q.double_cost);
+  assign level_guar_next = (sum_guar > cap) ? cap : sum_guar;
+  assign level_max_next = (sum_max > cap) ? cap : sum_max;
   assign guar_ge_next = lines_at_least(level_guar_next);
   assign max_ge_next = lines_at_least(level_max_next);
+
+  // A bucket at its depth loses the tokens of the next refill
+  assign guar_full_next = (sum_guar >= cap) && (rate_guar != '0);
 
   // ==========================================================================
   // State
@@ -92,6 +100,7 @@ module tdmc_qos_bucket (
       level_max_q  <= '0;
       guar_ge_q    <= '0;
       max_ge_q     <= '0;
+      guar_full_q  <= 1'b0;
     end else begin
       charge_q.valid       <= charge_valid;
       charge_q.double_cost <= charge_double;
@@ -100,12 +109,17 @@ module tdmc_qos_bucket (
       level_max_q          <= level_max_next;
       guar_ge_q            <= guar_ge_next;
       max_ge_q             <= max_ge_next;
+      guar_full_q          <= guar_full_next;
     end
   end
 
   // ==========================================================================
   // Token flags
   // ==========================================================================
+  // A bucket charged in the last cycle is not reported full until the charge
+  // is applied, so a port is not raised twice for the same tokens
+  assign guar_full = guar_full_q & ~(charge_q.valid & charge_q.guar);
+
   always_comb begin
     tokens_guar = guar_ge_q[0];
     tokens_max  = max_ge_q[0];
