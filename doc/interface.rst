@@ -690,10 +690,12 @@ listed below.
 A stream below its maximum may take a free entry while it holds fewer entries
 than its reservation. Any other take must leave free at least the unused
 reservations of all streams, where a stream's unused reservation is its
-reservation less the entries it holds, or 0. An entry that leaves the queue
-counts as free one cycle after the scheduler frees it. Because each direction
-has its own reservation, the entries that one direction of a port holds never
-keep its other direction out of the queue.
+reservation less the entries it holds, or 0. The quotas see an entry that the
+scheduler frees three cycles later, and the entry of a line answered without
+one in the cycle after the answer, so a stream may be refused for that long
+after its count has fallen. Because each direction has its own reservation,
+the entries that one direction of a port holds never keep its other direction
+from the entries reserved for it.
 
 A port is a candidate when it has a head within its quota and a line of
 maximum-rate tokens, so BURST or RATE_MAX set to 0 blocks the port. The
@@ -730,26 +732,25 @@ their quota and are charged. A discarded exclusive write line costs neither
 tokens nor a queue entry.
 
 A guaranteed bucket is full when it holds BURST lines and RATE_GUAR is not 0.
-A grant is charged one cycle after it, and a bucket is not full in that
-cycle. A port's guaranteed bucket stops filling when it is full, so the
-guarantee is kept by the bucket. While a port's bucket is not full it loses no
-guaranteed tokens, and admission may serve the ports of the current and next
-batch for as long as no other port's guaranteed bucket is full. A full bucket
-puts its port ahead of every batch head, so when the guaranteed rates add up
-to at most one line a cycle each port is granted at least RATE_GUAR while its
-head is within its quota and no class-3 heads take the grants. Class-3 heads
-rank above full buckets.
+A grant is charged to the buckets in the cycle after it, and a bucket is not
+full in that cycle. The guarantee is kept by the bucket. A bucket that is not
+full loses no guaranteed tokens, so admission may serve the ports of the
+current and next batch for as long as no other port's guaranteed bucket is
+full. A full bucket puts its port ahead of every batch head, and a full port
+with a head within its quota and a line of maximum-rate tokens is passed over
+only for candidates of groups 1 and 2. When the guaranteed rates add up to at
+most one line a cycle, each port that keeps a head within its quota is
+therefore granted its guaranteed rate, less what class-3 heads take.
 
 A head of a port that holds only maximum-rate tokens and matches neither
 batch is in group 6. It waits while any candidate of groups 1 to 5 requests.
-Its port moves to group 5 once its guaranteed bucket holds a line again, at
-most 256/RATE_GUAR cycles after its last guaranteed charge, and to group 2
-when the bucket is full. With RATE_GUAR 0 the head waits until its rank and
-direction become the current or next batch, or until no other candidate
-requests. Under sustained load the latter happens at the latest when every
-free entry is held for unused reservations, because a stream above its
-reservation cannot take them and the waiting stream's own reservation is
-among them.
+As its guaranteed bucket refills, the port moves to group 5 when the bucket
+holds a line and to group 2 when it is full. With RATE_GUAR 0 the head waits
+until its rank and direction become the current or next batch, or until no
+other candidate requests. While the waiting stream holds fewer entries than
+its reservation, the latter is certain under sustained load once every free
+entry is held for unused reservations, because no stream above its
+reservation can then take one.
 
 A request's latency class is the larger of its port's DEF_CLASS and QOS_MAP
 for its AxQOS. At admission only class 3 matters, through group 1 and the
