@@ -61,7 +61,9 @@ module tdmc_admit_chk
   logic      [NUM_REQ-1:0][5:0] quota_res_q;
   logic      [NUM_REQ-1:0][5:0] quota_max_q;
   cfg_t                         cfg_q;
+  cfg_t                         cfg_qq;
   logic                         out_of_reset_q;
+  logic                         cfg_settled;
 
   always_ff @(posedge clk) begin
     waiting_q      <= req_valid & ~req_ready;
@@ -69,8 +71,14 @@ module tdmc_admit_chk
     quota_res_q    <= quota_res;
     quota_max_q    <= quota_max;
     cfg_q          <= cfg;
+    cfg_qq         <= cfg_q;
     out_of_reset_q <= rst_n;
   end
+
+  // A register write that races the clock edge in a testbench can reach the
+  // design and this checker a cycle apart, so the checks that read the
+  // configuration skip the two cycles after a change
+  assign cfg_settled = out_of_reset_q && cfg_q == cfg_qq;
 
   for (genvar r = 0; r < NUM_REQ; r++) begin : g_req
     a_req_stable :
@@ -129,39 +137,58 @@ module tdmc_admit_chk
 
   for (genvar s = 0; s < NUM_REQ; s++) begin : g_quota
     a_quota_max :
-    assert property (@(posedge clk) disable iff (!rst_n) take[s] |-> used_q[s] < quota_max_q[s])
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     cfg_settled && take[s] |-> used_q[s] < quota_max_q[s])
     else $error("stream %0d granted at its quota maximum", s);
 
     // A take above the reservation leaves every unused reservation free
     a_quota_res :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     take[s] && used_q[s] >= quota_res_q[s] |-> total_held < 10'(ENTRIES))
+                     cfg_settled && take[s] && used_q[s] >= quota_res_q[s] |->
+                     total_held < 10'(ENTRIES))
     else $error("stream %0d took an entry reserved for another stream", s);
   end
 
   // A read stream below its reservation is never refused for what the
   // port's write stream holds, while an entry is free
+  logic [NUM_PORTS-1:0] apart_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      apart_q[p] <= used_q[p] < quota_res[p] && used_q[p] < quota_max[p] &&
+          total_used < 10'(ENTRIES) && take == '0;
+    end
+  end
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_direction
     a_direction_apart :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
-        rst_n && used_q[p] < quota_res[p] && used_q[p] < quota_max[p] &&
-                         total_used < 10'(ENTRIES) && take == '0
-    ) |-> quota_ok[p])
+    assert property (@(posedge clk) disable iff (!rst_n) cfg_settled && apart_q[p] |-> quota_ok[p])
     else $error("port %0d read stream refused below its reservation", p);
   end
 
   // ==========================================================================
   // Held writes
   // ==========================================================================
+  logic [NUM_PORTS-1:0][BUF_W:0] backlog_q;
+  logic [NUM_PORTS-1:0][BUF_W:0] held_expected;
+
+  always_ff @(posedge clk) begin
+    backlog_q <= backlog;
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      held_expected[p] = backlog_q[p];
+      if (backlog_q[p] > (BUF_W + 1)'(quota_max_q[REQ_WR+p])) begin
+        held_expected[p] = (BUF_W + 1)'(quota_max_q[REQ_WR+p]);
+      end
+    end
+  end
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_held
     a_wr_held :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
-        rst_n
-    ) |-> wr_held[p] == (($past(
-        backlog[p]
-    ) > (BUF_W + 1)'(quota_max_q[REQ_WR+p])) ? (BUF_W + 1)'(quota_max_q[REQ_WR+p]) : $past(
-        backlog[p]
-    )))
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     cfg_settled |-> wr_held[p] == held_expected[p])
     else $error("port %0d held writes not its backlog capped at WR_MAX", p);
   end
 
@@ -203,7 +230,7 @@ module tdmc_admit_chk
   logic full_any;
   logic batch_any;
 
-  assign order_check = accept && |cand_grant && out_of_reset_q;
+  assign order_check = accept && |cand_grant && cfg_settled;
   assign top_any     = |cand_top;
   assign full_any    = |cand_full;
   assign batch_any   = |(cand_cur | cand_next);
@@ -283,12 +310,13 @@ module tdmc_admit_chk
 
     a_stream_top :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     both_ok && rd_top[p] != wr_top[p] |-> pick_wr[p] == wr_top[p])
+                     cfg_settled && both_ok && rd_top[p] != wr_top[p] |->
+                     pick_wr[p] == wr_top[p])
     else $error("port %0d offered its other head before its top-class head", p);
 
     a_stream_level :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     both_ok && rd_top[p] == wr_top[p] |->
+                     cfg_settled && both_ok && rd_top[p] == wr_top[p] |->
                      (pick_wr[p] ? wr_level[p] >= rd_level[p] : rd_level[p] >= wr_level[p]))
     else $error("port %0d forwarded its worse-matching head", p);
   end
