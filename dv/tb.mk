@@ -53,6 +53,10 @@ TB_SRCS       := dv/bfm/tdmc_axi_if.sv \
                  dv/tb/tdmc_tb_pkg.sv
 TB_TOP_SRCS   := dv/bfm/tdmc_axi_checker.sv \
                  dv/tb/tdmc_tb_top.sv
+# Scheduler monitor, bound by name into tdmc_sched, which the netlist lacks
+ifneq ($(TB_GATE),1)
+TB_TOP_SRCS   += dv/tb/tdmc_sched_mon.sv
+endif
 # Test plan cover points, bound into tdmc_top in the coverage build only
 TB_COV_SRCS   := $(if $(COV_SUFFIX),dv/cov/tdmc_cov.sv dv/cov/tdmc_cov_refresh.sv dv/cov/tdmc_cov_bind.sv)
 TB_TESTS      := $(sort $(wildcard $(TB_TEST_DIR)/tdmc_test_*.sv))

@@ -268,6 +268,7 @@ package tdmc_scenario_pkg;
       foreach (lost[c]) lost[c] = 0;
       no_work.delete();
       lines.open_window(window_start, window_end);
+      env.sched.open_window(window_start, window_end);
       if (!have_cas) begin
         have_cas   = 1'b1;
         cas_pseudo = 1'b1;
@@ -470,6 +471,7 @@ package tdmc_scenario_pkg;
         $display("  %-28s %8d  %5.1f%%", cause_name(tdmc_slot_cause_e'(c)), lost[c],
                  100.0 * real'(lost[c]) / real'(total));
       if (used + idle != total) $display("  %0d cycles not accounted", total - used - idle);
+      if (!env.sched.report(label)) env.error($sformatf("no scheduler monitor figures for %s", label));
       return used + idle == total;
     endfunction
 
