@@ -1056,6 +1056,61 @@ An entry's earliest CAS is three cycles after it is queued. A request chained
 behind another can issue its CAS three cycles after its predecessor's final
 event.
 
+Recommended configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The settings below suit four ports sharing the channel at DDR4-3200, and the
+performance tests program them. Rates and latency classes are left to the
+system. The read and write reservations of the four ports, the scrubber's entry
+and the profiler's reset quota take 41 of the 48 entries. Toward WM_LOW each
+port counts at most WR_RES writes, so WM_LOW must stay below the sum of the
+write reservations, or every write batch ends as soon as it starts. The
+recommended values are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Field
+     - Value
+     - Reason
+   * - SCHED_WM.WM_HIGH
+     - 40
+     - Writes waiting in the queue and at the ports fill about one batch on
+       each rank before the direction turns
+   * - SCHED_WM.WM_LOW
+     - 4
+     - Below the 16 writes that the write reservations count
+   * - SCHED_WM.MIN_BATCH
+     - 16
+     - Reset value, which the age cap margin uses
+   * - SCHED_WM.WR_IDLE_EXIT
+     - 8
+     - Reset value
+   * - SCHED_BATCH.RANK_BATCH
+     - 25
+     - Four batches of 25 CAS lose about six slots, which leaves 86.8% at
+       16 Gb after refresh
+   * - SCHED_BATCH.GUAR_FLOOR
+     - 32
+     - Batches cut to 16 CAS would leave 84%
+   * - SCHED_AGE.AGE_THRESH
+     - 1024
+     - Reset value
+   * - SCHED_AGE.ESCAL_TIME
+     - 256
+     - Reset value. A class-0 entry turns pressing only after 768 cycles.
+   * - PORT_QUOTA.BURST
+     - 32
+     - A bucket at RATE_GUAR 64 fills in 128 cycles, about two batches of
+       each direction, before its port is served ahead of the batch heads
+   * - PORT_QUOTA.RD_RES, RD_MAX
+     - 4, 16
+     - Every port can always queue reads
+   * - PORT_WQUOTA.WR_RES, WR_MAX
+     - 4, 16
+     - Two ports of one rank can fill a batch of 25 writes
+
 Initialization
 --------------
 

@@ -69,6 +69,8 @@ package tdmc_fw_pkg;
     int              wr_idle_exit   = 8;
     int              age_thresh     = 1024;
     int              escal_time     = 256;
+    int              rank_batch     = 32;
+    int              guar_floor     = 32;
 
     // Refresh, ZQ and power
     int              postpone_max   = 8;
@@ -118,6 +120,29 @@ package tdmc_fw_pkg;
         region_limit[n]  = 0;
       end
       set_ddr4_3200(1'b0);
+    endfunction
+
+    // ========================================================================
+    // Recommended scheduler and QoS settings
+    // ========================================================================
+    // The values of the interface specification's recommended configuration.
+    // Rates and latency classes stay as they are.
+    function void set_recommended_qos();
+      wm_high      = 40;
+      wm_low       = 4;
+      min_batch    = 16;
+      wr_idle_exit = 8;
+      rank_batch   = 25;
+      guar_floor   = 32;
+      age_thresh   = 1024;
+      escal_time   = 256;
+      for (int p = 0; p < PORTS; p++) begin
+        burst[p]  = 32;
+        rd_res[p] = 4;
+        rd_max[p] = 16;
+        wr_res[p] = 4;
+        wr_max[p] = 16;
+      end
     endfunction
 
     // ========================================================================
@@ -402,6 +427,7 @@ package tdmc_fw_pkg;
     task program_qos();
       write(REG_SCHED_WM, bytes4(cfg.wr_idle_exit, cfg.min_batch, cfg.wm_low, cfg.wm_high));
       write(REG_SCHED_AGE, {4'd0, 12'(cfg.escal_time), 4'd0, 12'(cfg.age_thresh)});
+      write(REG_SCHED_BATCH, {16'd0, 8'(cfg.guar_floor), 8'(cfg.rank_batch)});
       write(REG_QOS_MAP, cfg.qos_map);
       for (int p = 0; p < PORTS; p++) begin
         write(REG_PORT_RATE + REG_PORT_STRIDE * p, {7'd0, 9'(cfg.rate_max[p]), 7'd0,

@@ -82,6 +82,10 @@ class tdmc_test_perf_random extends tdmc_perf_scenario;
     wasted = new(env, slots);
   endfunction
 
+  virtual function void configure();
+    cfg.set_recommended_qos();
+  endfunction
+
   virtual task traffic(int port);
     while (!stop_traffic) begin
       if (env.axi[port].outstanding() < 32) begin

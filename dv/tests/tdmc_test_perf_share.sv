@@ -28,6 +28,7 @@ class tdmc_test_perf_share extends tdmc_scenario;
   endfunction
 
   virtual function void configure();
+    cfg.set_recommended_qos();
     for (int p = 1; p < PORTS; p++) cfg.rate_guar[p] = GUARANTEED;
   endfunction
 
