@@ -21,9 +21,11 @@ that covers it. Rows R1 to R12 come from the first review, M1 to M4 from the
 message model, P1 to P7 and L1 to L4 from the pipeline model with the entry
 index chosen at the grant and at the insert, S1 to S5 from the second
 reading, R13 to R17 from the review of rank batching, the ZQCS limit, the
-run-time DBI switch and the PHY master rules, and R18 to R22 from the review
-of batch preparation, the batch exits and admission. F1 and F2 are faults
-found by top-level tests, in rules that no review row covered.
+run-time DBI switch and the PHY master rules, R18 to R22 from the review of
+batch preparation, the batch exits and admission, and R23 to R27 from the
+review of the bank owners, the announced next batch and admission without
+rounds. F1 and F2 are faults found by top-level tests, in rules that no review
+row covered.
 
 .. list-table::
    :header-rows: 1
@@ -449,6 +451,67 @@ found by top-level tests, in rules that no review row covered.
        guard phases), ``unit_sched_prep`` (ACTs closed before any CAS in a
        class-0 random mix, failing, see the known issues),
        ``test_perf_random``
+   * - R23
+     - Four ports streaming keep their write buffers full. With the writes
+       waiting at the ports counted toward both watermarks, the count never
+       falls to the low watermark, the current and the next batch are both
+       writes, every port offers its write head and no read enters the
+       queue, so the age cap does not protect the reads.
+     - high
+     - Writes waiting at the ports count toward WM_HIGH only, and WM_LOW and
+       every exit count queued writes. While the other direction has work, a
+       direction lasts at most one batch length on each rank.
+     - ``test_dr23_full_write_buffers`` (every read against the age cap, its
+       unloaded latency and the refreshes of its wait) passes,
+       ``test_perf_stream`` (read and write lines of each port over the
+       window)
+   * - R24
+     - Ports 0 and 1 refill write batch W0 one for one, current batch before
+       next, so R1 is never fed. W0 ends by its length with both ports at
+       their quota with W0 entries, and R0 can never be admitted for them.
+       Batches start empty, and streaming falls to about 64%.
+     - high
+     - Each port has a read and a write quota. Heads of the current and of
+       the next batch take turns at admission, each falling back to the
+       other.
+     - Scheduler monitor figures of ``test_perf_stream`` (entries of each
+       batch at its start, batch lengths), ``unit_admit_order`` (quota
+       phase, a port at its write quota offering a read)
+   * - R25
+     - A top-class read whose rank and direction are neither current nor
+       next waits behind every current and next head until its bucket fills
+       (about 160 cycles) or its batch is announced, about 30 + 100 + 20
+       cycles plus tRFC against twice 30 plus tRFC. A port with a write that
+       matches a batch offers it instead of the top-class read.
+     - high
+     - Top-class heads go first at admission, above full buckets, and a port
+       offers a top-class head before its other head.
+     - ``test_dr25_top_class_other_batch`` (top-class reads of rank 0 while
+       rank 1 carries both directions, and while every port writes, with
+       the latency port's own writes matching a batch, at 8 Gb and 16 Gb)
+       fails, see the known issues
+   * - R26
+     - Port 2 only writes, at a guarantee of 0.2 lines a cycle, while reads
+       hold both batches. Its writes never own a bank and never become
+       ready, so its deficit never counts and the guaranteed-rate exit never
+       fires. It gets about 0.03 lines a cycle.
+     - high
+     - Entries of a port below its guaranteed rate may own banks, after the
+       entries of the next batch.
+     - ``test_dr26_write_only_share`` (port 2 writes at 0.22 lines a cycle
+       against three 2 KB read streams, at 8 Gb and 16 Gb) fails, see the
+       known issues
+   * - R27
+     - In random traffic R1 is announced and about ten rows of rank 1 are
+       opened for it. The watermark then turns the direction, W1 takes those
+       banks and closes the rows before any CAS, which wastes ten ACTs of
+       the four-activate budget in every read and write cycle.
+     - medium
+     - A watermark turn takes effect at the batch after the announced one,
+       and only a pressing entry renames the announced batch.
+     - ``unit_sched_prep``, ``test_perf_random`` (ACTs closed before any
+       CAS), scheduler monitor figures of ``test_perf_random`` (batches
+       started on the announced pair and renamed ones)
    * - F1
      - A REF, a ZQCS or the PREA ahead of them reaches the DFI while
        ``dfi_ctrlupd_req`` waits for ``dfi_ctrlupd_ack`` to fall, because the
