@@ -19,6 +19,7 @@ lint_off -rule DECLFILENAME -file "*dv/models/tdmc_dfi_phy_model.sv"
 lint_off -rule DECLFILENAME -file "*dv/models/tdmc_model_selftest.sv"
 lint_off -rule DECLFILENAME -file "*dv/bfm/tdmc_axi_master.sv"
 lint_off -rule DECLFILENAME -file "*dv/bfm/tdmc_apb_master.sv"
+lint_off -rule DECLFILENAME -file "*dv/tb/tdmc_sched_stats.sv"
 
 // The package holds constants of units the testbench does not drive
 lint_off -rule UNUSEDPARAM -file "*rtl/tdmc_pkg.sv"

@@ -9,15 +9,13 @@ import tdmc_scenario_pkg::*;
 // Read and write lines of each port completed inside the lost-slot window
 class tdmc_direction_lines extends tdmc_axi_callback;
 
-  localparam int PORTS = tdmc_pkg::NUM_PORTS;
-
   tdmc_slot_monitor slots;
-  longint           read_lines  [PORTS];
-  longint           write_lines [PORTS];
+  longint           read_lines  [tdmc_pkg::NUM_PORTS];
+  longint           write_lines [tdmc_pkg::NUM_PORTS];
 
-  function new(tdmc_slot_monitor slots);
+  function new(tdmc_slot_monitor window);
     super.new();
-    this.slots = slots;
+    slots = window;
     clear();
   endfunction
 
