@@ -2,10 +2,6 @@
 // tdmc_sched_mon.sv : scheduler monitor feeding the batch figures
 // ============================================================================
 
-// The bank owner signals are not in tdmc_sched yet, so the owner figures are
-// left out until they are
-`define TDMC_SCHED_MON_NO_OWNERS
-
 module tdmc_sched_mon
   import tdmc_pkg::*;
 #(
@@ -49,12 +45,10 @@ module tdmc_sched_mon
   end
 
   initial begin
-    cycle        = 0;
-    stats        = tdmc_tb_pkg::tdmc_sched_stats::get();
-    stats.bound  = 1'b1;
-`ifndef TDMC_SCHED_MON_NO_OWNERS
+    cycle              = 0;
+    stats              = tdmc_tb_pkg::tdmc_sched_stats::get();
+    stats.bound        = 1'b1;
     stats.owners_bound = 1'b1;
-`endif
   end
 
   // The cycle count matches tdmc_tb_ctrl_if.cycle, which also counts clk
@@ -109,14 +103,8 @@ bind tdmc_sched tdmc_sched_mon #(
     .pre_q          (pre_q),
     .cas_q          (cas_q),
     .entry          (entry),
-`ifdef TDMC_SCHED_MON_NO_OWNERS
-    .owner_valid    ('0),
-    .owner_idx      ('0),
-    .owner_hold     ('0)
-`else
     .owner_valid    (owner_valid),
     .owner_idx      (owner_idx),
     .owner_hold     (owner_hold)
-`endif
 );
 `default_nettype wire

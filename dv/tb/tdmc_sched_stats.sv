@@ -370,7 +370,8 @@ class tdmc_sched_stats;
   endfunction
 
   // A CAS is on cas_q PICK_DELAY cycles after the cycle in which it was
-  // legal, and belongs to the batch of that cycle
+  // picked, and belongs to the batch of that cycle. A CAS picked in the
+  // cycle a batch ends may already belong to the batch that follows.
   local function void attribute_cas(longint cycle, bit write, bit rank, bit counted);
     longint pick = cycle - longint'(PICK_DELAY);
     bit     found = 1'b0;
@@ -379,6 +380,10 @@ class tdmc_sched_stats;
       if (batches[i].first <= pick && (!batches[i].ended || pick <= batches[i].last)) begin
         if (batches[i].write == write && batches[i].rank == rank) begin
           batches[i].cas++;
+          found = 1'b1;
+        end else if (batches[i].ended && pick == batches[i].last && i + 1 < batches.size() &&
+                     batches[i+1].write == write && batches[i+1].rank == rank) begin
+          batches[i+1].cas++;
           found = 1'b1;
         end
         break;
