@@ -489,7 +489,7 @@ row covered.
      - ``test_dr25_top_class_other_batch`` (top-class reads of rank 0 while
        rank 1 carries both directions, and while every port writes, with
        the latency port's own writes matching a batch, at 8 Gb and 16 Gb)
-       fails, see the known issues
+       passes
    * - R26
      - Port 2 only writes, at a guarantee of 0.2 lines a cycle, while reads
        hold both batches. Its writes never own a bank and never become
@@ -510,8 +510,9 @@ row covered.
      - A watermark turn takes effect at the batch after the announced one,
        and only a pressing entry renames the announced batch.
      - ``unit_sched_prep``, ``test_perf_random`` (ACTs closed before any
-       CAS), scheduler monitor figures of ``test_perf_random`` (batches
-       started on the announced pair and renamed ones)
+       CAS, 13.6% at 8 Gb with the bank owners against 1.9% before them),
+       scheduler monitor figures of ``test_perf_random`` (batches started on
+       the announced pair and renamed ones)
    * - F1
      - A REF, a ZQCS or the PREA ahead of them reaches the DFI while
        ``dfi_ctrlupd_req`` waits for ``dfi_ctrlupd_ack`` to fall, because the

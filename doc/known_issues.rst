@@ -53,19 +53,15 @@ failure and does not fail CI. The reason given is what the failing run showed.
        read after a write in ``test_perf_latency`` (16 Gb) from 250 to 338
        cycles against 282, so it was not kept. The cause of that rise was
        not traced.
-   * - ``test_dr25_top_class_other_batch``
-     - The worst top-class read of port 3 on rank 0, while ports 0 to 2 read
-       and write rank 1 only, is 980 cycles against a bound of 202 at 8 Gb
-       and 1756 against 282 at 16 Gb (seed 55). While every port writes
-       both ranks it is 9258 against 202 and 6430 against 282. In that
-       8 Gb window the scheduler monitor counts 44 read batches against 1515
-       write batches, 40 of all batches ended by PRESSING. The wait was not
-       traced to admission or to the scheduler.
    * - ``test_dr26_write_only_share``
      - Port 2, guaranteed 0.199 lines a cycle and writing only, completes
-       0.096 lines a cycle at 8 Gb (48.3%) and 0.073 at 16 Gb (36.6%) while
+       0.153 lines a cycle at 8 Gb (76.6%) and 0.146 at 16 Gb (73.3%) while
        ports 0, 1 and 3 stream 2 KB reads (seed 56), against 95%. In the
-       8 Gb window 2 of 2411 batches ended by the guaranteed-rate exit.
+       8 Gb window 1376 of 2917 batches are writes and 11 ended by the
+       guaranteed-rate exit, most by the idle exit. The cause was not traced.
+       Before the bank owners the port completed 0.096 (48.3%) and 0.073
+       (36.6%). The direction rules of the announced next batch were not
+       part of the build measured.
 
 Missed targets
 ==============
