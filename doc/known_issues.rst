@@ -55,13 +55,9 @@ failure and does not fail CI. The reason given is what the failing run showed.
        not traced.
    * - ``test_dr26_write_only_share``
      - Port 2, guaranteed 0.199 lines a cycle and writing only, completes
-       0.153 lines a cycle at 8 Gb (76.6%) and 0.146 at 16 Gb (73.3%) while
-       ports 0, 1 and 3 stream 2 KB reads (seed 56), against 95%. In the
-       8 Gb window 1376 of 2917 batches are writes and 11 ended by the
-       guaranteed-rate exit, most by the idle exit. The cause was not traced.
-       Before the bank owners the port completed 0.096 (48.3%) and 0.073
-       (36.6%). The direction rules of the announced next batch were not
-       part of the build measured.
+       0.060 lines a cycle at 8 Gb and 0.062 at 16 Gb (30.3% at worst) while
+       ports 0, 1 and 3 stream 2 KB reads (seed 56), against 95%. The cause
+       was not traced.
 
 Missed targets
 ==============
