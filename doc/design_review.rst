@@ -510,7 +510,7 @@ row covered.
      - A watermark turn takes effect at the batch after the announced one,
        and only a pressing entry renames the announced batch.
      - ``unit_sched_prep``, ``test_perf_random`` (ACTs closed before any
-       CAS, 13.6% at 8 Gb with the bank owners against 1.9% before them),
+       CAS, 11.1% at 8 Gb with the bank owners against 1.9% before them),
        scheduler monitor figures of ``test_perf_random`` (batches started on
        the announced pair and renamed ones)
    * - F1
