@@ -60,6 +60,20 @@ failure and does not fail CI. The reason given is what the failing run showed.
        leave an entry whose row was opened for it in neither the current nor
        the next batch, and such an entry can lose its bank. This cause is
        inferred, not traced.
+     - In the class-0 random mix 15.8% of the ACTs are closed by a PRE
+       before any CAS to their row, against a limit of 2%. A row opened for
+       the expected next batch loses its guard when that expectation
+       changes, and an urgent entry may close any row. Keeping the guard on
+       a row until its first CAS lowered the share in ``test_perf_random``
+       from 1.6% to 0.3%, but the same build raised the worst top-class
+       read after a write in ``test_perf_latency`` (16 Gb) from 250 to 338
+       cycles against 282, so it was not kept. The cause of that rise was
+       not traced.
+   * - ``test_dr26_write_only_share``
+     - Port 2, guaranteed 0.199 lines a cycle and writing only, completes
+       0.060 lines a cycle at 8 Gb and 0.062 at 16 Gb (30.3% at worst) while
+       ports 0, 1 and 3 stream 2 KB reads (seed 56), against 95%. The cause
+       was not traced.
 
 Missed targets
 ==============
