@@ -174,6 +174,28 @@ module tdmc_sched_tb
   int unsigned act_total;
   int unsigned act_wasted;
 
+  // Bank owner trace, kept in the owner phases only
+  typedef struct {
+    longint at;
+    int     serial;
+    bit     hold;
+  } own_ev_t;
+
+  bit          owner_on;
+  int          watch_bank      = -1;
+  own_ev_t     own_log         [$];
+  bit          own_valid_q     [NUM_BANKS];
+  bit          own_hold_q      [NUM_BANKS];
+  int          own_idx_q       [NUM_BANKS];
+  int          own_serial_q    [NUM_BANKS];
+  int unsigned stale_wait      [NUM_BANKS];
+  longint      act_pending_at  [NUM_BANKS];
+  int unsigned act_pending_row [NUM_BANKS];
+  bit          in_cur_q        [ENTRIES];
+  bit          in_next_q       [ENTRIES];
+  int unsigned block_run       [MAX_RANKS];
+  longint      read_cas_at     [int unsigned];
+
   function automatic void check(bit cond, string what);
     if (!cond) begin
       errors++;
@@ -501,6 +523,10 @@ module tdmc_sched_tb
       rank  = int'(cmd.cas.rank);
       write = cmd.cas.write;
       cas_at[rec[int'(cmd.cas.tag.entry)].serial] = cycle;
+      if (!write && ((rec[int'(cmd.cas.tag.entry)].req.op == OP_PWRITE) ||
+                     (rec[int'(cmd.cas.tag.entry)].req.op == OP_SCRUB))) begin
+        read_cas_at[rec[int'(cmd.cas.tag.entry)].serial] = cycle;
+      end
       if (run_open && ((run_now.rank != rank) || (run_now.write != write))) begin
         runs.push_back(run_now);
         run_open = 1'b0;
@@ -555,6 +581,7 @@ module tdmc_sched_tb
     run_open = 1'b0;
     batch_evs.delete();
     cas_at.delete();
+    read_cas_at.delete();
     for (int b = 0; b < NUM_BANKS; b++) begin
       pre_seen[b].delete();
       act_seen[b].delete();
@@ -562,9 +589,221 @@ module tdmc_sched_tb
     end
   endfunction
 
+  // ==========================================================================
+  // Bank owner checks
+  // ==========================================================================
+  function automatic int flat_of(req_t r);
+    return int'(r.rank) * 16 + int'(r.bg) * 4 + int'(r.ba);
+  endfunction
+
+  function automatic bit bank_used(int fb);
+    return (fb / 16 < int'(RANKS)) && (fb % 16 < int'(BANKS));
+  endfunction
+
+  function automatic int entry_of(int unsigned serial);
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (rec[i].live && (rec[i].serial == serial)) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit holds(int fb, int unsigned serial);
+    int idx;
+    if (!u_sched.owner_valid[fb] || !u_sched.owner_hold[fb]) begin
+      return 1'b0;
+    end
+    idx = int'(u_sched.owner_idx[fb]);
+    return (idx < ENTRIES) && rec[idx].live && (rec[idx].serial == serial);
+  endfunction
+
+  // Class 3, urgent, or the predecessor of a queued read. The class escalates
+  // by one every ESCAL_TIME cycles of waiting.
+  function automatic bit pressing_ref(int idx);
+    longint      age;
+    int unsigned cls;
+    age = cycle - rec[idx].inserted;
+    cls = rec[idx].req.cls;
+    if (cfg_bus.cfg.sched.escal_time != 0) begin
+      cls += int'(age / longint'(cfg_bus.cfg.sched.escal_time));
+    end
+    if ((cls >= CLASS_TOP) || (age >= longint'(cfg_bus.cfg.sched.age_thresh))) begin
+      return 1'b1;
+    end
+    for (int j = 0; j < ENTRIES; j++) begin
+      if (rec[j].live && (rec[j].pred_serial == int'(rec[idx].serial)) &&
+          ((rec[j].req.op == OP_READ) || (rec[j].req.op == OP_COMPARE))) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Runs before the commands of the cycle update the open-row trace
+  task automatic check_owners();
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      block_run[r] = (maint_ref.block[r] || maint_init.block[r]) ? block_run[r] + 1 : 0;
+    end
+
+    // Two cycles after the block is seen, no new ACT or CAS may reach the rank
+    if (cmd.act.valid && (block_run[cmd.act.rank] >= 3)) begin
+      check(1'b0, $sformatf("ACT to rank %0d inside its maintenance block", cmd.act.rank));
+    end
+    if (cmd.cas.valid && (block_run[cmd.cas.rank] >= 3)) begin
+      check(1'b0, $sformatf("CAS to rank %0d inside its maintenance block", cmd.cas.rank));
+    end
+
+    for (int fb = 0; fb < NUM_BANKS; fb++) begin
+      bit valid_now;
+      bit hold_now;
+      int idx;
+      if (!bank_used(fb)) begin
+        continue;
+      end
+      valid_now = u_sched.owner_valid[fb];
+      hold_now  = u_sched.owner_hold[fb];
+      idx       = int'(u_sched.owner_idx[fb]);
+
+      if (valid_now) begin
+        check(idx < ENTRIES, $sformatf("owner of bank %0d is index %0d", fb, idx));
+        if (idx < ENTRIES) begin
+          check(rec[idx].live || (rec[idx].freed_at >= cycle - 1), $sformatf(
+                "owner of bank %0d is entry %0d, which is not queued", fb, idx));
+          check(flat_of(rec[idx].req) == fb, $sformatf(
+                "owner of bank %0d is entry %0d of bank %0d", fb, idx, flat_of(rec[idx].req)));
+        end
+      end
+      if (!valid_now || (idx >= ENTRIES)) begin
+        hold_now = 1'b0;
+        idx      = -1;
+      end
+
+      // An ACT opens the owner's row, and the owner then holds the bank
+      if (act_pending_at[fb] >= 0) begin
+        if (hold_now && (rec[idx].req.row == act_pending_row[fb])) begin
+          act_pending_at[fb] = -1;
+        end else if (cycle > act_pending_at[fb] + 1) begin
+          check(1'b0, $sformatf("ACT of row %0d in bank %0d, but no owner of that row holds it",
+                                act_pending_row[fb], fb));
+          act_pending_at[fb] = -1;
+        end
+      end
+      if (cmd.act.valid && (int'(cmd.act.rank) * 16 + int'(cmd.act.bg) * 4 + int'(cmd.act.ba) == fb))
+          begin
+        if (hold_now && (rec[idx].req.row == int'(cmd.act.row))) begin
+          act_pending_at[fb] = -1;
+        end else begin
+          act_pending_at[fb]  = cycle;
+          act_pending_row[fb] = int'(cmd.act.row);
+        end
+      end
+
+      // A held bank changes hands only as the owner rules allow. A bank whose
+      // row a maintenance PREA closed is no longer held, so it is skipped.
+      if (own_hold_q[fb] && (idx >= 0) && (idx != own_idx_q[fb] ||
+                                           rec[idx].serial != own_serial_q[fb])) begin
+        int  o;
+        bit  gone;
+        o    = own_idx_q[fb];
+        gone = !(rec[o].live && (rec[o].serial == own_serial_q[fb])) ||
+            cas_at.exists(own_serial_q[fb]) || read_cas_at.exists(own_serial_q[fb]) ||
+            !ref_open[fb] || (ref_row[fb] != rec[o].req.row) ||
+            (block_run[fb/16] != 0);
+        if (!gone) begin
+          check(rec[o].req.cls != CLASS_TOP, $sformatf(
+                "top-class entry %0d holding bank %0d lost it to entry %0d", o, fb, idx));
+          check(pressing_ref(idx) || (!in_cur_q[o] && !in_next_q[o]), $sformatf(
+                "entry %0d of the current or next batch holding bank %0d lost it to entry %0d, which is not pressing",
+                o, fb, idx));
+        end
+      end
+
+      // A holder outside the current and next batch gives way to the current batch
+      if (hold_now && rec[idx].live && !pressing_ref(idx) && !u_sched.in_cur[idx] &&
+          !u_sched.in_next[idx] && (block_run[fb/16] == 0)) begin
+        bit wanted;
+        wanted = 1'b0;
+        for (int j = 0; j < ENTRIES; j++) begin
+          if ((j != idx) && rec[j].live && u_sched.valid[j] && u_sched.in_cur[j] &&
+              (flat_of(rec[j].req) == fb)) begin
+            wanted = 1'b1;
+          end
+        end
+        stale_wait[fb] = wanted ? stale_wait[fb] + 1 : 0;
+        if (stale_wait[fb] == 8) begin
+          check(1'b0, $sformatf(
+                "entry %0d outside the current and next batch kept bank %0d from the current batch for 8 cycles",
+                idx, fb));
+        end
+      end else begin
+        stale_wait[fb] = 0;
+      end
+
+      if ((fb == watch_bank) && ((valid_now != own_valid_q[fb]) || (hold_now != own_hold_q[fb]) ||
+                                 (idx != own_idx_q[fb]) ||
+                                 ((idx >= 0) && (int'(rec[idx].serial) != own_serial_q[fb])))) begin
+        own_ev_t ev;
+        ev.at     = cycle;
+        ev.serial = (idx >= 0) ? int'(rec[idx].serial) : -1;
+        ev.hold   = hold_now;
+        own_log.push_back(ev);
+      end
+
+      own_valid_q[fb]  = valid_now && (idx >= 0);
+      own_hold_q[fb]   = hold_now;
+      own_idx_q[fb]    = idx;
+      own_serial_q[fb] = (idx >= 0) ? int'(rec[idx].serial) : -1;
+    end
+
+    for (int i = 0; i < ENTRIES; i++) begin
+      in_cur_q[i]  = u_sched.in_cur[i];
+      in_next_q[i] = u_sched.in_next[i];
+    end
+  endtask
+
+  function automatic void clear_owners();
+    own_log.delete();
+    for (int fb = 0; fb < NUM_BANKS; fb++) begin
+      own_valid_q[fb]    = 1'b0;
+      own_hold_q[fb]     = 1'b0;
+      own_idx_q[fb]      = -1;
+      own_serial_q[fb]   = -1;
+      stale_wait[fb]     = 0;
+      act_pending_at[fb] = -1;
+    end
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      block_run[r] = 0;
+    end
+  endfunction
+
+  // Owner of the watched bank in a cycle, -1 when none or not held
+  function automatic int held_by(longint at);
+    int serial;
+    serial = -1;
+    foreach (own_log[k]) begin
+      if (own_log[k].at <= at) begin
+        serial = own_log[k].hold ? own_log[k].serial : -1;
+      end
+    end
+    return serial;
+  endfunction
+
+  function automatic longint first_owned(int unsigned serial, longint from);
+    foreach (own_log[k]) begin
+      if ((own_log[k].at >= from) && (own_log[k].serial == int'(serial))) begin
+        return own_log[k].at;
+      end
+    end
+    return -1;
+  endfunction
+
   task automatic monitor();
     bit retire0_seen;
     retire0_seen = 1'b0;
+    if (owner_on) begin
+      check_owners();
+    end
     trace_batches();
 
     if (cmd.cas.valid) begin
@@ -845,6 +1084,7 @@ module tdmc_sched_tb
     end
     batch_began = cycle;
     clear_trace();
+    clear_owners();
   endtask
 
   task automatic apply_reset(int unsigned cycles_low);
@@ -1003,8 +1243,10 @@ module tdmc_sched_tb
     // A row opened and closed again before any CAS is a wasted ACT. Top-class
     // and urgent entries may close rows, so the share is checked only when
     // every entry is of class 0.
-    $display("[tb]   %0d ACT, %0d closed by a PRE before any CAS", act_total, act_wasted);
+    $display("[tb]   %0d ACT, %0d closed by a PRE before any CAS (%.2f%%, limit 2%% in a class-0 mix)",
+             act_total, act_wasted, (act_total == 0) ? 0.0 : 100.0 * act_wasted / act_total);
     if (class_limit == 1) begin
+      check(act_total > 0, "no ACT in the class-0 mix");
       check(act_wasted * 50 <= act_total, "more than 2% of ACTs closed before any CAS");
     end
   endtask
@@ -1451,6 +1693,540 @@ module tdmc_sched_tb
     check(wait_of.exists(miss_serial), "read miss never issued");
   endtask
 
+  // ==========================================================================
+  // Bank owner tests
+  // ==========================================================================
+  // The owner bank is rank 0, bank group 1, bank 2 at product size and bank 1
+  // at the proof size. Streams use other banks of the same rank.
+  function automatic int unsigned owner_bg();
+    return (BANKS > 4) ? 1 : 0;
+  endfunction
+
+  function automatic int unsigned owner_ba();
+    return (BANKS > 4) ? 2 : 1;
+  endfunction
+
+  function automatic req_t stream_read(int unsigned i, int unsigned rank);
+    if (BANKS > 4) begin
+      return make_req(OP_READ, rank, (i % 2) * 2, 0, 5, (i / 2) % 128, 0, 0);
+    end
+    return make_req(OP_READ, rank, 0, 0, 5, i % 128, 0, 0);
+  endfunction
+
+  function automatic int unsigned push_req(req_t r);
+    pending_q.push_back(r);
+    return next_serial + pending_q.size() - 1;
+  endfunction
+
+  // Inserted in the next cycle, ahead of the queued stream
+  function automatic int unsigned push_now(req_t r);
+    pending_q.push_front(r);
+    return next_serial;
+  endfunction
+
+  function automatic longint cycles_of(int unsigned nck);
+    return longint'((nck + 3) / 4);
+  endfunction
+
+  // Runs after the cycle loop has handled the same clock edge
+  task automatic step();
+    @(negedge clk);
+    #100ps;
+  endtask
+
+  function automatic bit tb_idle();
+    return (pending_q.size() == 0) && (result_q.size() == 0) && !any_live() && !init_job.active &&
+        (init_q.size() == 0);
+  endfunction
+
+  task automatic wait_hold(int fb, int unsigned serial, int unsigned limit, output longint at);
+    at = -1;
+    for (int unsigned n = 0; n < limit; n++) begin
+      step();
+      if (holds(fb, serial)) begin
+        at = cycle;
+        return;
+      end
+    end
+  endtask
+
+  function automatic int count_act(int fb, int unsigned row);
+    int n;
+    n = 0;
+    foreach (act_seen[fb][k]) begin
+      if (act_row_seen[fb][k] == row) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  function automatic longint act_of(int fb, int unsigned row, longint from);
+    foreach (act_seen[fb][k]) begin
+      if ((act_row_seen[fb][k] == row) && (act_seen[fb][k] >= from)) begin
+        return act_seen[fb][k];
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit pre_between(int fb, longint from, longint to);
+    foreach (pre_seen[fb][k]) begin
+      if ((pre_seen[fb][k] > from) && (pre_seen[fb][k] < to)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit act_between(int fb, longint from, longint to);
+    foreach (act_seen[fb][k]) begin
+      if ((act_seen[fb][k] > from) && (act_seen[fb][k] < to)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic longint waited(int unsigned serial);
+    return wait_of.exists(serial) ? wait_of[serial] : -1;
+  endfunction
+
+  // Top-class reads A (older, row 10) and B (row 20) of one bank while
+  // class-0 hits of row 5 queue around them. Pressing entries never take a
+  // bank from each other, so A's row opens once, A issues, then B's row.
+  task automatic test_owner_top_pair();
+    int          fb;
+    int unsigned a;
+    int unsigned b;
+    longint      act_a;
+    longint      act_b;
+    longint      bound;
+    begin_phase("owner: two top-class reads of one bank");
+    fb = int'(owner_bg() * 4 + owner_ba());
+    insert_gap_pct = 0;
+    clear_trace();
+    own_log.delete();
+    watch_bank = fb;
+    for (int i = 0; i < 6; i++) begin
+      void'(push_req(make_req(OP_READ, 0, owner_bg(), owner_ba(), 5, i, 0, 0)));
+      void'(push_req(stream_read(i, 0)));
+    end
+    a = push_req(make_req(OP_READ, 0, owner_bg(), owner_ba(), 10, 1, CLASS_TOP, 2));
+    b = push_req(make_req(OP_READ, 0, owner_bg(), owner_ba(), 20, 2, CLASS_TOP, 3));
+    for (int i = 0; i < 12; i++) begin
+      void'(push_req(make_req(OP_READ, 0, owner_bg(), owner_ba(), 5, 10 + i, 0, 0)));
+      void'(push_req(stream_read(6 + i, 0)));
+    end
+    wait_until_idle(5000);
+    watch_bank = -1;
+
+    // PRE of row 5, ACT A, tRC to ACT B, tRCD
+    bound = 3 + 2 * cycles_of(cfg_bus.cfg.timing.t_rc) + cycles_of(cfg_bus.cfg.timing.t_rp) +
+        cycles_of(cfg_bus.cfg.timing.t_rcd) + cycles_of(cfg_bus.cfg.timing.t_rtp) + 16;
+    $display("[tb]   A waited %0d, B waited %0d, bound %0d, row 10 opened %0d times, row 20 %0d",
+             waited(a), waited(b), bound, count_act(fb, 10), count_act(fb, 20));
+    check(cas_at.exists(a) && cas_at.exists(b), "a top-class read never issued");
+    if (!(cas_at.exists(a) && cas_at.exists(b))) begin
+      return;
+    end
+    check(cas_at[a] < cas_at[b], "younger top-class read issued first");
+    check(count_act(fb, 10) == 1, $sformatf("A's row opened %0d times", count_act(fb, 10)));
+    check(count_act(fb, 20) == 1, $sformatf("B's row opened %0d times", count_act(fb, 20)));
+    check(waited(b) <= bound, "B not served within its bound");
+    act_a = act_of(fb, 10, 0);
+    act_b = act_of(fb, 20, 0);
+    if ((act_a < 0) || (act_b < 0)) begin
+      return;
+    end
+    check(!pre_between(fb, act_a, cas_at[a]), "PRE between A's ACT and A's CAS");
+    check(!pre_between(fb, act_b, cas_at[b]), "PRE between B's ACT and B's CAS");
+    check(act_b > cas_at[a], "B's row opened before A's CAS");
+    check(!act_between(fb, cas_at[a], act_b), "another row opened between A's CAS and B's ACT");
+    for (longint c = act_a + 2; c < cas_at[a]; c++) begin
+      if (held_by(c) != int'(a)) begin
+        check(1'b0, $sformatf("bank not held by A in cycle %0d between its ACT and CAS", c));
+        break;
+      end
+    end
+    for (longint c = act_b + 2; c < cas_at[b]; c++) begin
+      if (held_by(c) != int'(b)) begin
+        check(1'b0, $sformatf("bank not held by B in cycle %0d between its ACT and CAS", c));
+        break;
+      end
+    end
+    foreach (own_log[k]) begin
+      if ((own_log[k].serial == int'(b)) && own_log[k].hold && (own_log[k].at < cas_at[a])) begin
+        check(1'b0, $sformatf("B held the bank in cycle %0d, before A's CAS", own_log[k].at));
+        break;
+      end
+    end
+  endtask
+
+  // Reads stream on rank 0 while a class-0 write W holds the owner bank for
+  // the next batch. A top-class read T of another row takes the bank.
+  task automatic test_owner_top_take();
+    int          fb;
+    int unsigned w;
+    int unsigned t;
+    longint      held_at;
+    longint      t_owner;
+    longint      act_t;
+    longint      bound;
+    begin_phase("owner: top-class read takes a held bank");
+    fb = int'(owner_bg() * 4 + owner_ba());
+    insert_gap_pct = 0;
+    clear_trace();
+    own_log.delete();
+    watch_bank = fb;
+    for (int i = 0; i < 12; i++) begin
+      void'(push_req(stream_read(i, 0)));
+    end
+    w = push_req(make_req(OP_WRITE, 0, owner_bg(), owner_ba(), 30, 3, 0, 1));
+    for (int i = 12; i < 300; i++) begin
+      void'(push_req(stream_read(i, 0)));
+    end
+    wait_hold(fb, w, 150, held_at);
+    check(held_at >= 0, "precondition: W never held its bank while reads streamed");
+    if (held_at < 0) begin
+      wait_until_idle(20000);
+      watch_bank = -1;
+      return;
+    end
+    $display("[tb]   W holds the bank from cycle %0d, next batch %s rank %0d", held_at,
+             u_sched.next_write ? "write" : "read", u_sched.next_rank);
+    t = push_now(make_req(OP_READ, 0, owner_bg(), owner_ba(), 40, 4, CLASS_TOP, 2));
+    step();
+    check(holds(fb, w), "precondition: W no longer held its bank when T was inserted");
+    wait_until_idle(20000);
+    watch_bank = -1;
+
+    bound = 3 + cycles_of(cfg_bus.cfg.timing.t_rc) + cycles_of(cfg_bus.cfg.timing.t_rcd) + 12;
+    check(cas_at.exists(t) && cas_at.exists(w), "T or W never issued");
+    if (!(cas_at.exists(t) && cas_at.exists(w))) begin
+      return;
+    end
+    t_owner = first_owned(t, 0);
+    act_t   = act_of(fb, 40, 0);
+    $display("[tb]   T waited %0d (bound %0d), owned the bank %0d cycles after insertion",
+             waited(t), bound, (t_owner < 0) ? -1 : t_owner - (cas_at[t] - waited(t)));
+    check(cas_at[t] < cas_at[w], "W issued before the top-class read that took its bank");
+    check(waited(t) <= bound, "top-class read not served within its bound");
+    check((t_owner >= 0) && (t_owner - (cas_at[t] - waited(t)) <= 6),
+          "top-class read did not own the bank within six cycles of insertion");
+    check(act_t >= 0 && !pre_between(fb, act_t, cas_at[t]), "T's row closed before T's CAS");
+    check(act_of(fb, 30, cas_at[t]) >= 0, "W's row not opened again after T's CAS");
+  endtask
+
+  // W holds the owner bank for the next batch (writes of rank 0). A top-class
+  // write on rank 1 then names another next batch, so W belongs to neither
+  // batch. A class-0 read X of the current batch must take the bank.
+  task automatic test_owner_stale();
+    int          fb;
+    int unsigned w;
+    int unsigned q;
+    int unsigned x;
+    int          w_idx;
+    longint      held_at;
+    longint      stale_at;
+    longint      x_owner;
+    longint      bound;
+    begin_phase("owner: stale owner gives way to the current batch");
+    if (RANKS < 2) begin
+      $display("[tb]   one rank, every entry is in the current or next batch");
+      return;
+    end
+    fb = int'(owner_bg() * 4 + owner_ba());
+    insert_gap_pct = 0;
+    clear_trace();
+    own_log.delete();
+    watch_bank = fb;
+    for (int i = 0; i < 12; i++) begin
+      void'(push_req(stream_read(i, 0)));
+    end
+    w = push_req(make_req(OP_WRITE, 0, owner_bg(), owner_ba(), 30, 3, 0, 1));
+    for (int i = 12; i < 300; i++) begin
+      void'(push_req(stream_read(i, 0)));
+    end
+    wait_hold(fb, w, 150, held_at);
+    check(held_at >= 0, "precondition: W never held its bank while reads streamed");
+    if (held_at < 0) begin
+      wait_until_idle(20000);
+      watch_bank = -1;
+      return;
+    end
+    q = push_now(make_req(OP_WRITE, 1, 3, 3, 90, 1, CLASS_TOP, 3));
+    stale_at = -1;
+    for (int n = 0; n < 40; n++) begin
+      step();
+      w_idx = entry_of(w);
+      if ((w_idx >= 0) && holds(fb, w) && !u_sched.in_cur[w_idx] && !u_sched.in_next[w_idx]) begin
+        stale_at = cycle;
+        break;
+      end
+    end
+    $display("[tb]   W holds from %0d, outside both batches from %0d (current %s %0d, next %s %0d)",
+             held_at, stale_at, u_sched.mode_write ? "write" : "read", u_sched.cur_rank,
+             u_sched.next_write ? "write" : "read", u_sched.next_rank);
+    check(stale_at >= 0, "precondition: W never held its bank outside the current and next batch");
+    if (stale_at < 0) begin
+      wait_until_idle(20000);
+      watch_bank = -1;
+      return;
+    end
+    x = push_now(make_req(OP_READ, 0, owner_bg(), owner_ba(), 35, 5, 0, 2));
+    wait_until_idle(20000);
+    watch_bank = -1;
+
+    bound = 3 + cycles_of(cfg_bus.cfg.timing.t_rc) + cycles_of(cfg_bus.cfg.timing.t_rcd) + 12;
+    check(cas_at.exists(x) && cas_at.exists(w) && cas_at.exists(q), "X, W or the rank-1 write never issued");
+    if (!(cas_at.exists(x) && cas_at.exists(w))) begin
+      return;
+    end
+    x_owner = first_owned(x, 0);
+    $display("[tb]   X waited %0d (bound %0d), owned the bank %0d cycles after insertion", waited(x),
+             bound, (x_owner < 0) ? -1 : x_owner - (cas_at[x] - waited(x)));
+    check(cas_at[x] < cas_at[w], "stale W issued before the current-batch read that needed its bank");
+    check(waited(x) <= bound, "current-batch read not served within its bound");
+    check((x_owner >= 0) && (x_owner - (cas_at[x] - waited(x)) <= 8),
+          "current-batch read did not own the bank within eight cycles of insertion");
+  endtask
+
+  // W holds the owner bank when a forced refresh blocks rank 0. No ACT or
+  // CAS enters the block (checked every cycle), the REF closes W's row, and
+  // W opens its row again afterwards.
+  task automatic test_owner_refresh();
+    int          fb;
+    int unsigned w;
+    int unsigned refs_before;
+    longint      held_at;
+    longint      block_at;
+    longint      ref_at;
+    longint      reopen;
+    begin_phase("owner: forced-refresh block on the owner's rank");
+    fb = int'(owner_bg() * 4 + owner_ba());
+    insert_gap_pct = 0;
+    clear_trace();
+    own_log.delete();
+    watch_bank = fb;
+    for (int i = 0; i < 12; i++) begin
+      void'(push_req(stream_read(i, 0)));
+    end
+    w = push_req(make_req(OP_WRITE, 0, owner_bg(), owner_ba(), 50, 6, 0, 1));
+    for (int i = 12; i < 300; i++) begin
+      void'(push_req(stream_read(i, 0)));
+    end
+    wait_hold(fb, w, 150, held_at);
+    check(held_at >= 0, "precondition: W never held its bank while reads streamed");
+    if (held_at < 0) begin
+      wait_until_idle(20000);
+      watch_bank = -1;
+      return;
+    end
+
+    refs_before           = ref_count;
+    ref_job.active        = 1'b1;
+    ref_job.step          = 0;
+    ref_job.op            = MNT_REF;
+    ref_job.rank_mask     = 1;
+    ref_job.hold          = 0;
+    ref_job.needs_close   = 1'b1;
+    block_at              = cycle + 1;
+    ref_at                = -1;
+    for (int n = 0; n < 2000; n++) begin
+      step();
+      if (ref_count != refs_before) begin
+        ref_at = cycle;
+        break;
+      end
+    end
+    check(ref_at >= 0, "REF never granted");
+    wait_until_idle(20000);
+    watch_bank = -1;
+
+    check(cas_at.exists(w), "W never issued");
+    if (!cas_at.exists(w) || (ref_at < 0)) begin
+      return;
+    end
+    reopen = act_of(fb, 50, ref_at);
+    $display("[tb]   block from %0d, REF at %0d, W's row opened again at %0d, W's CAS at %0d",
+             block_at, ref_at, reopen, cas_at[w]);
+    check(!act_between(fb, block_at + 2, ref_at), "ACT to the owner bank inside the block");
+    check((reopen > ref_at) && (reopen < cas_at[w]), "W's row not opened again after the REF");
+    check(first_owned(w, ref_at) >= 0, "W never owned the bank after the REF");
+  endtask
+
+  // A partial write P, a read R and a write V of one line, and a read H of
+  // another column in the same row. R and V wait for P's write CAS, and no
+  // successor owns the bank before it.
+  task automatic test_owner_rmw();
+    int          fb;
+    int unsigned p;
+    int unsigned r;
+    int unsigned v;
+    int unsigned h;
+    req_t        rq;
+    int unsigned n;
+    bit          waiting_in_batch;
+    bit          successor_owns;
+    bit          result_in_batch;
+    begin_phase("owner: RMW chain of one line");
+    fb = int'(owner_bg() * 4 + owner_ba());
+    insert_gap_pct = 0;
+    clear_trace();
+    own_log.delete();
+    watch_bank = fb;
+    for (int i = 0; i < 12; i++) begin
+      void'(push_req(stream_read(i, 0)));
+    end
+    rq        = make_req(OP_PWRITE, 0, owner_bg(), owner_ba(), 60, 1, 0, 1);
+    rq.status = RD_OK;
+    p = push_req(rq);
+    r = push_req(make_req(OP_READ, 0, owner_bg(), owner_ba(), 60, 1, 0, 2));
+    v = push_req(make_req(OP_WRITE, 0, owner_bg(), owner_ba(), 60, 1, 0, 3));
+    h = push_req(make_req(OP_READ, 0, owner_bg(), owner_ba(), 60, 2, 0, 0));
+    for (int i = 12; i < 150; i++) begin
+      void'(push_req(stream_read(i, 0)));
+    end
+
+    // Each rule is reported once, at its first failing cycle
+    n = 0;
+    waiting_in_batch = 0;
+    successor_owns   = 0;
+    result_in_batch  = 0;
+    while (!tb_idle() && (n < 5000)) begin
+      int p_idx;
+      int r_idx;
+      int v_idx;
+      int owner;
+      step();
+      n++;
+      p_idx = entry_of(p);
+      r_idx = entry_of(r);
+      v_idx = entry_of(v);
+      owner = u_sched.owner_valid[fb] ? int'(u_sched.owner_idx[fb]) : -1;
+      if (!done_serial.exists(p)) begin
+        if (((r_idx >= 0) && (u_sched.in_cur[r_idx] || u_sched.in_next[r_idx])) ||
+            ((v_idx >= 0) && (u_sched.in_cur[v_idx] || u_sched.in_next[v_idx]))) begin
+          check(waiting_in_batch, "R or V counted in a batch before P's write CAS");
+          waiting_in_batch = 1'b1;
+        end
+        if ((owner >= 0) && ((owner == r_idx) || (owner == v_idx))) begin
+          check(successor_owns, "R or V owns the bank before P's write CAS");
+          successor_owns = 1'b1;
+        end
+      end
+      if ((p_idx >= 0) && rec[p_idx].read_done && !rec[p_idx].result_seen &&
+          read_cas_at.exists(p) && (read_cas_at[p] < cycle) &&
+          (u_sched.in_cur[p_idx] || u_sched.in_next[p_idx])) begin
+        check(result_in_batch, "P counted in a batch while it waits for its read result");
+        result_in_batch = 1'b1;
+      end
+    end
+    check(n < 5000, "drain timed out after 5000 cycles");
+    watch_bank = -1;
+
+    check(read_cas_at.exists(p) && cas_at.exists(p) && cas_at.exists(r) && cas_at.exists(v) &&
+          cas_at.exists(h), "an entry of the RMW test never issued");
+    if (!(read_cas_at.exists(p) && cas_at.exists(p) && cas_at.exists(r) && cas_at.exists(v))) begin
+      return;
+    end
+    $display("[tb]   P read %0d, P write %0d, R %0d, V %0d", read_cas_at[p], cas_at[p], cas_at[r],
+             cas_at[v]);
+    check(read_cas_at[p] < cas_at[p], "P's write CAS before its read CAS");
+    check(cas_at[p] < cas_at[r], "R before P's write CAS");
+    check(cas_at[r] < cas_at[v], "V before R");
+  endtask
+
+  // Top-class writes own every bank the test uses while the current batch
+  // reads. Reads of other rows in those banks cannot take them, so the read
+  // batch has to give way, and everything must drain.
+  task automatic test_owner_all_banks();
+    int unsigned total;
+    int unsigned owned;
+    int unsigned held;
+    int unsigned most_owned;
+    int unsigned most_held;
+    int unsigned n;
+    int unsigned used_banks;
+    int          stream_a;
+    int          stream_b;
+    begin_phase("owner: every bank owned, then progress");
+    insert_gap_pct = 0;
+    clear_trace();
+    own_log.delete();
+    used_banks = 0;
+    for (int fb = 0; fb < NUM_BANKS; fb++) begin
+      if (bank_used(fb)) begin
+        used_banks++;
+      end
+    end
+
+    if (RANKS > 1) begin
+      // A rank-1 read stream keeps the current batch on reads
+      stream_a = 16;
+      stream_b = 16 + 8;
+      for (int i = 0; i < 10; i++) begin
+        void'(push_req(stream_read(i, 1)));
+      end
+      for (int fb = 0; fb < NUM_BANKS; fb++) begin
+        if (bank_used(fb) && (fb != stream_a) && (fb != stream_b)) begin
+          void'(push_req(stream_read(10 + fb, 1)));
+          void'(push_req(make_req(OP_WRITE, fb / 16, (fb % 16) / 4, fb % 4, 70, fb % 128, CLASS_TOP,
+                                  1)));
+        end
+      end
+      for (int fb = 0; fb < NUM_BANKS; fb++) begin
+        if (bank_used(fb) && (fb != stream_a) && (fb != stream_b)) begin
+          void'(push_req(make_req(OP_READ, fb / 16, (fb % 16) / 4, fb % 4, 80, fb % 128, 0, 2)));
+        end
+      end
+      for (int i = 50; i < 110; i++) begin
+        void'(push_req(stream_read(i, 1)));
+      end
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        void'(push_req(make_req(OP_READ, 0, b / 4, b % 4, 80, b, 0, 2)));
+      end
+      for (int b = 0; b < BANKS; b++) begin
+        void'(push_req(make_req(OP_WRITE, 0, b / 4, b % 4, 70, b, CLASS_TOP, 1)));
+      end
+      for (int b = 0; b < BANKS; b++) begin
+        void'(push_req(make_req(OP_READ, 0, b / 4, b % 4, 80, 8 + b, 0, 2)));
+        void'(push_req(make_req(OP_READ, 0, b / 4, b % 4, 80, 16 + b, 0, 3)));
+      end
+    end
+    total = pending_q.size();
+
+    most_owned = 0;
+    most_held  = 0;
+    n          = 0;
+    while (!tb_idle() && (n < 20000)) begin
+      step();
+      n++;
+      owned = 0;
+      held  = 0;
+      for (int fb = 0; fb < NUM_BANKS; fb++) begin
+        if (bank_used(fb) && u_sched.owner_valid[fb]) begin
+          int idx;
+          owned++;
+          idx = int'(u_sched.owner_idx[fb]);
+          if (u_sched.owner_hold[fb] && (idx < ENTRIES) && (rec[idx].req.op == OP_WRITE)) begin
+            held++;
+          end
+        end
+      end
+      most_owned = (owned > most_owned) ? owned : most_owned;
+      most_held  = (held > most_held) ? held : most_held;
+    end
+    $display("[tb]   %0d requests, %0d of %0d banks owned at once, %0d held by writes at once, drained in %0d cycles, longest wait %0d",
+             total, most_owned, used_banks, most_held, n, max_wait);
+    check(n < 20000, "queue did not drain with every bank owned");
+    check(most_owned == used_banks, "precondition: the banks were never all owned at once");
+    check(most_held * 2 >= used_banks, "precondition: writes held fewer than half the banks at once");
+    check(max_wait <= age_bound, $sformatf("wait %0d past the age bound %0d", max_wait, age_bound));
+  endtask
+
   initial begin
     void'($value$plusargs("dump=%d", dump_at));
     if (!$value$plusargs("seed=%d", seed)) begin
@@ -1465,6 +2241,7 @@ module tdmc_sched_tb
     ref_count   = 0;
     init_count  = 0;
     measure     = 1'b0;
+    owner_on    = 1'b0;
     err_pct     = 0;
     phase_name  = "setup";
     clear_models();
@@ -1473,6 +2250,27 @@ module tdmc_sched_tb
 
     apply_reset(4);
     bring_up();
+
+    // Bank owner rules alone, as their own test
+    if ($test$plusargs("owner")) begin
+      ref_period = 0;
+      owner_on   = 1'b1;
+      clear_owners();
+      test_owner_top_pair();
+      test_owner_top_take();
+      test_owner_stale();
+      test_owner_refresh();
+      test_owner_rmw();
+      test_owner_all_banks();
+      begin_phase("summary");
+      check(u_ref.errors == 0, $sformatf("%0d reference timing violations", u_ref.errors));
+      if (errors == 0) begin
+        $display("[tb] PASS ENTRIES=%0d RANKS=%0d BANKS=%0d seed=%0d", ENTRIES, RANKS, BANKS, seed);
+      end else begin
+        $display("[tb] FAIL %0d errors", errors);
+      end
+      $finish;
+    end
 
     // Wasted preparation alone, as its own test
     if ($test$plusargs("prep_waste")) begin

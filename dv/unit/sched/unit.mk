@@ -22,26 +22,30 @@ SCHED_VFLAGS := --binary --timing --assert -j 2 --x-assign fast --x-initial uniq
 
 SCHED_SRCS := $(shell grep -v '^//' $(SCHED_FILES)) dv/unit/sched/unit.mk dv/unit/tdmc_unit_watchdog.sv dv/cov/cov.mk
 
-.PHONY: run run-full run-prep build clean
+.PHONY: run run-full run-prep run-owner build clean
 
 build: $(SCHED_BUILD)/full/sim $(SCHED_BUILD)/proof/sim
 
-# The test list runs run and run-prep side by side on the same build, so the
-# build runs under a lock and the second run finds it up to date
+# The test list runs run, run-prep and run-owner side by side on the same
+# builds, so each build runs under a lock and the later runs find it up to date
 SCHED_MK := $(firstword $(MAKEFILE_LIST))
 
 ifeq ($(SCHED_LOCKED),1)
 $(SCHED_BUILD)/full/sim: $(SCHED_FILES) $(SCHED_SRCS)
 	verilator $(SCHED_VFLAGS) -f $(SCHED_FILES) -Mdir $(SCHED_BUILD)/full -o sim
+
+$(SCHED_BUILD)/proof/sim: $(SCHED_FILES) $(SCHED_SRCS)
+	verilator $(SCHED_VFLAGS) -GENTRIES=8 -GRANKS=1 -GBANKS=2 -f $(SCHED_FILES) \
+	    -Mdir $(SCHED_BUILD)/proof -o sim
 else
 $(SCHED_BUILD)/full/sim: $(SCHED_FILES) $(SCHED_SRCS)
 	mkdir -p $(SCHED_BUILD) && flock $(SCHED_BUILD)/full.lock \
 	    $(MAKE) --no-print-directory -f $(SCHED_MK) SCHED_LOCKED=1 $@
-endif
 
 $(SCHED_BUILD)/proof/sim: $(SCHED_FILES) $(SCHED_SRCS)
-	mkdir -p $(SCHED_BUILD) && verilator $(SCHED_VFLAGS) -GENTRIES=8 -GRANKS=1 -GBANKS=2 -f $(SCHED_FILES) \
-	    -Mdir $(SCHED_BUILD)/proof -o sim
+	mkdir -p $(SCHED_BUILD) && flock $(SCHED_BUILD)/proof.lock \
+	    $(MAKE) --no-print-directory -f $(SCHED_MK) SCHED_LOCKED=1 $@
+endif
 
 # Every run must print PASS. Random initial state comes from the seed.
 run: build
@@ -77,6 +81,21 @@ run-prep: $(SCHED_BUILD)/full/sim
 	      $(call cov_file,prep$$s) > $(SCHED_BUILD)/prep_$$s.log 2>&1 || true; \
 	  grep -E '^\[tb\] (PASS|FAIL)|ACT,|Error' $(SCHED_BUILD)/prep_$$s.log | head -5; \
 	  grep -q '^\[tb\] PASS' $(SCHED_BUILD)/prep_$$s.log; \
+	done
+
+# Bank owner phases, at product size and at the proof size
+run-owner: build
+	@set -e; for s in $(SCHED_SEEDS); do \
+	  $(call cov_prepare,owner$$s); \
+	  $(SCHED_BUILD)/full/sim +seed=$$s +owner +verilator+rand+reset+2 +verilator+seed+$$s \
+	      $(call cov_file,owner$$s) > $(SCHED_BUILD)/owner_$$s.log 2>&1 || true; \
+	  grep -E '^\[tb\] (PASS|FAIL)|Error' $(SCHED_BUILD)/owner_$$s.log | head -5; \
+	  grep -q '^\[tb\] PASS' $(SCHED_BUILD)/owner_$$s.log; \
+	  $(call cov_prepare,owner_proof$$s); \
+	  $(SCHED_BUILD)/proof/sim +seed=$$s +short +owner +verilator+rand+reset+2 +verilator+seed+$$s \
+	      $(call cov_file,owner_proof$$s) > $(SCHED_BUILD)/owner_proof_$$s.log 2>&1 || true; \
+	  grep -E '^\[tb\] (PASS|FAIL)|Error' $(SCHED_BUILD)/owner_proof_$$s.log | head -5; \
+	  grep -q '^\[tb\] PASS' $(SCHED_BUILD)/owner_proof_$$s.log; \
 	done
 
 clean:
