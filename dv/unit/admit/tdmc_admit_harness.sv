@@ -23,6 +23,9 @@ module tdmc_admit_harness
     output logic      [NUM_REQ-1:0]                  snoop_valid,
     output logic      [NUM_REQ-1:0][LINE_ADDR_W-1:0] snoop_line_addr,
 
+    input  logic [NUM_PORTS-1:0][BUF_W:0] req_backlog,
+    output logic [NUM_PORTS-1:0][BUF_W:0] wr_held,
+
     output logic                              insert_valid,
     output logic   [ENTRY_W-1:0]              insert_idx,
     output entry_t                            insert_entry,
@@ -59,6 +62,9 @@ module tdmc_admit_harness
     assign snoop_valid[RD]        = port_rd_req[p].snoop_valid;
     assign snoop_line_addr[RD]    = port_rd_req[p].snoop_line_addr;
 
+    assign port_rd_req[p].backlog = '0;
+    assign port_wr_req[p].backlog = req_backlog[p];
+
     assign port_wr_req[p].valid   = req_valid[WR];
     assign port_wr_req[p].req     = req_line[WR];
     assign port_wr_req[p].excl_ok = req_excl_ok[WR];
@@ -73,6 +79,9 @@ module tdmc_admit_harness
 
   localparam int unsigned SCRUB = 2 * NUM_PORTS;
   localparam int unsigned PROF = 2 * NUM_PORTS + 1;
+
+  assign scrub_req.backlog      = '0;
+  assign prof_req.backlog       = '0;
 
   assign scrub_req.valid        = req_valid[SCRUB];
   assign scrub_req.req          = req_line[SCRUB];
@@ -106,6 +115,7 @@ module tdmc_admit_harness
       .rst_n     (rst_n),
       .hold      (1'b0),
       .batch_hint(batch_hint),
+      .wr_held   (wr_held),
       .csr       (csr_bus.unit),
       .port_rd   (port_rd_req),
       .port_wr   (port_wr_req),

@@ -38,7 +38,9 @@ module tdmc_admit_tb;
   logic      [        1:0]                  retire_valid;
   logic      [        1:0][    ENTRY_W-1:0] retire_idx;
 
-  batch_hint_t batch_hint;
+  batch_hint_t                              batch_hint;
+  logic      [NUM_PORTS-1:0][      BUF_W:0] req_backlog;
+  logic      [NUM_PORTS-1:0][      BUF_W:0] wr_held;
 
   tdmc_admit_harness #(
       .ENTRIES(ENTRIES)
@@ -47,6 +49,8 @@ module tdmc_admit_tb;
       .rst_n          (rst_n),
       .cfg            (cfg),
       .batch_hint     (batch_hint),
+      .req_backlog    (req_backlog),
+      .wr_held        (wr_held),
       .req_valid      (req_valid),
       .req_line       (req_line),
       .req_excl_ok    (req_excl_ok),
@@ -68,11 +72,14 @@ module tdmc_admit_tb;
   // Error reporting
   // ==========================================================================
   int unsigned errors = 0;
+  int unsigned max_print = 20;
   longint      cycle = 0;
+
+  initial void'($value$plusargs("max_errors=%d", max_print));
 
   task automatic fail(string msg);
     errors++;
-    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, msg);
+    if (errors <= max_print) $display("ERROR cycle %0d: %s", cycle, msg);
   endtask
 
   // ==========================================================================
@@ -163,7 +170,7 @@ module tdmc_admit_tb;
       l.line_addr[cfg.geom.map_rank] = 1'(rank_force[r]);
     l.buf_idx   = BUF_W'($urandom);
     l.axi_id    = AXI_ID_W'($urandom);
-    l.qos       = 4'($urandom);
+    l.qos       = (qos_force[r] >= 0) ? 4'(qos_force[r]) : 4'($urandom);
     if (r < REQ_WR) l.op = OP_READ;
     else if (r < REQ_SCRUB) l.op = ($urandom_range(99) < pwrite_pct) ? OP_PWRITE : OP_WRITE;
     else if (r == REQ_SCRUB) l.op = OP_SCRUB;
@@ -175,6 +182,7 @@ module tdmc_admit_tb;
   line_req_t inject_line[NUM_REQ];
 
   task automatic drive_requesters();
+    for (int p = 0; p < NUM_PORTS; p++) req_backlog[p] = (BUF_W + 1)'($urandom);
     for (int r = 0; r < NUM_REQ; r++) begin
       if (req_valid[r]) continue;
       if (inject[r]) begin
@@ -219,7 +227,7 @@ module tdmc_admit_tb;
 
   expect_t                       exp_insert           [        $];
   expect_t                       exp_drop             [        $];
-  int                            used                 [  NUM_SRC];
+  int                            used                 [  NUM_SRC] [2];
   longint                        granted_lines        [NUM_PORTS];
   int                            lock_owner;
 
@@ -229,6 +237,7 @@ module tdmc_admit_tb;
   int                            sb_pred              [  ENTRIES];
   logic        [LINE_ADDR_W-1:0] sb_line              [  ENTRIES];
   logic        [      SRC_W-1:0] sb_src               [  ENTRIES];
+  int                            sb_dir               [  ENTRIES];
   longint                        sb_stamp             [  ENTRIES];
   longint                        sb_insert_cycle      [  ENTRIES];
   longint                        stamp = 0;
@@ -240,16 +249,58 @@ module tdmc_admit_tb;
   longint                        offline_drops = 0;
   longint                        profiler_offline = 0;
 
-  function automatic int quota_max_of(int s);
+  // A port's read stream and write stream have their own quota. The scrubber
+  // and the profiler have one quota each, kept under direction 0.
+  function automatic int dir_of(int s, req_op_e op);
+    if (s >= NUM_PORTS) return 0;
+    return (op inside {OP_WRITE, OP_PWRITE}) ? 1 : 0;
+  endfunction
+
+  function automatic int quota_max_of(int s, int dir);
     if (s == SRC_SCRUB) return 1;
     if (s == SRC_PROF) return cfg.misc.prof_quota;
-    return cfg.port_qos[s].rd_max;
+    return dir ? cfg.port_qos[s].wr_max : cfg.port_qos[s].rd_max;
+  endfunction
+
+  function automatic int quota_res_of(int s, int dir);
+    if (s >= NUM_PORTS) return 0;
+    return dir ? cfg.port_qos[s].wr_res : cfg.port_qos[s].rd_res;
+  endfunction
+
+  function automatic int used_total();
+    int total;
+    total = 0;
+    for (int q = 0; q < NUM_SRC; q++) total += used[q][0] + used[q][1];
+    return total;
+  endfunction
+
+  // Reservations of every port and direction other than the one asking
+  function automatic int unused_reservations(int s, int dir);
+    int unused;
+    unused = 0;
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      for (int d = 0; d < 2; d++) begin
+        if ((q != s || d != dir) && used[q][d] < quota_res_of(q, d))
+          unused += quota_res_of(q, d) - used[q][d];
+      end
+    end
+    return unused;
+  endfunction
+
+  function automatic void set_quota(int p, int res, int max);
+    cfg.port_qos[p].rd_res = 6'(res);
+    cfg.port_qos[p].rd_max = 6'(max);
+    cfg.port_qos[p].wr_res = 6'(res);
+    cfg.port_qos[p].wr_max = 6'(max);
   endfunction
 
   task automatic reset_model();
     exp_insert.delete();
     exp_drop.delete();
-    for (int s = 0; s < NUM_SRC; s++) used[s] = 0;
+    for (int s = 0; s < NUM_SRC; s++) begin
+      used[s][0] = 0;
+      used[s][1] = 0;
+    end
     for (int e = 0; e < ENTRIES; e++) begin
       sb_busy[e] = 0;
       sb_wait[e] = 0;
@@ -321,18 +372,17 @@ module tdmc_admit_tb;
       s = src_of(winner);
       begin
         int total;
-        int unused;
-        total  = 0;
-        unused = 0;
-        for (int q = 0; q < NUM_SRC; q++) total += used[q];
-        for (int q = 0; q < NUM_PORTS; q++)
-        if (used[q] < cfg.port_qos[q].rd_res) unused += cfg.port_qos[q].rd_res - used[q];
-        if (used[s] + 1 > quota_max_of(s)) fail($sformatf("source %0d over its quota maximum", s));
+        int dir;
+        dir   = dir_of(s, l.op);
+        total = used_total();
+        if (used[s][dir] + 1 > quota_max_of(s, dir))
+          fail($sformatf("source %0d over its quota maximum, direction %0d", s, dir));
         if (total + 1 > ENTRIES) fail("more lines in flight than entries");
-        if (!(s < NUM_PORTS && used[s] < cfg.port_qos[s].rd_res) && ENTRIES - total <= unused)
-          fail($sformatf("source %0d took a reserved entry", s));
+        if (!(s < NUM_PORTS && used[s][dir] < quota_res_of(s, dir)) &&
+            ENTRIES - total <= unused_reservations(s, dir))
+          fail($sformatf("source %0d took a reserved entry, direction %0d", s, dir));
+        used[s][dir]++;
       end
-      used[s]++;
       if (s < NUM_PORTS) granted_lines[s] += (l.op == OP_PWRITE) ? 2 : 1;
 
       x.req         = winner;
@@ -373,7 +423,8 @@ module tdmc_admit_tb;
       if (resp_code[r] != axi_resp_e'(x.e.pred[1:0]))
         fail($sformatf("drop code %0d", resp_code[r]));
       if (resp_write[r] != write_op(x.e.op)) fail("drop resp_write");
-      used[x.e.src]--;
+      used[x.e.src][dir_of(x.e.src, x.e.op)]--;
+      note_free(x.e.src, dir_of(x.e.src, x.e.op));
     end
   endtask
 
@@ -471,7 +522,8 @@ module tdmc_admit_tb;
     for (int e = 0; e < ENTRIES; e++) begin
       if (!retiring[e]) continue;
       sb_busy[e] = 0;
-      used[sb_src[e]]--;
+      used[sb_src[e]][sb_dir[e]]--;
+      note_free(sb_src[e], sb_dir[e]);
       for (int o = 0; o < ENTRIES; o++)
       if (sb_busy[o] && sb_wait[o] && sb_pred[o] == e) sb_wait[o] = 0;
     end
@@ -483,6 +535,7 @@ module tdmc_admit_tb;
       sb_pred[e]         = int'(insert_entry.pred);
       sb_line[e]         = insert_entry.line_addr;
       sb_src[e]          = insert_entry.src;
+      sb_dir[e]          = dir_of(int'(insert_entry.src), insert_entry.op);
       sb_stamp[e]        = stamp++;
       sb_insert_cycle[e] = cycle;
       if (insert_entry.pred_valid) chained++;
@@ -605,8 +658,10 @@ module tdmc_admit_tb;
       cfg.port_qos[p].rate_guar = 9'($urandom_range(16, 96));
       cfg.port_qos[p].rate_max  = 9'($urandom_range(128, 511));
       cfg.port_qos[p].burst     = 8'($urandom_range(1, 16));
-      cfg.port_qos[p].rd_res = 6'($urandom_range(0, ENTRIES / 8));
+      cfg.port_qos[p].rd_res = 6'($urandom_range(0, ENTRIES / 16));
       cfg.port_qos[p].rd_max = 6'($urandom_range(2, ENTRIES / 2));
+      cfg.port_qos[p].wr_res = 6'($urandom_range(0, ENTRIES / 16));
+      cfg.port_qos[p].wr_max = 6'($urandom_range(2, ENTRIES / 2));
       cfg.port_qos[p].def_class = CLASS_W'($urandom);
     end
     cfg.misc.prof_quota = 6'($urandom_range(1, 4));
@@ -635,14 +690,12 @@ module tdmc_admit_tb;
     cfg.misc.rank_offline = '0;
     cfg.port_qos[0].rate_guar = 9'd16;
     cfg.port_qos[0].rate_max = 9'd511;
-    cfg.port_qos[0].rd_res = 6'(ENTRIES / 8);
-    cfg.port_qos[0].rd_max = 6'(ENTRIES / 2);
+    set_quota(0, ENTRIES / 16, ENTRIES / 2);
     for (int p = 1; p < NUM_PORTS; p++) begin
       cfg.port_qos[p].rate_guar = 9'(guar_other);
       cfg.port_qos[p].rate_max  = 9'(max_other);
       cfg.port_qos[p].burst     = 8'd8;
-      cfg.port_qos[p].rd_res = 6'(ENTRIES / 8);
-      cfg.port_qos[p].rd_max = 6'(ENTRIES / 4);
+      set_quota(p, ENTRIES / 16, ENTRIES / 4);
     end
     for (int r = 0; r < NUM_REQ; r++) valid_pct[r] = 0;
     valid_pct[REQ_WR] = 100;
@@ -691,8 +744,7 @@ module tdmc_admit_tb;
       cfg.port_qos[p].rate_guar = 9'd256;
       cfg.port_qos[p].rate_max  = 9'd256;
       cfg.port_qos[p].burst     = 8'd4;
-      cfg.port_qos[p].rd_res = '0;
-      cfg.port_qos[p].rd_max = 6'(ENTRIES / 4);
+      set_quota(p, 0, ENTRIES / 4);
     end
     line        = pool[0] & LINE_ADDR_W'(24'hffffff);
     generate_on = 0;
@@ -744,8 +796,7 @@ module tdmc_admit_tb;
       cfg.port_qos[p].rate_guar = 9'd256;
       cfg.port_qos[p].rate_max  = 9'd256;
       cfg.port_qos[p].burst     = 8'd16;
-      cfg.port_qos[p].rd_res = '0;
-      cfg.port_qos[p].rd_max = 6'(ENTRIES - 1);
+      set_quota(p, 0, ENTRIES - 1);
     end
     for (int r = 0; r < NUM_REQ; r++) valid_pct[r] = 100;
     valid_pct[REQ_PROF] = 0;
@@ -786,11 +837,11 @@ module tdmc_admit_tb;
       cfg.port_qos[p].rate_guar = 9'd256;
       cfg.port_qos[p].rate_max  = 9'd511;
       cfg.port_qos[p].burst     = 8'd16;
-      cfg.port_qos[p].rd_res = '0;
-      cfg.port_qos[p].rd_max = 6'(ENTRIES / 4);
+      set_quota(p, 0, ENTRIES / 4);
     end
-    cfg.port_qos[0].rd_max = 6'(ENTRIES - 2);
-    cfg.port_qos[1].rd_res = 6'(ENTRIES / 8 + 1);
+    // Port 0 may hold all but two entries over both directions
+    set_quota(0, 0, ENTRIES / 2 - 1);
+    set_quota(1, ENTRIES / 16 + 1, ENTRIES / 4);
     for (int r = 0; r < NUM_REQ; r++) valid_pct[r] = 0;
     valid_pct[0]         = 100;
     valid_pct[REQ_WR]    = 100;
@@ -832,8 +883,7 @@ module tdmc_admit_tb;
       cfg.port_qos[p].rate_guar = 9'd256;
       cfg.port_qos[p].rate_max  = 9'd256;
       cfg.port_qos[p].burst     = 8'd16;
-      cfg.port_qos[p].rd_res = '0;
-      cfg.port_qos[p].rd_max = 6'(ENTRIES);
+      set_quota(p, 0, ENTRIES);
     end
     cfg.port_qos[0].rd_res = 6'(EDGE_RES_FLOOD);
     cfg.port_qos[1].rd_res = 6'(EDGE_RES_IDLE);
@@ -848,8 +898,8 @@ module tdmc_admit_tb;
     valid_pct[2] = 100;
     run(2 * ENTRIES + 20);
     valid_pct[2] = 0;
-    if (used[2] != int'(fill))
-      fail($sformatf("edge phase: port 2 holds %0d entries, expected %0d", used[2], fill));
+    if (used[2][0] != int'(fill))
+      fail($sformatf("edge phase: port 2 holds %0d entries, expected %0d", used[2][0], fill));
 
     // Port 0 floods across its reservation
     valid_pct[0] = 100;
@@ -867,10 +917,10 @@ module tdmc_admit_tb;
     end
     valid_pct[0] = 0;
     if (back_to_back == 0) fail("edge phase: port 0 never granted twice in a row");
-    if (used[0] != int'(EDGE_RES_FLOOD))
+    if (used[0][0] != int'(EDGE_RES_FLOOD))
       fail($sformatf(
            "edge phase: port 0 holds %0d entries, expected its reservation of %0d",
-           used[0],
+           used[0][0],
            EDGE_RES_FLOOD
            ));
 
@@ -878,14 +928,13 @@ module tdmc_admit_tb;
     valid_pct[1] = 100;
     run(40);
     valid_pct[1] = 0;
-    if (used[1] != int'(EDGE_RES_IDLE))
+    if (used[1][0] != int'(EDGE_RES_IDLE))
       fail($sformatf(
            "edge phase: port 1 holds %0d entries, expected its reservation of %0d",
-           used[1],
+           used[1][0],
            EDGE_RES_IDLE
            ));
-    total = 0;
-    for (int s = 0; s < NUM_SRC; s++) total += used[s];
+    total = used_total();
     if (total != ENTRIES) fail($sformatf("edge phase: %0d entries in use, expected all", total));
 
     retire_pct = '{100, 100};
@@ -893,40 +942,201 @@ module tdmc_admit_tb;
   endtask
 
   // ==========================================================================
-  // Batch preference model
+  // Token bucket and quota model
   // ==========================================================================
-  // The order is modelled from the specification: standing (guaranteed
-  // tokens first), then for the guaranteed standing the ports not yet granted
-  // in the round, then batch level (raised, current, next, none), then turns
-  // kept per key. Token and quota eligibility is read from the
-  // unit, because the share and reservation phases check those rules. Every
-  // phase that turns the model on starts from a reset.
+  // Buckets fill at RATE/256 of a line a cycle up to BURST lines and start
+  // empty after reset. The model keeps a low and a high bound of each level,
+  // because the order of refill and charge in a cycle and the charge of a
+  // line that leaves without an entry are not fixed, and it calls a state
+  // certain only when it held for the last HIST cycles, so that a registered
+  // copy inside the unit reads the same.
+  localparam int unsigned HIST = 3;
+  localparam int unsigned FREE_LAG = 8;
+  localparam int T_NO = 0;
+  localparam int T_YES = 1;
+  localparam int T_MAYBE = 2;
+
+  longint          g_lo        [NUM_PORTS];
+  longint          g_hi        [NUM_PORTS];
+  longint          m_lo        [NUM_PORTS];
+  longint          m_hi        [NUM_PORTS];
+  logic [HIST-1:0] g_tok_yes   [NUM_PORTS];
+  logic [HIST-1:0] g_tok_no    [NUM_PORTS];
+  logic [HIST-1:0] g_full_yes  [NUM_PORTS];
+  logic [HIST-1:0] g_full_no   [NUM_PORTS];
+  logic [HIST-1:0] m_tok_yes   [NUM_PORTS];
+  logic [HIST-1:0] m_tok_no    [NUM_PORTS];
+  logic [HIST-1:0] m_two_yes   [NUM_PORTS];
+  longint          free_at     [NUM_SRC][2][$];
+
+  function automatic void note_free(int s, int dir);
+    free_at[s][dir].push_back(cycle);
+  endfunction
+
+  function automatic int recent_frees(int s, int dir);
+    int n;
+    n = 0;
+    while (free_at[s][dir].size() != 0 && free_at[s][dir][0] + FREE_LAG < cycle)
+      void'(free_at[s][dir].pop_front());
+    foreach (free_at[s][dir][k]) n++;
+    return n;
+  endfunction
+
+  function automatic int tri_of(logic [HIST-1:0] yes, logic [HIST-1:0] no);
+    if (&yes) return T_YES;
+    if (&no) return T_NO;
+    return T_MAYBE;
+  endfunction
+
+  function automatic longint min2(longint a, longint b);
+    return a < b ? a : b;
+  endfunction
+
+  function automatic longint max2(longint a, longint b);
+    return a > b ? a : b;
+  endfunction
+
+  // Refill and charge, both orders. A charge that may not have happened
+  // lowers only the low bound.
+  task automatic bucket_step(inout longint lo, inout longint hi, input longint rate,
+                             input longint cap, input longint cost, input bit sure);
+    longint lo_a;
+    longint lo_b;
+    longint hi_a;
+    longint hi_b;
+    lo_a = min2(cap, lo + rate) - cost;
+    lo_b = min2(cap, lo - cost + rate);
+    hi_a = min2(cap, hi + rate) - (sure ? cost : 0);
+    hi_b = min2(cap, hi - (sure ? cost : 0) + rate);
+    lo   = min2(lo_a, lo_b);
+    hi   = max2(0, max2(hi_a, hi_b));
+  endtask
+
+  task automatic bucket_clock(int winner);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      longint cap;
+      longint cost;
+      bit     sure;
+      bit     g_sure;
+      cap    = longint'(cfg.port_qos[p].burst) * 256;
+      cost   = 0;
+      sure   = 1'b1;
+      g_sure = 1'b1;
+      if (winner >= 0 && winner < REQ_SCRUB && winner % NUM_PORTS == p) begin
+        line_req_t l;
+        l = req_line[winner];
+        if (!(winner >= REQ_WR && l.excl && !req_excl_ok[winner])) begin
+          cost   = (l.op == OP_PWRITE) ? 512 : 256;
+          sure   = !(ref_beyond(l.line_addr) || cfg.misc.rank_offline[ref_map(l.line_addr).rank]);
+          // A grant on maximum-rate tokens alone may leave the guaranteed
+          // bucket uncharged
+          g_sure = sure && tri_of(g_tok_yes[p], g_tok_no[p]) == T_YES;
+        end
+      end
+      bucket_step(g_lo[p], g_hi[p], longint'(cfg.port_qos[p].rate_guar), cap, cost, g_sure);
+      bucket_step(m_lo[p], m_hi[p], longint'(cfg.port_qos[p].rate_max), cap, cost, sure);
+      g_tok_yes[p]  = {g_tok_yes[p][HIST-2:0], g_lo[p] >= 256};
+      g_tok_no[p]   = {g_tok_no[p][HIST-2:0], g_hi[p] < 256};
+      g_full_yes[p] = {g_full_yes[p][HIST-2:0], cap > 0 && g_lo[p] >= cap};
+      g_full_no[p]  = {g_full_no[p][HIST-2:0], cap == 0 || g_hi[p] < cap};
+      m_tok_yes[p]  = {m_tok_yes[p][HIST-2:0], m_lo[p] >= 256};
+      m_tok_no[p]   = {m_tok_no[p][HIST-2:0], m_hi[p] < 256};
+      m_two_yes[p]  = {m_two_yes[p][HIST-2:0], m_lo[p] >= 512};
+    end
+  endtask
+
+  task automatic bucket_reset();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      g_lo[p]       = 0;
+      g_hi[p]       = 0;
+      m_lo[p]       = 0;
+      m_hi[p]       = 0;
+      g_tok_yes[p]  = '0;
+      g_tok_no[p]   = '1;
+      g_full_yes[p] = '0;
+      g_full_no[p]  = '1;
+      m_tok_yes[p]  = '0;
+      m_tok_no[p]   = '1;
+      m_two_yes[p]  = '0;
+    end
+    for (int s = 0; s < NUM_SRC; s++) begin
+      free_at[s][0].delete();
+      free_at[s][1].delete();
+    end
+  endtask
+
+  // Quota test of one source and direction. Entries freed in the last
+  // FREE_LAG cycles may still count inside the unit.
+  function automatic int quota_state(int s, int dir);
+    int own_lo;
+    int own_hi;
+    int total_lo;
+    int total_hi;
+    int unused;
+    int freed;
+    own_lo   = used[s][dir];
+    own_hi   = own_lo + recent_frees(s, dir);
+    total_lo = used_total();
+    freed    = 0;
+    for (int q = 0; q < NUM_SRC; q++) freed += recent_frees(q, 0) + recent_frees(q, 1);
+    total_hi = total_lo + freed;
+    unused   = unused_reservations(s, dir);
+    if (own_lo >= quota_max_of(s, dir) || total_lo >= ENTRIES) return T_NO;
+    if (s < NUM_PORTS && own_hi < quota_res_of(s, dir) && total_hi < ENTRIES) return T_YES;
+    if (own_hi < quota_max_of(s, dir) && ENTRIES - total_hi > unused + freed) return T_YES;
+    return T_MAYBE;
+  endfunction
+
+  function automatic int and3(int a, int b);
+    if (a == T_NO || b == T_NO) return T_NO;
+    if (a == T_YES && b == T_YES) return T_YES;
+    return T_MAYBE;
+  endfunction
+
+  // ==========================================================================
+  // Admission order model
+  // ==========================================================================
+  // Candidates pass their quota and maximum-rate tests. They are ordered by
+  // tier, with rotation among equals: top-class head, full guaranteed bucket,
+  // head of the current or the next batch (the two take turns), guaranteed
+  // tokens, the rest. A port offers a top-class head first, otherwise the
+  // head that matches a batch better, among the heads that pass their quota.
+  // The model checks each grant against the candidates whose state is
+  // certain. Every phase that turns it on starts from a reset.
   localparam int unsigned NUM_CAND = NUM_PORTS + 1;
-  localparam int unsigned CAND_PROF = NUM_PORTS;
-  localparam int unsigned PASS_LIMIT = 16;
   localparam int unsigned LEVEL_NONE = 0;
   localparam int unsigned LEVEL_NEXT = 1;
   localparam int unsigned LEVEL_CUR = 2;
-  localparam int unsigned LEVEL_RAISED = 3;
-  localparam int unsigned LEVELS = 4;
-  localparam int unsigned KEYS = 4 * LEVELS;
+  localparam int unsigned TIER_REST = 0;
+  localparam int unsigned TIER_GUAR = 1;
+  localparam int unsigned TIER_BATCH = 2;
+  localparam int unsigned TIER_FULL = 3;
+  localparam int unsigned TIER_TOP = 4;
+  localparam int unsigned TIERS = 5;
+
+  typedef struct {
+    int  ok;
+    bit  top;
+    int  level;
+    int  tier_min;
+    int  tier_max;
+    bit  offer;
+  } head_t;
 
   bit          order_on;
   batch_hint_t m_hint_q;
   bit          m_mask_ok;
-  bit          m_last_wr           [NUM_PORTS];
-  int unsigned m_passed            [ NUM_CAND];
-  bit          m_served            [ NUM_CAND];
-  bit          m_after_last        [     KEYS] [NUM_CAND];
   longint      order_checked;
-  longint      level_grants        [   LEVELS];
-  int          watch_cand;
-  int unsigned watch_gap;
-  int unsigned watch_gap_max;
+  longint      tier_grants         [TIERS];
+  longint      level_grants        [3];
+  int          turn_level;
+  int unsigned passed              [NUM_PORTS];
+  int          passed_key          [NUM_PORTS];
   int unsigned run_req;
   int unsigned run_len;
   int unsigned run_max;
   int unsigned hint_change;
+  int          qos_force           [NUM_REQ];
 
   // New hints are drawn at random, about hint_change percent of cycles
   task automatic drive_hint();
@@ -950,135 +1160,221 @@ module tdmc_admit_tb;
     return LEVEL_NONE;
   endfunction
 
+  function automatic head_t head_of(int r);
+    head_t h;
+    int    p;
+    int    tok;
+    int    full;
+    int    guar;
+    p       = r % NUM_PORTS;
+    h.offer = 1'b0;
+    h.ok    = T_NO;
+    h.top   = 1'b0;
+    h.level = LEVEL_NONE;
+    if (!req_valid[r]) return h;
+    tok = tri_of(m_tok_yes[p], m_tok_no[p]);
+    if (req_line[r].op == OP_PWRITE && tok == T_YES && !(&m_two_yes[p])) tok = T_MAYBE;
+    h.ok    = and3(quota_state(p, r >= REQ_WR), tok);
+    h.top   = ref_class(r, req_line[r].qos) == CLASS_TOP;
+    h.level = head_level(r);
+    full    = tri_of(g_full_yes[p], g_full_no[p]);
+    guar    = tri_of(g_tok_yes[p], g_tok_no[p]);
+    if (h.top) begin
+      h.tier_min = TIER_TOP;
+      h.tier_max = TIER_TOP;
+    end else begin
+      if (h.level != LEVEL_NONE) begin
+        h.tier_min = TIER_BATCH;
+        h.tier_max = TIER_BATCH;
+      end else begin
+        h.tier_min = (guar == T_YES) ? TIER_GUAR : TIER_REST;
+        h.tier_max = (guar == T_NO) ? TIER_REST : TIER_GUAR;
+      end
+      if (full == T_YES) h.tier_min = TIER_FULL;
+      if (full != T_NO) h.tier_max = TIER_FULL;
+    end
+    return h;
+  endfunction
+
+  // 1 when head a is offered ahead of head b of the same port, 0 on a tie
+  function automatic int prefer(head_t a, head_t b);
+    if (a.top != b.top) return a.top ? 1 : -1;
+    if (a.level != b.level) return a.level > b.level ? 1 : -1;
+    return 0;
+  endfunction
+
+  // Marks which heads of port p may be offered
+  task automatic offers_of(input int p, output head_t rd, output head_t wr);
+    rd = head_of(p);
+    wr = head_of(REQ_WR + p);
+    rd.offer = rd.ok != T_NO;
+    wr.offer = wr.ok != T_NO;
+    if (rd.ok == T_YES && wr.ok != T_NO && prefer(rd, wr) > 0) wr.offer = 1'b0;
+    if (wr.ok == T_YES && rd.ok != T_NO && prefer(wr, rd) > 0) rd.offer = 1'b0;
+  endtask
+
+  // Key of a certain candidate for the rotation check, -1 when not certain
+  function automatic int key_of(head_t rd, head_t wr);
+    int key;
+    key = -1;
+    if (rd.offer) begin
+      if (rd.tier_min != rd.tier_max) return -1;
+      key = rd.tier_min * 3 + (rd.tier_min == TIER_BATCH ? rd.level : 0);
+    end
+    if (wr.offer) begin
+      int k;
+      if (wr.tier_min != wr.tier_max) return -1;
+      k = wr.tier_min * 3 + (wr.tier_min == TIER_BATCH ? wr.level : 0);
+      if (key >= 0 && k != key) return -1;
+      key = k;
+    end
+    return key;
+  endfunction
+
   task automatic order_reset_stats();
     order_checked = 0;
-    for (int k = 0; k < LEVELS; k++) level_grants[k] = 0;
-    watch_gap     = 0;
-    watch_gap_max = 0;
-    run_len       = 0;
-    run_max       = 0;
+    for (int k = 0; k < TIERS; k++) tier_grants[k] = 0;
+    for (int k = 0; k < 3; k++) level_grants[k] = 0;
+    run_len = 0;
+    run_max = 0;
   endtask
 
   // Called at the clock edge with the requests of the cycle still valid
   task automatic check_order();
-    bit          elig   [NUM_CAND];
-    bit          guar   [NUM_CAND];
-    int unsigned level  [NUM_CAND];
-    int unsigned key    [NUM_CAND];
-    bit          pick_wr[NUM_PORTS];
-    int          top_key;
-    int          exp_cand;
-    int          exp_req;
-    int          winner;
+    head_t rd        [NUM_PORTS];
+    head_t wr        [NUM_PORTS];
+    bit    certain   [NUM_PORTS];
+    int    best;
+    bit    any_cert;
+    bit    cur_cert;
+    bit    next_cert;
+    int    winner;
+    int    win_port;
+    head_t win;
+    int    prof_ok;
 
+    best      = -1;
+    any_cert  = 0;
+    cur_cert  = 0;
+    next_cert = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      bit          rd_valid;
-      bit          wr_valid;
-      int unsigned rd_level;
-      int unsigned wr_level;
-      rd_valid = req_valid[p];
-      wr_valid = req_valid[REQ_WR+p];
-      rd_level = head_level(p);
-      wr_level = head_level(REQ_WR + p);
-      if (!rd_valid || !wr_valid) pick_wr[p] = wr_valid;
-      else if (rd_level != wr_level) pick_wr[p] = wr_level > rd_level;
-      else pick_wr[p] = !m_last_wr[p];
-      level[p] = pick_wr[p] ? wr_level : rd_level;
-      guar[p]  = u_dut.u_admit.tokens_guar[p];
-      elig[p]  = (rd_valid || wr_valid) && u_dut.u_admit.quota_ok[p] &&
-          (u_dut.u_admit.tokens_guar[p] || u_dut.u_admit.tokens_max[p]);
-    end
-    level[CAND_PROF] = head_level(REQ_PROF);
-    guar[CAND_PROF]  = 0;
-    elig[CAND_PROF]  = req_valid[REQ_PROF] && u_dut.u_admit.quota_ok[SRC_PROF];
-
-    top_key = -1;
-    for (int c = 0; c < NUM_CAND; c++) begin
-      if (m_passed[c] == PASS_LIMIT) level[c] = LEVEL_RAISED;
-      key[c] = (guar[c] ? 2 * LEVELS : 0) + ((guar[c] && m_served[c]) ? 0 : LEVELS) + level[c];
-      if (elig[c] && int'(key[c]) > top_key) top_key = key[c];
-    end
-
-    exp_cand = -1;
-    if (top_key >= 0) begin
-      for (int c = 0; c < NUM_CAND; c++) begin
-        if (exp_cand < 0 && elig[c] && key[c] == top_key && m_after_last[top_key][c]) exp_cand = c;
-      end
-      for (int c = 0; c < NUM_CAND; c++) begin
-        if (exp_cand < 0 && elig[c] && key[c] == top_key) exp_cand = c;
+      int tmin;
+      offers_of(p, rd[p], wr[p]);
+      certain[p] = rd[p].ok == T_YES || wr[p].ok == T_YES;
+      tmin = TIERS;
+      if (rd[p].offer) tmin = rd[p].tier_min;
+      if (wr[p].offer && wr[p].tier_min < tmin) tmin = wr[p].tier_min;
+      if (certain[p]) begin
+        any_cert = 1;
+        if (tmin > best) best = tmin;
+        if (key_of(rd[p], wr[p]) == TIER_BATCH * 3 + LEVEL_CUR) cur_cert = 1;
+        if (key_of(rd[p], wr[p]) == TIER_BATCH * 3 + LEVEL_NEXT) next_cert = 1;
       end
     end
-
-    if (exp_cand < 0) exp_req = (req_valid[REQ_SCRUB] && u_dut.u_admit.quota_ok[SRC_SCRUB]) ? REQ_SCRUB : -1;
-    else if (exp_cand == CAND_PROF) exp_req = REQ_PROF;
-    else exp_req = pick_wr[exp_cand] ? REQ_WR + exp_cand : exp_cand;
+    prof_ok = req_valid[REQ_PROF] ? quota_state(SRC_PROF, 0) : T_NO;
+    if (prof_ok == T_YES) any_cert = 1;
 
     winner = -1;
     for (int r = 0; r < NUM_REQ; r++) if (req_valid[r] && req_ready[r]) winner = r;
     order_checked++;
-    if (winner != exp_req) begin
-      fail($sformatf("order: requester %0d granted, model expects %0d (key %0d)", winner, exp_req,
-                     top_key));
+
+    if (winner < 0) begin
+      if (any_cert) fail("order: no grant while a candidate passed every test");
+      return;
+    end
+    if (winner == REQ_SCRUB) begin
+      if (any_cert) fail("order: scrubber granted while another requester could be");
+      return;
+    end
+    if (winner == REQ_PROF) begin
+      if (best == TIER_TOP) fail("order: profiler granted ahead of a top-class head");
+      return;
     end
 
-    // A candidate with guaranteed tokens never loses to one without
-    if (winner >= 0 && winner != REQ_SCRUB) begin
-      int win_cand;
-      win_cand = (winner == REQ_PROF) ? CAND_PROF : winner % NUM_PORTS;
-      for (int c = 0; c < NUM_CAND; c++) begin
-        if (elig[c] && guar[c] && !guar[win_cand])
-          fail($sformatf("order: candidate %0d with guaranteed tokens lost to %0d", c, win_cand));
+    win_port = winner % NUM_PORTS;
+    win      = (winner >= REQ_WR) ? wr[win_port] : rd[win_port];
+    if (win.ok == T_NO) begin
+      fail($sformatf("order: requester %0d granted without quota or tokens", winner));
+      return;
+    end
+    if (!win.offer) begin
+      fail($sformatf("order: port %0d offered its %s head ahead of a better one", win_port,
+                     winner >= REQ_WR ? "write" : "read"));
+    end
+    if (win.tier_max < best) begin
+      fail($sformatf("order: requester %0d of tier %0d granted ahead of a tier-%0d candidate",
+                     winner, win.tier_max, best));
+    end
+
+    // Current and next heads take turns while both wait
+    if (win.tier_min == TIER_BATCH && win.tier_max == TIER_BATCH && best == TIER_BATCH) begin
+      if (cur_cert && next_cert) begin
+        if (turn_level == int'(win.level))
+          fail($sformatf("order: two %s-batch grants in a row while both batches had heads",
+                         win.level == LEVEL_CUR ? "current" : "next"));
+        turn_level = win.level;
+      end else begin
+        turn_level = -1;
       end
     end
 
-    if (exp_cand >= 0) begin
-      level_grants[level[exp_cand]]++;
-      if (watch_cand >= 0 && elig[watch_cand]) begin
-        if (exp_cand == watch_cand) watch_gap = 0;
-        else watch_gap++;
-        if (watch_gap > watch_gap_max) watch_gap_max = watch_gap;
-      end
-      if (guar[exp_cand]) begin
-        bit left;
-        left = 0;
-        for (int c = 0; c < NUM_CAND; c++)
-          if (c != exp_cand && elig[c] && guar[c] && !m_served[c]) left = 1;
-        for (int c = 0; c < NUM_CAND; c++)
-          m_served[c] = left ? (m_served[c] || c == exp_cand) : 0;
-      end
-      for (int c = 0; c < NUM_CAND; c++) begin
-        if (c == exp_cand) m_passed[c] = 0;
-        else if (elig[c] && m_passed[c] < PASS_LIMIT && !guar[c] && !guar[exp_cand] &&
-                 key[c] < top_key)
-          m_passed[c]++;
-        m_after_last[top_key][c] = c > exp_cand;
+    // Rotation among certain candidates of one key
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int key;
+      key = certain[p] ? key_of(rd[p], wr[p]) : -1;
+      if (key < 0 || key != passed_key[p] || p == win_port) passed[p] = 0;
+      passed_key[p] = key;
+      if (key >= 0 && p != win_port && key == key_of(rd[win_port], wr[win_port])) begin
+        passed[p]++;
+        if (passed[p] == NUM_PORTS)
+          fail($sformatf("order: port %0d passed over %0d times by equal candidates", p, passed[p]));
       end
     end
+
+    tier_grants[win.tier_max]++;
+    if (win.tier_max == TIER_BATCH || win.tier_max < TIER_BATCH) level_grants[win.level]++;
     if (winner == int'(run_req)) begin
       run_len++;
       if (run_len > run_max) run_max = run_len;
     end else begin
       run_len = 0;
     end
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (exp_req == p) m_last_wr[p] = 0;
-      if (exp_req == REQ_WR + p) m_last_wr[p] = 1;
-    end
   endtask
 
-  // Registered state of the unit that the model follows: the hint and the
-  // rank select are sampled a cycle late and clear in reset
+  // Registered state that the model follows: the hint and the rank select
+  // are sampled a cycle late and clear in reset, and the buckets
+  logic [NUM_PORTS-1:0][BUF_W:0] backlog_q;
+  logic [NUM_PORTS-1:0][    5:0] wr_max_q;
+
   task automatic order_clock();
-    if (!rst_n) begin
-      m_hint_q  = '0;
-      m_mask_ok = 0;
-      for (int p = 0; p < NUM_PORTS; p++) m_last_wr[p] = 0;
-      for (int c = 0; c < NUM_CAND; c++) begin
-        m_passed[c] = 0;
-        m_served[c] = 0;
-        for (int k = 0; k < KEYS; k++) m_after_last[k][c] = 1;
+    int winner;
+    winner = -1;
+    for (int r = 0; r < NUM_REQ; r++) if (req_valid[r] && req_ready[r]) winner = r;
+
+    // Held write lines: the backlog of the cycle before, capped at WR_MAX
+    if (rst_n && !in_reset_q) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        int expected;
+        expected = (backlog_q[p] > wr_max_q[p]) ? int'(wr_max_q[p]) : int'(backlog_q[p]);
+        if (int'(wr_held[p]) != expected)
+          fail($sformatf("wr_held of port %0d is %0d, expected %0d (backlog %0d, WR_MAX %0d)", p,
+                         wr_held[p], expected, backlog_q[p], wr_max_q[p]));
       end
+    end
+    backlog_q = req_backlog;
+    for (int p = 0; p < NUM_PORTS; p++) wr_max_q[p] = cfg.port_qos[p].wr_max;
+
+    if (!rst_n) begin
+      m_hint_q   = '0;
+      m_mask_ok  = 0;
+      turn_level = -1;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        passed[p]     = 0;
+        passed_key[p] = -1;
+      end
+      bucket_reset();
     end else begin
+      bucket_clock(winner);
       m_hint_q  = batch_hint;
       m_mask_ok = 1;
     end
@@ -1088,22 +1384,24 @@ module tdmc_admit_tb;
     config_base();
     for (int i = 0; i < POOL; i++) pool[i] = pool[i] & LINE_ADDR_W'(24'hffffff);
     cfg.misc.rank_offline = '0;
+    // Class 0 everywhere unless a phase asks for the top class
+    for (int q = 0; q < 16; q++) cfg.qos_map[q] = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       cfg.port_qos[p].rate_guar = 9'(guar_rate);
       cfg.port_qos[p].rate_max  = 9'(max_rate);
       cfg.port_qos[p].burst     = 8'd16;
-      cfg.port_qos[p].rd_res = '0;
-      cfg.port_qos[p].rd_max = 6'(ENTRIES / 4);
+      cfg.port_qos[p].def_class = '0;
+      set_quota(p, 0, ENTRIES / 4);
     end
     for (int r = 0; r < NUM_REQ; r++) begin
       valid_pct[r]  = 0;
       rank_force[r] = -1;
+      qos_force[r]  = -1;
     end
     excl_pct    = 0;
     pwrite_pct  = 0;
     retire_pct  = '{100, 100};
     hint_change = 0;
-    watch_cand  = -1;
     run_req     = NUM_REQ;
   endtask
 
@@ -1117,12 +1415,16 @@ module tdmc_admit_tb;
   task automatic order_stop(string name);
     drain();
     order_on = 0;
-    $display("%s: %0d cycles checked, grants by level: none %0d, next %0d, current %0d, raised %0d",
-             name, order_checked, level_grants[LEVEL_NONE], level_grants[LEVEL_NEXT],
-             level_grants[LEVEL_CUR], level_grants[LEVEL_RAISED]);
-    for (int r = 0; r < NUM_REQ; r++) rank_force[r] = -1;
+    $display(
+        "%s: %0d cycles checked, grants by tier: top %0d, full bucket %0d, batch %0d (current %0d, next %0d), guaranteed %0d, rest %0d",
+        name, order_checked, tier_grants[TIER_TOP], tier_grants[TIER_FULL], tier_grants[TIER_BATCH],
+        level_grants[LEVEL_CUR], level_grants[LEVEL_NEXT], tier_grants[TIER_GUAR],
+        tier_grants[TIER_REST]);
+    for (int r = 0; r < NUM_REQ; r++) begin
+      rank_force[r] = -1;
+      qos_force[r]  = -1;
+    end
     hint_change = 0;
-    watch_cand  = -1;
   endtask
 
   // Random hints over random rates, quotas and streams, checked every cycle
@@ -1134,24 +1436,25 @@ module tdmc_admit_tb;
     for (int r = 0; r < NUM_REQ; r++) begin
       valid_pct[r]  = $urandom_range(30, 100);
       rank_force[r] = -1;
+      qos_force[r]  = -1;
     end
     excl_pct    = 0;
     pwrite_pct  = 30;
     retire_pct  = '{60, 40};
     hint_change = 5;
-    watch_cand  = -1;
     run_req     = NUM_REQ;
     order_start();
     run(8000);
     order_stop("batch order phase");
     if (level_grants[LEVEL_NONE] == 0 || level_grants[LEVEL_NEXT] == 0 ||
-        level_grants[LEVEL_CUR] == 0)
-      fail("batch order phase: a batch level was never granted");
+        level_grants[LEVEL_CUR] == 0 || tier_grants[TIER_TOP] == 0)
+      fail("batch order phase: a batch level or the top class was never granted");
   endtask
 
   // Port 1 has guaranteed tokens and heads that never match. Port 2 has only
-  // maximum-rate tokens and heads of the current batch. Port 1 must keep 95%
-  // of its guaranteed share, and port 2 takes the rest of the cycles.
+  // maximum-rate tokens and heads of the current batch, so it wins every cycle
+  // in which port 1's bucket is not full. Port 1 must still keep 95% of its
+  // guaranteed share, and port 2 takes the rest of the cycles.
   task automatic guaranteed_first_phase();
     longint      start         [NUM_PORTS];
     int unsigned cycles;
@@ -1184,9 +1487,9 @@ module tdmc_admit_tb;
   endtask
 
   // Only port 0's read head matches the current batch while every other
-  // stream requests, every port at the maximum-rate standing. A grant must
-  // go out every cycle, port 0 must be granted back to back as its head
-  // changes, and the other ports are raised after PASS_LIMIT lost grants.
+  // stream requests, every port without guaranteed tokens. A grant must go
+  // out every cycle, and port 0 must be granted back to back as its head
+  // changes.
   task automatic sustain_phase();
     longint      grants_before;
     longint      port0_before;
@@ -1224,23 +1527,24 @@ module tdmc_admit_tb;
              grants, cycles, port0, run_max);
     if (grants != cycles) fail("sustain phase: a cycle without a grant");
     if (port0 < 0.8 * cycles) fail("sustain phase: matching head below 80% of the grants");
-    if (run_max < PASS_LIMIT) fail("sustain phase: matching head not granted back to back");
+    if (run_max < 16) fail("sustain phase: matching head not granted back to back");
     order_stop("sustain phase");
   endtask
 
-  // Port 3 offers only writes to a rank outside both batches while ports 0
-  // to 2 always match. Port 3 may lose at most its pass limit in grants and
-  // then take a turn among the raised candidates. With guaranteed tokens the
-  // rounds give port 3 one grant in four.
-  task automatic guard_phase(string name, int unsigned guar_rate, int unsigned limit,
-                             real min_share);
-    longint      port3_before;
-    longint      grants_before;
+  // Port 3 offers only writes to a rank outside both batches and has a
+  // guaranteed rate. Ports 0 to 2 always match a batch but hold no
+  // guaranteed tokens. Port 3 is granted as its bucket fills, so it keeps
+  // 95% of its guaranteed share, and the model checks that it goes ahead of
+  // the batch heads in every cycle its bucket is certainly full.
+  task automatic full_bucket_phase();
+    longint      granted;
     int unsigned cycles;
-    real         grants;
-    real         port3;
-    cycles = 4000;
-    order_config(guar_rate, 256);
+    real         got;
+    real         guaranteed;
+    cycles = 8000;
+    order_config(0, 256);
+    cfg.port_qos[3].rate_guar = 9'd32;
+    cfg.port_qos[3].burst     = 8'd4;
     batch_hint = '{cur_write: 1'b0, cur_rank: 1'b0, next_write: 1'b1, next_rank: 1'b0};
     for (int p = 0; p < 3; p++) begin
       valid_pct[p]         = 100;
@@ -1250,23 +1554,98 @@ module tdmc_admit_tb;
     end
     valid_pct[REQ_WR+3]  = 100;
     rank_force[REQ_WR+3] = 1;
-    watch_cand           = 3;
     order_start();
     run(300);
-    grants_before = 0;
-    for (int r = 0; r < NUM_REQ; r++) grants_before += accept_count[r];
-    port3_before = accept_count[REQ_WR+3];
+    granted = granted_lines[3];
     run(cycles);
-    grants = 0;
-    for (int r = 0; r < NUM_REQ; r++) grants += accept_count[r];
-    grants = grants - grants_before;
-    port3  = real'(accept_count[REQ_WR+3] - port3_before);
-    $display("%s: port 3 granted %0.0f of %0.0f lines, longest wait %0d grants", name, port3,
-             grants, watch_gap_max);
-    if (watch_gap_max > limit + NUM_CAND - 1)
-      fail($sformatf("%s: port 3 waited beyond its pass limit", name));
-    if (port3 < min_share * grants) fail($sformatf("%s: port 3 below its share", name));
-    order_stop(name);
+    got        = real'(granted_lines[3] - granted);
+    guaranteed = real'(cycles) * 32.0 / 256.0;
+    $display("full-bucket phase: port 3 charged %0.0f lines, guaranteed %0.0f", got, guaranteed);
+    if (got < 0.95 * guaranteed) fail("full-bucket phase: port 3 below 95% of its guaranteed share");
+    order_stop("full-bucket phase");
+  endtask
+
+  // Port 0 reaches its quota in the direction that matches the current
+  // batch. Nothing retires. Its other head must then be offered and granted
+  // up to that direction's quota.
+  task automatic quota_read_phase();
+    for (int write_full = 0; write_full < 2; write_full++) begin
+      longint last_full;
+      longint first_other;
+      string  name;
+      name = write_full ? "quota phase, writes at quota" : "quota phase, reads at quota";
+      order_config(0, 256);
+      set_quota(0, 0, 4);
+      batch_hint = '{cur_write: 1'(write_full), cur_rank: 1'b0, next_write: 1'(write_full),
+                     next_rank: 1'b1};
+      valid_pct[0]         = 100;
+      valid_pct[REQ_WR]    = 100;
+      rank_force[0]        = write_full ? 1 : 0;
+      rank_force[REQ_WR]   = write_full ? 0 : 1;
+      retire_pct           = '{0, 0};
+      order_start();
+      last_full   = -1;
+      first_other = -1;
+      for (int n = 0; n < 80; n++) begin
+        @(negedge clk);
+        if (last_full < 0 && used[0][write_full] == 4) last_full = cycle;
+        if (first_other < 0 && used[0][1-write_full] != 0) first_other = cycle;
+      end
+      $display("%s: matching direction full at cycle %0d, other direction first granted at %0d, %0d reads and %0d writes held",
+               name, last_full, first_other, used[0][0], used[0][1]);
+      if (used[0][write_full] != 4) fail($sformatf("%s: matching direction not at its quota", name));
+      if (used[0][1-write_full] != 4)
+        fail($sformatf("%s: other direction locked out, %0d of 4 granted", name, used[0][1-write_full]));
+      retire_pct = '{100, 100};
+      order_stop(name);
+    end
+  endtask
+
+  // Port 0 streams current-batch writes and port 1 next-batch reads. Port 2
+  // has a current-batch write head and, now and then, a top-class read of a
+  // rank and direction of neither batch. The top-class read must be offered
+  // and granted in the cycle it appears.
+  task automatic top_class_phase();
+    longint valid_since;
+    longint worst;
+    longint accepted;
+    int     count;
+    order_config(0, 256);
+    cfg.qos_map[15] = CLASS_TOP;
+    batch_hint = '{cur_write: 1'b1, cur_rank: 1'b0, next_write: 1'b0, next_rank: 1'b0};
+    valid_pct[REQ_WR]    = 100;
+    rank_force[REQ_WR]   = 0;
+    valid_pct[1]         = 100;
+    rank_force[1]        = 0;
+    valid_pct[REQ_WR+2]  = 100;
+    rank_force[REQ_WR+2] = 0;
+    valid_pct[2]         = 20;
+    rank_force[2]        = 1;
+    for (int r = 0; r < NUM_REQ; r++) qos_force[r] = 0;
+    qos_force[2] = 15;
+    order_start();
+    valid_since = -1;
+    worst       = 0;
+    count       = 0;
+    accepted    = accept_count[2];
+    // Sampled after the requesters have been driven. A read first seen at
+    // negedge n meets its first clock edge in cycle n + 1.
+    for (int n = 0; n < 3000; n++) begin
+      @(negedge clk);
+      #0;
+      if (accept_count[2] != accepted) begin
+        accepted = accept_count[2];
+        count++;
+        if (valid_since >= 0 && cycle - valid_since - 1 > worst) worst = cycle - valid_since - 1;
+        valid_since = -1;
+      end
+      if (req_valid[2] && valid_since < 0) valid_since = cycle;
+    end
+    if (valid_since >= 0 && cycle - valid_since - 1 > worst) worst = cycle - valid_since - 1;
+    $display("top-class phase: %0d top-class reads, longest wait %0d cycles", count, worst);
+    if (count < 50) fail("top-class phase: fewer than 50 top-class reads granted");
+    if (worst > 1) fail("top-class phase: a top-class read waited behind batch heads");
+    order_stop("top-class phase");
   endtask
 
   // ==========================================================================
@@ -1292,10 +1671,27 @@ module tdmc_admit_tb;
     order_on     = 0;
     hint_change  = 0;
     batch_hint   = '0;
-    for (int r = 0; r < NUM_REQ; r++) rank_force[r] = -1;
+    req_backlog  = '0;
+    for (int r = 0; r < NUM_REQ; r++) begin
+      rank_force[r] = -1;
+      qos_force[r]  = -1;
+    end
     config_base();
     reset_model();
     repeat (4) @(posedge clk);
+
+    // Directed order cases alone, as their own test
+    if ($test$plusargs("order")) begin
+      quota_read_phase();
+      top_class_phase();
+      full_bucket_phase();
+      if (order_checked == 0) fail("the order model never ran");
+      if (errors == 0) $display("TEST PASSED tdmc_admit_tb order ENTRIES=%0d seed=%0d", ENTRIES, seed);
+      else
+        $display("TEST FAILED tdmc_admit_tb order ENTRIES=%0d seed=%0d: %0d errors", ENTRIES, seed,
+                 errors);
+      $finish;
+    end
 
     // Access in the first cycle after reset
     @(negedge clk);
@@ -1347,8 +1743,6 @@ module tdmc_admit_tb;
     batch_order_phase();
     guaranteed_first_phase();
     sustain_phase();
-    guard_phase("guard phase, maximum-rate standing", 0, PASS_LIMIT, 1.0 / (PASS_LIMIT + NUM_CAND));
-    guard_phase("guard phase, guaranteed standing", 256, 0, 0.95 / NUM_PORTS);
 
     $display("tdmc_admit_tb: %0d inserts, %0d drops, %0d exclusive discards, %0d chained", inserts,
              drops, discards, chained);
