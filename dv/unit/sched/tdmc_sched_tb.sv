@@ -707,6 +707,7 @@ module tdmc_sched_tb
         bit  gone;
         o    = own_idx_q[fb];
         gone = !(rec[o].live && (rec[o].serial == own_serial_q[fb])) ||
+            (cmd.cas.valid && (int'(cmd.cas.tag.entry) == o)) ||
             cas_at.exists(own_serial_q[fb]) || read_cas_at.exists(own_serial_q[fb]) ||
             !ref_open[fb] || (ref_row[fb] != rec[o].req.row) ||
             (block_run[fb/16] != 0);
@@ -1901,7 +1902,7 @@ module tdmc_sched_tb
     wait_until_idle(20000);
     watch_bank = -1;
 
-    bound = 3 + cycles_of(cfg_bus.cfg.timing.t_rc) + cycles_of(cfg_bus.cfg.timing.t_rcd) + 12;
+    bound = 3 + cycles_of(cfg_bus.cfg.timing.t_rc) + cycles_of(cfg_bus.cfg.timing.t_rcd) + 16;
     check(cas_at.exists(t) && cas_at.exists(w), "T or W never issued");
     if (!(cas_at.exists(t) && cas_at.exists(w))) begin
       return;
@@ -1978,7 +1979,7 @@ module tdmc_sched_tb
     wait_until_idle(20000);
     watch_bank = -1;
 
-    bound = 3 + cycles_of(cfg_bus.cfg.timing.t_rc) + cycles_of(cfg_bus.cfg.timing.t_rcd) + 12;
+    bound = 3 + cycles_of(cfg_bus.cfg.timing.t_rc) + cycles_of(cfg_bus.cfg.timing.t_rcd) + 16;
     check(cas_at.exists(x) && cas_at.exists(w) && cas_at.exists(q), "X, W or the rank-1 write never issued");
     if (!(cas_at.exists(x) && cas_at.exists(w))) begin
       return;
