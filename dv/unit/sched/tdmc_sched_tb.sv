@@ -32,6 +32,9 @@ module tdmc_sched_tb
   logic                 bus_idle;
   batch_hint_t batch_hint;
 
+  // Write lines held at the ports, none unless a test drives them
+  logic [NUM_PORTS-1:0][BUF_W:0] wr_held = '0;
+
   tdmc_sched #(
       .ENTRIES(ENTRIES),
       .RANKS  (RANKS),
@@ -48,6 +51,7 @@ module tdmc_sched_tb
       .rd_result   (rd_result.sink),
       .rank_pending(rank_pending),
       .bus_idle    (bus_idle),
+      .wr_held     (wr_held),
       .batch_hint  (batch_hint)
   );
 
