@@ -966,7 +966,6 @@ module tdmc_admit_tb;
   logic [HIST-1:0] g_full_no   [NUM_PORTS];
   logic [HIST-1:0] m_tok_yes   [NUM_PORTS];
   logic [HIST-1:0] m_tok_no    [NUM_PORTS];
-  logic [HIST-1:0] m_two_yes   [NUM_PORTS];
   longint          free_at     [NUM_SRC][2][$];
 
   function automatic void note_free(int s, int dir);
@@ -1041,7 +1040,6 @@ module tdmc_admit_tb;
       g_full_no[p]  = {g_full_no[p][HIST-2:0], cap == 0 || g_hi[p] < cap};
       m_tok_yes[p]  = {m_tok_yes[p][HIST-2:0], m_lo[p] >= 256};
       m_tok_no[p]   = {m_tok_no[p][HIST-2:0], m_hi[p] < 256};
-      m_two_yes[p]  = {m_two_yes[p][HIST-2:0], m_lo[p] >= 512};
     end
   endtask
 
@@ -1057,7 +1055,6 @@ module tdmc_admit_tb;
       g_full_no[p]  = '1;
       m_tok_yes[p]  = '0;
       m_tok_no[p]   = '1;
-      m_two_yes[p]  = '0;
     end
     for (int s = 0; s < NUM_SRC; s++) begin
       free_at[s][0].delete();
@@ -1096,14 +1093,17 @@ module tdmc_admit_tb;
   // ==========================================================================
   // Admission order model
   // ==========================================================================
-  // Candidates pass their quota and maximum-rate tests. They are ordered by
-  // tier, with rotation among equals: top-class head, full guaranteed bucket,
-  // head of the current or the next batch (the two take turns), guaranteed
-  // tokens, the rest. A port offers a top-class head first, otherwise the
-  // head that matches a batch better, among the heads that pass their quota.
-  // The model checks each grant against the candidates whose state is
-  // certain. Every phase that turns it on starts from a reset.
+  // Candidates pass their quota and maximum-rate tests. They are granted by
+  // group: top-class head, full guaranteed bucket, head of the current or the
+  // next batch (the two take turns), guaranteed tokens, the rest. Within a
+  // group they take turns in port order, the profiler last. A port offers a
+  // top-class head first, otherwise the head that matches a batch better,
+  // among the heads within their quota. The model checks each grant against
+  // the candidates whose state is certain, and skips a turn check when any
+  // state it depends on is not. Every phase that turns it on starts from a
+  // reset.
   localparam int unsigned NUM_CAND = NUM_PORTS + 1;
+  localparam int unsigned CAND_PROF = NUM_PORTS;
   localparam int unsigned LEVEL_NONE = 0;
   localparam int unsigned LEVEL_NEXT = 1;
   localparam int unsigned LEVEL_CUR = 2;
@@ -1130,8 +1130,8 @@ module tdmc_admit_tb;
   longint      tier_grants         [TIERS];
   longint      level_grants        [3];
   int          turn_level;
-  int unsigned passed              [NUM_PORTS];
-  int          passed_key          [NUM_PORTS];
+  int          last_winner         [TIERS*3];
+  bit          m_last_wr           [NUM_PORTS];
   int unsigned run_req;
   int unsigned run_len;
   int unsigned run_max;
@@ -1173,7 +1173,6 @@ module tdmc_admit_tb;
     h.level = LEVEL_NONE;
     if (!req_valid[r]) return h;
     tok = tri_of(m_tok_yes[p], m_tok_no[p]);
-    if (req_line[r].op == OP_PWRITE && tok == T_YES && !(&m_two_yes[p])) tok = T_MAYBE;
     h.ok    = and3(quota_state(p, r >= REQ_WR), tok);
     h.top   = ref_class(r, req_line[r].qos) == CLASS_TOP;
     h.level = head_level(r);
@@ -1203,7 +1202,8 @@ module tdmc_admit_tb;
     return 0;
   endfunction
 
-  // Marks which heads of port p may be offered
+  // Marks which heads of port p may be offered. Equal heads are offered in
+  // turn, the stream not granted last first.
   task automatic offers_of(input int p, output head_t rd, output head_t wr);
     rd = head_of(p);
     wr = head_of(REQ_WR + p);
@@ -1211,21 +1211,46 @@ module tdmc_admit_tb;
     wr.offer = wr.ok != T_NO;
     if (rd.ok == T_YES && wr.ok != T_NO && prefer(rd, wr) > 0) wr.offer = 1'b0;
     if (wr.ok == T_YES && rd.ok != T_NO && prefer(wr, rd) > 0) rd.offer = 1'b0;
+    if (rd.ok == T_YES && wr.ok == T_YES && prefer(rd, wr) == 0) begin
+      rd.offer = m_last_wr[p];
+      wr.offer = !m_last_wr[p];
+    end
   endtask
 
-  // Key of a certain candidate for the rotation check, -1 when not certain
+  // The profiler stands with the batch heads when its request matches a
+  // batch and with the rest otherwise
+  function automatic head_t prof_head();
+    head_t h;
+    h.offer = 1'b0;
+    h.ok    = T_NO;
+    h.top   = 1'b0;
+    h.level = LEVEL_NONE;
+    if (!req_valid[REQ_PROF]) return h;
+    h.ok       = quota_state(SRC_PROF, 0);
+    h.offer    = h.ok != T_NO;
+    h.level    = head_level(REQ_PROF);
+    h.tier_min = (h.level != LEVEL_NONE) ? TIER_BATCH : TIER_REST;
+    h.tier_max = h.tier_min;
+    return h;
+  endfunction
+
+  function automatic int head_key(head_t h);
+    if (h.tier_min != h.tier_max) return -1;
+    return h.tier_min * 3 + (h.tier_min == TIER_BATCH ? h.level : 0);
+  endfunction
+
+  // Key of a candidate, -1 when it is not certain
   function automatic int key_of(head_t rd, head_t wr);
     int key;
     key = -1;
     if (rd.offer) begin
-      if (rd.tier_min != rd.tier_max) return -1;
-      key = rd.tier_min * 3 + (rd.tier_min == TIER_BATCH ? rd.level : 0);
+      key = head_key(rd);
+      if (key < 0) return -1;
     end
     if (wr.offer) begin
       int k;
-      if (wr.tier_min != wr.tier_max) return -1;
-      k = wr.tier_min * 3 + (wr.tier_min == TIER_BATCH ? wr.level : 0);
-      if (key >= 0 && k != key) return -1;
+      k = head_key(wr);
+      if (k < 0 || (key >= 0 && k != key)) return -1;
       key = k;
     end
     return key;
@@ -1241,38 +1266,55 @@ module tdmc_admit_tb;
 
   // Called at the clock edge with the requests of the cycle still valid
   task automatic check_order();
-    head_t rd        [NUM_PORTS];
-    head_t wr        [NUM_PORTS];
-    bit    certain   [NUM_PORTS];
+    head_t rd        [NUM_CAND];
+    head_t wr        [NUM_CAND];
+    bit    certain   [NUM_CAND];
+    bit    possible  [NUM_CAND];
+    int    key       [NUM_CAND];
+    int    tmin      [NUM_CAND];
+    int    tmax      [NUM_CAND];
     int    best;
     bit    any_cert;
     bit    cur_cert;
     bit    next_cert;
     int    winner;
-    int    win_port;
+    int    win_cand;
+    int    win_key;
     head_t win;
-    int    prof_ok;
 
     best      = -1;
     any_cert  = 0;
     cur_cert  = 0;
     next_cert = 0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      int tmin;
-      offers_of(p, rd[p], wr[p]);
-      certain[p] = rd[p].ok == T_YES || wr[p].ok == T_YES;
-      tmin = TIERS;
-      if (rd[p].offer) tmin = rd[p].tier_min;
-      if (wr[p].offer && wr[p].tier_min < tmin) tmin = wr[p].tier_min;
-      if (certain[p]) begin
+    for (int c = 0; c < NUM_CAND; c++) begin
+      if (c == CAND_PROF) begin
+        rd[c] = prof_head();
+        wr[c] = rd[c];
+        wr[c].offer = 1'b0;
+        wr[c].ok    = T_NO;
+      end else begin
+        offers_of(c, rd[c], wr[c]);
+      end
+      certain[c]  = rd[c].ok == T_YES || wr[c].ok == T_YES;
+      possible[c] = rd[c].offer || wr[c].offer;
+      key[c]      = key_of(rd[c], wr[c]);
+      tmin[c]     = TIERS;
+      tmax[c]     = -1;
+      if (rd[c].offer) begin
+        tmin[c] = rd[c].tier_min;
+        tmax[c] = rd[c].tier_max;
+      end
+      if (wr[c].offer) begin
+        if (wr[c].tier_min < tmin[c]) tmin[c] = wr[c].tier_min;
+        if (wr[c].tier_max > tmax[c]) tmax[c] = wr[c].tier_max;
+      end
+      if (certain[c]) begin
         any_cert = 1;
-        if (tmin > best) best = tmin;
-        if (key_of(rd[p], wr[p]) == TIER_BATCH * 3 + LEVEL_CUR) cur_cert = 1;
-        if (key_of(rd[p], wr[p]) == TIER_BATCH * 3 + LEVEL_NEXT) next_cert = 1;
+        if (tmin[c] > best) best = tmin[c];
+        if (key[c] == TIER_BATCH * 3 + LEVEL_CUR) cur_cert = 1;
+        if (key[c] == TIER_BATCH * 3 + LEVEL_NEXT) next_cert = 1;
       end
     end
-    prof_ok = req_valid[REQ_PROF] ? quota_state(SRC_PROF, 0) : T_NO;
-    if (prof_ok == T_YES) any_cert = 1;
 
     winner = -1;
     for (int r = 0; r < NUM_REQ; r++) if (req_valid[r] && req_ready[r]) winner = r;
@@ -1286,53 +1328,64 @@ module tdmc_admit_tb;
       if (any_cert) fail("order: scrubber granted while another requester could be");
       return;
     end
-    if (winner == REQ_PROF) begin
-      if (best == TIER_TOP) fail("order: profiler granted ahead of a top-class head");
-      return;
-    end
 
-    win_port = winner % NUM_PORTS;
-    win      = (winner >= REQ_WR) ? wr[win_port] : rd[win_port];
+    win_cand = (winner == REQ_PROF) ? CAND_PROF : winner % NUM_PORTS;
+    win      = (winner >= REQ_WR && winner < REQ_SCRUB) ? wr[win_cand] : rd[win_cand];
     if (win.ok == T_NO) begin
       fail($sformatf("order: requester %0d granted without quota or tokens", winner));
       return;
     end
     if (!win.offer) begin
-      fail($sformatf("order: port %0d offered its %s head ahead of a better one", win_port,
+      fail($sformatf("order: port %0d offered its %s head instead of the other one", win_cand,
                      winner >= REQ_WR ? "write" : "read"));
     end
     if (win.tier_max < best) begin
-      fail($sformatf("order: requester %0d of tier %0d granted ahead of a tier-%0d candidate",
+      fail($sformatf("order: requester %0d of group tier %0d granted ahead of a tier-%0d candidate",
                      winner, win.tier_max, best));
     end
 
-    // Current and next heads take turns while both wait
-    if (win.tier_min == TIER_BATCH && win.tier_max == TIER_BATCH && best == TIER_BATCH) begin
-      if (cur_cert && next_cert) begin
-        if (turn_level == int'(win.level))
-          fail($sformatf("order: two %s-batch grants in a row while both batches had heads",
-                         win.level == LEVEL_CUR ? "current" : "next"));
-        turn_level = win.level;
-      end else begin
-        turn_level = -1;
-      end
+    // Current and next heads take turns, the turn passing to the other
+    // group after every grant of either
+    if (win.tier_min == TIER_BATCH && win.tier_max == TIER_BATCH) begin
+      if (cur_cert && next_cert && turn_level >= 0 && int'(win.level) != turn_level)
+        fail($sformatf("order: %s-batch head granted out of turn",
+                       win.level == LEVEL_CUR ? "current" : "next"));
+      turn_level = (win.level == LEVEL_CUR) ? LEVEL_NEXT : LEVEL_CUR;
+    end else if (win.tier_min <= TIER_BATCH && win.tier_max >= TIER_BATCH) begin
+      turn_level = -1;
     end
 
-    // Rotation among certain candidates of one key
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      int key;
-      key = certain[p] ? key_of(rd[p], wr[p]) : -1;
-      if (key < 0 || key != passed_key[p] || p == win_port) passed[p] = 0;
-      passed_key[p] = key;
-      if (key >= 0 && p != win_port && key == key_of(rd[win_port], wr[win_port])) begin
-        passed[p]++;
-        if (passed[p] == NUM_PORTS)
-          fail($sformatf("order: port %0d passed over %0d times by equal candidates", p, passed[p]));
+    // Turns within a group: the first candidate after the group's last winner
+    win_key = head_key(win);
+    if (win_key < 0) begin
+      for (int k = 0; k < TIERS * 3; k++) last_winner[k] = -1;
+    end else begin
+      bit sure;
+      int expected;
+      sure = last_winner[win_key] >= 0;
+      for (int c = 0; c < NUM_CAND; c++)
+        if (possible[c] && !certain[c] && tmin[c] <= win.tier_min && tmax[c] >= win.tier_min)
+          sure = 0;
+      for (int c = 0; c < NUM_CAND; c++)
+        if (certain[c] && key[c] < 0 && tmin[c] <= win.tier_min && tmax[c] >= win.tier_min)
+          sure = 0;
+      if (sure) begin
+        expected = -1;
+        for (int step = 1; step <= NUM_CAND && expected < 0; step++) begin
+          int c;
+          c = (last_winner[win_key] + step) % NUM_CAND;
+          if (certain[c] && key[c] == win_key) expected = c;
+        end
+        if (expected != win_cand)
+          fail($sformatf("order: candidate %0d granted in group %0d, its turn was candidate %0d",
+                         win_cand, win_key, expected));
       end
+      last_winner[win_key] = win_cand;
     end
 
+    if (win_cand != CAND_PROF) m_last_wr[win_cand] = winner >= REQ_WR;
     tier_grants[win.tier_max]++;
-    if (win.tier_max == TIER_BATCH || win.tier_max < TIER_BATCH) level_grants[win.level]++;
+    if (win.tier_max <= TIER_BATCH) level_grants[win.level]++;
     if (winner == int'(run_req)) begin
       run_len++;
       if (run_len > run_max) run_max = run_len;
@@ -1365,13 +1418,13 @@ module tdmc_admit_tb;
     for (int p = 0; p < NUM_PORTS; p++) wr_max_q[p] = cfg.port_qos[p].wr_max;
 
     if (!rst_n) begin
+      // The current batch has the first turn, and the write stream is
+      // offered first on a tie
       m_hint_q   = '0;
       m_mask_ok  = 0;
-      turn_level = -1;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        passed[p]     = 0;
-        passed_key[p] = -1;
-      end
+      turn_level = LEVEL_CUR;
+      for (int k = 0; k < TIERS * 3; k++) last_winner[k] = -1;
+      for (int p = 0; p < NUM_PORTS; p++) m_last_wr[p] = 0;
       bucket_reset();
     end else begin
       bucket_clock(winner);
