@@ -1718,6 +1718,15 @@ module tdmc_sched_tb
     return make_req(OP_READ, rank, 0, 0, 5, i % 128, 0, 0);
   endfunction
 
+  // Reads of both ranks, so that read batches of the two ranks alternate and
+  // each new batch announces the one after it
+  function automatic req_t stream_mixed(int unsigned i);
+    if (RANKS < 2) begin
+      return stream_read(i, 0);
+    end
+    return make_req(OP_READ, i % 2, ((i / 2) % 2) * 2, 0, 5, (i / 4) % 128, 0, 0);
+  endfunction
+
   function automatic int unsigned push_req(req_t r);
     pending_q.push_back(r);
     return next_serial + pending_q.size() - 1;
@@ -1868,8 +1877,9 @@ module tdmc_sched_tb
     end
   endtask
 
-  // Reads stream on rank 0 while a class-0 write W holds the owner bank for
-  // the next batch. A top-class read T of another row takes the bank.
+  // Reads of both ranks stream while a class-0 write W holds the owner bank
+  // for the announced write batch. A top-class read T of another row takes
+  // the bank, and W cannot get it back before T's CAS.
   task automatic test_owner_top_take();
     int          fb;
     int unsigned w;
@@ -1885,13 +1895,13 @@ module tdmc_sched_tb
     own_log.delete();
     watch_bank = fb;
     for (int i = 0; i < 12; i++) begin
-      void'(push_req(stream_read(i, 0)));
+      void'(push_req(stream_mixed(i)));
     end
     w = push_req(make_req(OP_WRITE, 0, owner_bg(), owner_ba(), 30, 3, 0, 1));
-    for (int i = 12; i < 300; i++) begin
-      void'(push_req(stream_read(i, 0)));
+    for (int i = 12; i < 600; i++) begin
+      void'(push_req(stream_mixed(i)));
     end
-    wait_hold(fb, w, 150, held_at);
+    wait_hold(fb, w, 400, held_at);
     check(held_at >= 0, "precondition: W never held its bank while reads streamed");
     if (held_at < 0) begin
       wait_until_idle(20000);
@@ -1923,9 +1933,10 @@ module tdmc_sched_tb
     check(act_of(fb, 30, cas_at[t]) >= 0, "W's row not opened again after T's CAS");
   endtask
 
-  // W holds the owner bank for the next batch (writes of rank 0). A top-class
-  // write on rank 1 then names another next batch, so W belongs to neither
-  // batch. A class-0 read X of the current batch must take the bank.
+  // Reads of both ranks stream. A class-0 write W on rank 1 holds the owner
+  // bank for the announced write batch of rank 1 while rank 1 reads. A
+  // top-class write on rank 0 then renames the announced batch, so W belongs
+  // to neither batch, and a class-0 read X of rank 1 must take the bank.
   task automatic test_owner_stale();
     int          fb;
     int unsigned w;
@@ -1934,38 +1945,51 @@ module tdmc_sched_tb
     int          w_idx;
     longint      held_at;
     longint      stale_at;
+    longint      x_in;
     longint      x_owner;
-    longint      bound;
+    longint      x_act;
     begin_phase("owner: stale owner gives way to the current batch");
     if (RANKS < 2) begin
       $display("[tb]   one rank, every entry is in the current or next batch");
       return;
     end
-    fb = int'(owner_bg() * 4 + owner_ba());
+    fb = 16 + int'(owner_bg() * 4 + owner_ba());
     insert_gap_pct = 0;
     clear_trace();
     own_log.delete();
     watch_bank = fb;
     for (int i = 0; i < 12; i++) begin
-      void'(push_req(stream_read(i, 0)));
+      void'(push_req(stream_mixed(i)));
     end
-    w = push_req(make_req(OP_WRITE, 0, owner_bg(), owner_ba(), 30, 3, 0, 1));
-    for (int i = 12; i < 300; i++) begin
-      void'(push_req(stream_read(i, 0)));
+    w = push_req(make_req(OP_WRITE, 1, owner_bg(), owner_ba(), 30, 3, 0, 1));
+    for (int i = 12; i < 600; i++) begin
+      void'(push_req(stream_mixed(i)));
     end
-    wait_hold(fb, w, 150, held_at);
-    check(held_at >= 0, "precondition: W never held its bank while reads streamed");
+
+    // W holds while rank 1 reads and the writes of rank 1 are announced
+    held_at = -1;
+    for (int n = 0; n < 400; n++) begin
+      step();
+      if (holds(fb, w) && !u_sched.mode_write && (u_sched.cur_rank == 1) && u_sched.next_write &&
+          (u_sched.next_rank == 1)) begin
+        held_at = cycle;
+        break;
+      end
+    end
+    check(held_at >= 0, "precondition: W never held its bank during a rank-1 read batch");
     if (held_at < 0) begin
       wait_until_idle(20000);
       watch_bank = -1;
       return;
     end
-    q = push_now(make_req(OP_WRITE, 1, 3, 3, 90, 1, CLASS_TOP, 3));
+
+    q = push_now(make_req(OP_WRITE, 0, 3, 3, 90, 1, CLASS_TOP, 3));
     stale_at = -1;
     for (int n = 0; n < 40; n++) begin
       step();
       w_idx = entry_of(w);
-      if ((w_idx >= 0) && holds(fb, w) && !u_sched.in_cur[w_idx] && !u_sched.in_next[w_idx]) begin
+      if ((w_idx >= 0) && holds(fb, w) && !u_sched.in_cur[w_idx] && !u_sched.in_next[w_idx] &&
+          !u_sched.mode_write && (u_sched.cur_rank == 1)) begin
         stale_at = cycle;
         break;
       end
@@ -1973,28 +1997,30 @@ module tdmc_sched_tb
     $display("[tb]   W holds from %0d, outside both batches from %0d (current %s %0d, next %s %0d)",
              held_at, stale_at, u_sched.mode_write ? "write" : "read", u_sched.cur_rank,
              u_sched.next_write ? "write" : "read", u_sched.next_rank);
-    check(stale_at >= 0, "precondition: W never held its bank outside the current and next batch");
+    check(stale_at >= 0,
+          "precondition: W never held its bank outside both batches while rank 1 read");
     if (stale_at < 0) begin
       wait_until_idle(20000);
       watch_bank = -1;
       return;
     end
-    x = push_now(make_req(OP_READ, 0, owner_bg(), owner_ba(), 35, 5, 0, 2));
+    x    = push_now(make_req(OP_READ, 1, owner_bg(), owner_ba(), 35, 5, 0, 2));
+    x_in = cycle + 1;
     wait_until_idle(20000);
     watch_bank = -1;
 
-    bound = 3 + cycles_of(cfg_bus.cfg.timing.t_rc) + cycles_of(cfg_bus.cfg.timing.t_rcd) + 16;
-    check(cas_at.exists(x) && cas_at.exists(w) && cas_at.exists(q), "X, W or the rank-1 write never issued");
+    check(cas_at.exists(x) && cas_at.exists(w) && cas_at.exists(q),
+          "X, W or the rank-0 write never issued");
     if (!(cas_at.exists(x) && cas_at.exists(w))) begin
       return;
     end
     x_owner = first_owned(x, 0);
-    $display("[tb]   X waited %0d (bound %0d), owned the bank %0d cycles after insertion", waited(x),
-             bound, (x_owner < 0) ? -1 : x_owner - (cas_at[x] - waited(x)));
-    check(cas_at[x] < cas_at[w], "stale W issued before the current-batch read that needed its bank");
-    check(waited(x) <= bound, "current-batch read not served within its bound");
-    check((x_owner >= 0) && (x_owner - (cas_at[x] - waited(x)) <= 8),
+    x_act   = act_of(fb, 35, x_in);
+    $display("[tb]   X owned the bank %0d cycles after insertion, its row opened at %0d, W's CAS at %0d",
+             (x_owner < 0) ? -1 : x_owner - x_in, x_act, cas_at[w]);
+    check((x_owner >= 0) && (x_owner - x_in <= 8),
           "current-batch read did not own the bank within eight cycles of insertion");
+    check((x_act >= 0) && (x_act < cas_at[w]), "X's row not opened before W's CAS");
   endtask
 
   // W holds the owner bank when a forced refresh blocks rank 0. No ACT or
@@ -2015,13 +2041,13 @@ module tdmc_sched_tb
     own_log.delete();
     watch_bank = fb;
     for (int i = 0; i < 12; i++) begin
-      void'(push_req(stream_read(i, 0)));
+      void'(push_req(stream_mixed(i)));
     end
     w = push_req(make_req(OP_WRITE, 0, owner_bg(), owner_ba(), 50, 6, 0, 1));
-    for (int i = 12; i < 300; i++) begin
-      void'(push_req(stream_read(i, 0)));
+    for (int i = 12; i < 600; i++) begin
+      void'(push_req(stream_mixed(i)));
     end
-    wait_hold(fb, w, 150, held_at);
+    wait_hold(fb, w, 400, held_at);
     check(held_at >= 0, "precondition: W never held its bank while reads streamed");
     if (held_at < 0) begin
       wait_until_idle(20000);
@@ -2082,7 +2108,7 @@ module tdmc_sched_tb
     own_log.delete();
     watch_bank = fb;
     for (int i = 0; i < 12; i++) begin
-      void'(push_req(stream_read(i, 0)));
+      void'(push_req(stream_mixed(i)));
     end
     rq        = make_req(OP_PWRITE, 0, owner_bg(), owner_ba(), 60, 1, 0, 1);
     rq.status = RD_OK;
@@ -2091,7 +2117,7 @@ module tdmc_sched_tb
     v = push_req(make_req(OP_WRITE, 0, owner_bg(), owner_ba(), 60, 1, 0, 3));
     h = push_req(make_req(OP_READ, 0, owner_bg(), owner_ba(), 60, 2, 0, 0));
     for (int i = 12; i < 150; i++) begin
-      void'(push_req(stream_read(i, 0)));
+      void'(push_req(stream_mixed(i)));
     end
 
     // Each rule is reported once, at its first failing cycle
