@@ -219,6 +219,7 @@ module tdmc_sched_tb
   // ==========================================================================
   task automatic config_ddr4(bit short_timing);
     cfg_bus.cfg = '0;
+    cfg_bus.cfg.geom.two_ranks = (RANKS > 1);
     // The short set programs tCCD_L at 4 nCK, below the DDR4 minimum, so that
     // back-to-back picks of one bank are legal and the pick pipeline itself
     // has to keep an entry from issuing twice.
