@@ -746,6 +746,17 @@ module tdmc_sched_tb
         stale_wait[fb] = 0;
       end
 
+      if ((fb == watch_bank) && $test$plusargs("owner_trace") &&
+          ((valid_now != own_valid_q[fb]) || (hold_now != own_hold_q[fb]) ||
+           (idx != own_idx_q[fb]) || cmd.act.valid || cmd.pre.valid || cmd.cas.valid)) begin
+        $display("[trace] %0d bank %0d owner %0d hold %0d act %0d/%0d pre %0d/%0d cas %0d/%0d %s %0d next %s %0d",
+                 cycle, fb, (idx >= 0) ? int'(rec[idx].serial) : -1, hold_now, cmd.act.valid,
+                 int'(cmd.act.rank) * 16 + int'(cmd.act.bg) * 4 + int'(cmd.act.ba), cmd.pre.valid,
+                 int'(cmd.pre.rank) * 16 + int'(cmd.pre.bg) * 4 + int'(cmd.pre.ba), cmd.cas.valid,
+                 cmd.cas.valid ? int'(rec[int'(cmd.cas.tag.entry)].serial) : -1,
+                 u_sched.mode_write ? "write" : "read", u_sched.cur_rank,
+                 u_sched.next_write ? "write" : "read", u_sched.next_rank);
+      end
       if ((fb == watch_bank) && ((valid_now != own_valid_q[fb]) || (hold_now != own_hold_q[fb]) ||
                                  (idx != own_idx_q[fb]) ||
                                  ((idx >= 0) && (int'(rec[idx].serial) != own_serial_q[fb])))) begin
@@ -790,6 +801,18 @@ module tdmc_sched_tb
     foreach (own_log[k]) begin
       if (own_log[k].at <= at) begin
         serial = own_log[k].hold ? own_log[k].serial : -1;
+      end
+    end
+    return serial;
+  endfunction
+
+  // Owner of the watched bank in a cycle, held or not, -1 when none
+  function automatic int owned_by(longint at);
+    int serial;
+    serial = -1;
+    foreach (own_log[k]) begin
+      if (own_log[k].at <= at) begin
+        serial = own_log[k].serial;
       end
     end
     return serial;
@@ -1903,7 +1926,10 @@ module tdmc_sched_tb
       void'(push_req(stream_mixed(i)));
     end
     wait_hold(fb, w, 400, held_at);
-    check(held_at >= 0, "precondition: W never held its bank while reads streamed");
+    check(held_at >= 0, $sformatf(
+          "precondition: W never held its bank while reads streamed (current %s %0d, next %s %0d)",
+          u_sched.mode_write ? "write" : "read", u_sched.cur_rank,
+          u_sched.next_write ? "write" : "read", u_sched.next_rank));
     if (held_at < 0) begin
       wait_until_idle(20000);
       watch_bank = -1;
@@ -2049,7 +2075,10 @@ module tdmc_sched_tb
       void'(push_req(stream_mixed(i)));
     end
     wait_hold(fb, w, 400, held_at);
-    check(held_at >= 0, "precondition: W never held its bank while reads streamed");
+    check(held_at >= 0, $sformatf(
+          "precondition: W never held its bank while reads streamed (current %s %0d, next %s %0d)",
+          u_sched.mode_write ? "write" : "read", u_sched.cur_rank,
+          u_sched.next_write ? "write" : "read", u_sched.next_rank));
     if (held_at < 0) begin
       wait_until_idle(20000);
       watch_bank = -1;
@@ -2085,7 +2114,8 @@ module tdmc_sched_tb
              block_at, ref_at, reopen, cas_at[w]);
     check(!act_between(fb, block_at + 2, ref_at), "ACT to the owner bank inside the block");
     check((reopen > ref_at) && (reopen < cas_at[w]), "W's row not opened again after the REF");
-    check(first_owned(w, ref_at) >= 0, "W never owned the bank after the REF");
+    check((owned_by(reopen) == int'(w)) || (held_by(reopen + 2) == int'(w)),
+          "W did not own the bank when its row opened again after the REF");
   endtask
 
   // A partial write P, a read R and a write V of one line, and a read H of
@@ -2170,9 +2200,10 @@ module tdmc_sched_tb
     check(cas_at[r] < cas_at[v], "V before R");
   endtask
 
-  // Top-class writes own every bank the test uses while the current batch
-  // reads. Reads of other rows in those banks cannot take them, so the read
-  // batch has to give way, and everything must drain.
+  // Top-class writes own every bank but the two that a rank-1 read stream
+  // uses (every bank at the proof size) while the current batch reads.
+  // Reads of other rows in those banks cannot take them, so the read batch
+  // has to give way, and everything must drain.
   task automatic test_owner_all_banks();
     int unsigned total;
     int unsigned owned;
@@ -2187,17 +2218,21 @@ module tdmc_sched_tb
     insert_gap_pct = 0;
     clear_trace();
     own_log.delete();
+    stream_a   = -1;
+    stream_b   = -1;
+    if (RANKS > 1) begin
+      stream_a = 16;
+      stream_b = 16 + 8;
+    end
     used_banks = 0;
     for (int fb = 0; fb < NUM_BANKS; fb++) begin
-      if (bank_used(fb)) begin
+      if (bank_used(fb) && (fb != stream_a) && (fb != stream_b)) begin
         used_banks++;
       end
     end
 
     if (RANKS > 1) begin
-      // A rank-1 read stream keeps the current batch on reads
-      stream_a = 16;
-      stream_b = 16 + 8;
+      // A rank-1 read stream on two banks keeps the current batch on reads
       for (int i = 0; i < 10; i++) begin
         void'(push_req(stream_read(i, 1)));
       end
@@ -2239,7 +2274,7 @@ module tdmc_sched_tb
       owned = 0;
       held  = 0;
       for (int fb = 0; fb < NUM_BANKS; fb++) begin
-        if (bank_used(fb) && u_sched.owner_valid[fb]) begin
+        if (bank_used(fb) && (fb != stream_a) && (fb != stream_b) && u_sched.owner_valid[fb]) begin
           int idx;
           owned++;
           idx = int'(u_sched.owner_idx[fb]);
@@ -2254,9 +2289,12 @@ module tdmc_sched_tb
     $display("[tb]   %0d requests, %0d of %0d banks owned at once, %0d held by writes at once, drained in %0d cycles, longest wait %0d",
              total, most_owned, used_banks, most_held, n, max_wait);
     check(n < 20000, "queue did not drain with every bank owned");
-    check(most_owned == used_banks, "precondition: the banks were never all owned at once");
+    check(most_owned == used_banks,
+          "precondition: the banks of the top-class writes were never all owned at once");
     check(most_held * 2 >= used_banks, "precondition: writes held fewer than half the banks at once");
-    check(max_wait <= age_bound, $sformatf("wait %0d past the age bound %0d", max_wait, age_bound));
+    check(max_wait < longint'(cfg_bus.cfg.sched.age_thresh), $sformatf(
+          "longest wait %0d reached AGE_THRESH %0d, so only the age cap made progress", max_wait,
+          cfg_bus.cfg.sched.age_thresh));
   endtask
 
   initial begin
@@ -2288,6 +2326,9 @@ module tdmc_sched_tb
       ref_period = 0;
       owner_on   = 1'b1;
       clear_owners();
+      // No ACT is legal until tZQinit after the ZQCL of the bring-up, and the
+      // phases time their bounds from an idle rank
+      repeat (cycles_of(cfg_bus.cfg.timing.t_zqinit) + 16) @(negedge clk);
       test_owner_top_pair();
       test_owner_top_take();
       test_owner_stale();
