@@ -379,7 +379,7 @@ module tdmc_admit_tb;
           fail($sformatf("source %0d over its quota maximum, direction %0d", s, dir));
         if (total + 1 > ENTRIES) fail("more lines in flight than entries");
         if (!(s < NUM_PORTS && used[s][dir] < quota_res_of(s, dir)) &&
-            ENTRIES - total <= unused_reservations(s, dir))
+            int'(ENTRIES) - total <= unused_reservations(s, dir))
           fail($sformatf("source %0d took a reserved entry, direction %0d", s, dir));
         used[s][dir]++;
       end
@@ -1078,9 +1078,9 @@ module tdmc_admit_tb;
     for (int q = 0; q < NUM_SRC; q++) freed += recent_frees(q, 0) + recent_frees(q, 1);
     total_hi = total_lo + freed;
     unused   = unused_reservations(s, dir);
-    if (own_lo >= quota_max_of(s, dir) || total_lo >= ENTRIES) return T_NO;
-    if (s < NUM_PORTS && own_hi < quota_res_of(s, dir) && total_hi < ENTRIES) return T_YES;
-    if (own_hi < quota_max_of(s, dir) && ENTRIES - total_hi > unused + freed) return T_YES;
+    if (own_lo >= quota_max_of(s, dir) || total_lo >= int'(ENTRIES)) return T_NO;
+    if (s < NUM_PORTS && own_hi < quota_res_of(s, dir) && total_hi < int'(ENTRIES)) return T_YES;
+    if (own_hi < quota_max_of(s, dir) && int'(ENTRIES) - total_hi > unused + freed) return T_YES;
     return T_MAYBE;
   endfunction
 
@@ -1264,6 +1264,18 @@ module tdmc_admit_tb;
     run_max = 0;
   endtask
 
+  function automatic string describe(head_t rd[NUM_CAND], head_t wr[NUM_CAND], bit certain[NUM_CAND]);
+    string text;
+    text = "";
+    for (int c = 0; c < NUM_CAND; c++) begin
+      if (certain[c])
+        text = {text, $sformatf("c%0d rd ok%0d tier%0d-%0d wr ok%0d tier%0d-%0d; ", c, rd[c].ok,
+                                rd[c].tier_min, rd[c].tier_max, wr[c].ok, wr[c].tier_min,
+                                wr[c].tier_max)};
+    end
+    return text;
+  endfunction
+
   // Called at the clock edge with the requests of the cycle still valid
   task automatic check_order();
     head_t rd        [NUM_CAND];
@@ -1321,7 +1333,10 @@ module tdmc_admit_tb;
     order_checked++;
 
     if (winner < 0) begin
-      if (any_cert) fail("order: no grant while a candidate passed every test");
+      // The first clock edges after reset may pass without a grant
+      if (any_cert && since_reset > 2)
+        fail($sformatf("order: no grant while a candidate passed every test (%s)",
+                       describe(rd, wr, certain)));
       return;
     end
     if (winner == REQ_SCRUB) begin
@@ -1397,6 +1412,7 @@ module tdmc_admit_tb;
   // Registered state that the model follows: the hint and the rank select
   // are sampled a cycle late and clear in reset, and the buckets
   logic [NUM_PORTS-1:0][BUF_W:0] backlog_q;
+  int unsigned                   since_reset;
   logic [NUM_PORTS-1:0][    5:0] wr_max_q;
 
   task automatic order_clock();
@@ -1420,14 +1436,16 @@ module tdmc_admit_tb;
     if (!rst_n) begin
       // The current batch has the first turn, and the write stream is
       // offered first on a tie
-      m_hint_q   = '0;
-      m_mask_ok  = 0;
-      turn_level = LEVEL_CUR;
+      m_hint_q    = '0;
+      m_mask_ok   = 0;
+      since_reset = 0;
+      turn_level  = LEVEL_CUR;
       for (int k = 0; k < TIERS * 3; k++) last_winner[k] = -1;
       for (int p = 0; p < NUM_PORTS; p++) m_last_wr[p] = 0;
       bucket_reset();
     end else begin
       bucket_clock(winner);
+      since_reset++;
       m_hint_q  = batch_hint;
       m_mask_ok = 1;
     end
@@ -1486,6 +1504,11 @@ module tdmc_admit_tb;
     config_base();
     for (int i = 0; i < POOL; i++) pool[i] = pool[i] & LINE_ADDR_W'(24'hffffff);
     cfg.misc.rank_offline = '0;
+    // Class 3 on two AxQOS values only, so that every group is granted
+    for (int q = 0; q < 16; q++) cfg.qos_map[q] = CLASS_W'($urandom_range(0, 2));
+    cfg.qos_map[14] = CLASS_TOP;
+    cfg.qos_map[15] = CLASS_TOP;
+    for (int p = 0; p < NUM_PORTS; p++) cfg.port_qos[p].def_class = CLASS_W'($urandom_range(0, 2));
     for (int r = 0; r < NUM_REQ; r++) begin
       valid_pct[r]  = $urandom_range(30, 100);
       rank_force[r] = -1;
