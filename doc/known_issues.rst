@@ -44,15 +44,41 @@ failure and does not fail CI. The reason given is what the failing run showed.
        the batch stress test at seed 309 (16 Gb) on the age cap, so it was
        not kept.
    * - ``unit_sched_prep``
-     - In the class-0 random mix 15.8% of the ACTs are closed by a PRE
-       before any CAS to their row, against a limit of 2%. A row opened for
-       the expected next batch loses its guard when that expectation
-       changes, and an urgent entry may close any row. Keeping the guard on
-       a row until its first CAS lowered the share in ``test_perf_random``
-       from 1.6% to 0.3%, but the same build raised the worst top-class
-       read after a write in ``test_perf_latency`` (16 Gb) from 250 to 338
-       cycles against 282, so it was not kept. The cause of that rise was
-       not traced.
+     - In the class-0 random mix 9.5% (seed 1) and 9.6% (seed 2) of the
+       ACTs are closed by a PRE before any CAS to their row, against a limit
+       of 2%, with bank owners and the announced next batch. Before the owners
+       the share was 15.8%. The cause of the remaining closes has not been
+       traced.
+   * - ``unit_sched_owner``
+     - At product size the take-over, stale-owner and refresh phases never
+       reach their starting state. With reads of both ranks inserted one a
+       cycle and RANK_BATCH 32, the rank-0 read batch runs from about cycle
+       540 for about 400 cycles with rank-1 reads queued, so the class-0
+       write is announced only once it is urgent. At the proof size the
+       scheduler announces rank 1, which does not exist, or reads again on
+       rank 0, never the writes. With two class-3 writes holding both banks
+       of the proof size, the queued reads of other rows wait until they are
+       urgent (421 cycles), and the urgent reads then take the banks from
+       the class-3 writes. At product size the writes are served at once, so
+       that phase no longer holds every bank at the same time (26 of 30
+       owned). The two class-3 reads of one bank and the RMW chain pass at
+       both sizes.
+   * - ``unit_admit_order``
+     - A port served only through a full guaranteed bucket (RATE_GUAR 32,
+       BURST 4, heads of neither batch) is granted 889 lines in 8,000 cycles
+       against the 1,000 of its rate. This is 8/9 of the rate, as if the
+       bucket lost one refill in every grant cycle. The quota and class-3
+       phases pass.
+   * - ``unit_admit``
+     - The admission checker's held-write assertion stops the run in the
+       cycle after the testbench writes new WR_MAX values (cycle 22). The
+       testbench's own check, the previous cycle's backlog capped at the
+       previous cycle's WR_MAX, holds there. With that assertion off in a
+       local run, guaranteed shares fall below 95%: 2,000 of 2,500 lines for
+       the port with unmatched heads (both seeds), 86% for ports 1 and 3
+       with full writes (seed 1), and in the partial-write flood without
+       rate caps port 1 gets no line in 20,000 cycles (seed 1) and ports 1
+       to 3 get 80% (seed 2). The starved port has not been traced.
 
 Missed targets
 ==============
