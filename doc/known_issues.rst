@@ -168,8 +168,12 @@ requirements ask.
    * - Timing proof
      - ``make formal`` proves every scheduler timing rule unbounded by
        k-induction in all three two-bank layouts of the proof harness, each
-       at one timing profile (two for the layout with one bank group). Four-bank interactions, tXS, tXSDLL, tXP, tCKE,
-       tMOD, tMRD and the ZQ times are not covered by the proof.
+       at one timing profile (two for the layout with one bank group). Four-bank interactions are not
+       covered by the proof. The maintenance and power rules (tRFC, tMOD,
+       tMRD, the ZQ times, tXS, tXSDLL, tXP, tXPR, tCKE, tCKESR) are proved
+       with free maintenance sources in place of the refresh and
+       initialization units, and without a second initialization or the
+       clock stop rules of the DFI unit.
    * - Clock target
      - ``make synth`` times the netlist before placement, with ideal clocks
        and no wire load, and found a worst slack of +3.0 ps, from a port's

@@ -14,6 +14,9 @@ timing_kind      timing_kind kind
 timing_bg_kind   timing_bg_kind kind
 timing_rank_kind timing_rank_kind kind
 timing_short_kind timing_short_kind kind
+maint_kind       maint_kind kind
+maint_rank_kind  maint_rank_kind kind
+maint_cover      maint_cover cover
 
 [options]
 pdr:  mode prove
@@ -25,9 +28,12 @@ timing_kind: depth 4
 timing_bg_kind: depth 4
 timing_rank_kind: depth 4
 timing_short_kind: depth 4
+maint_kind: depth 4
+maint_rank_kind: depth 4
 age_bmc: depth 250
 cover: mode cover
 cover: depth 20
+maint_cover: depth 16
 timing_bmc: depth 32
 timing_bg_bmc: depth 20
 timing_rank_bmc: depth 20
@@ -53,6 +59,9 @@ cover_rank: read_slang -D FORMAL -D COVER_TIMING tdmc_pkg.sv tdmc_cfg_if.sv tdmc
 age:      read_slang -D FORMAL -D PROVE_AGE tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G RESULT_LAT=6 -G MNT_GAP=278
 age_inv:  read_slang -D FORMAL -D PROVE_AGE_INV tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G RESULT_LAT=6 -G MNT_GAP=278
 age_p0:   read_slang -D FORMAL -D PROVE_AGE tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G RESULT_LAT=6 -G MNT_GAP=120 -G PROFILE=0 -G AGE_THRESH=1
+maint_kind: read_slang -D FORMAL -D PROVE_TIMING_KIND -D PROVE_MAINT tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G MAINT=1
+maint_rank_kind: read_slang -D FORMAL -D PROVE_TIMING_KIND -D PROVE_MAINT tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G LAYOUT=2 -G RANKS=2 -G BANKS=1 -G PROFILE=2 -G MAINT=1
+maint_cover: read_slang -D FORMAL -D COVER_MAINT tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G MAINT=1
 prep -top tdmc_sched_formal
 
 [files]

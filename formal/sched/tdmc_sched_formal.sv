@@ -17,7 +17,10 @@ module tdmc_sched_formal
     parameter int unsigned RESULT_LAT = 0,
     parameter int unsigned MNT_GAP    = 0,
     parameter int unsigned RESULT_W   = 4,
-    parameter int unsigned PROFILE    = 1
+    parameter int unsigned PROFILE    = 1,
+    // Maintenance proof: symbolic maintenance timings, and free rank masks,
+    // block, close and hold on both maintenance sources
+    parameter int unsigned MAINT      = 0
 ) (
     input logic clk,
 
@@ -38,12 +41,20 @@ module tdmc_sched_formal
     input rd_status_e               result_status,
 
     // Maintenance sources
-    input logic    init_req,
-    input mnt_op_e init_op,
-    input logic    ref_req,
-    input mnt_op_e ref_op,
-    input logic    ref_block,
-    input logic    ref_close,
+    input logic                    init_req,
+    input mnt_op_e                 init_op,
+    input logic                    ref_req,
+    input mnt_op_e                 ref_op,
+    input logic                    ref_block,
+    input logic                    ref_close,
+    input logic    [MAX_RANKS-1:0] ref_mask,
+    input logic    [MAX_RANKS-1:0] init_mask,
+    input logic    [MAX_RANKS-1:0] init_block,
+    input logic    [MAX_RANKS-1:0] init_close,
+    input logic                    mnt_hold,
+
+    // Maintenance timings in nCK, taken in reset (MAINT only)
+    input logic [11:0][5:0] mnt_nck,
 
     input page_policy_e page_policy,
 
@@ -137,6 +148,56 @@ module tdmc_sched_formal
   localparam int WL_BURST = T_CWL + T_AL + 4;
 
   // ==========================================================================
+  // Maintenance timings
+  // ==========================================================================
+  // With MAINT set each one is a free choice of 1 to MNT_MAX nCK made in
+  // reset, otherwise the value of the profile.
+  localparam int MNT_MAX = 48;
+  localparam int MT_RFC = 0;
+  localparam int MT_XS = 1;
+  localparam int MT_XSDLL = 2;
+  localparam int MT_XP = 3;
+  localparam int MT_CKE = 4;
+  localparam int MT_CKESR = 5;
+  localparam int MT_MOD = 6;
+  localparam int MT_MRD = 7;
+  localparam int MT_ZQCS = 8;
+  localparam int MT_ZQOPER = 9;
+  localparam int MT_ZQINIT = 10;
+  localparam int MT_XPR = 11;
+
+  logic [11:0][5:0] mnt_nck_q;
+  int               t_rfc;
+  int               t_xs;
+  int               t_xsdll;
+  int               t_xp;
+  int               t_cke;
+  int               t_ckesr;
+  int               t_mod;
+  int               t_mrd;
+  int               t_zqcs;
+  int               t_zqoper;
+  int               t_zqinit;
+  int               t_xpr;
+
+  function automatic int mnt_value(int index, int profile_value);
+    return (MAINT != 0) ? int'(mnt_nck_q[index]) : profile_value;
+  endfunction
+
+  assign t_rfc    = mnt_value(MT_RFC, T_RFC);
+  assign t_xs     = mnt_value(MT_XS, T_XS);
+  assign t_xsdll  = mnt_value(MT_XSDLL, T_XSDLL);
+  assign t_xp     = mnt_value(MT_XP, T_XP);
+  assign t_cke    = mnt_value(MT_CKE, T_CKE);
+  assign t_ckesr  = mnt_value(MT_CKESR, T_CKESR);
+  assign t_mod    = mnt_value(MT_MOD, T_MOD);
+  assign t_mrd    = mnt_value(MT_MRD, T_MRD);
+  assign t_zqcs   = mnt_value(MT_ZQCS, T_ZQCS);
+  assign t_zqoper = mnt_value(MT_ZQOPER, T_ZQOPER);
+  assign t_zqinit = mnt_value(MT_ZQINIT, T_ZQINIT);
+  assign t_xpr    = mnt_value(MT_XPR, T_XPR);
+
+  // ==========================================================================
   // Age cap at this size
   // ==========================================================================
   localparam int ROW_CYCLE = ((T_RAS > WL_BURST + T_WR) ? T_RAS : WL_BURST + T_WR) + T_RP + T_RCD +
@@ -174,7 +235,8 @@ module tdmc_sched_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      policy_q <= page_policy;
+      policy_q  <= page_policy;
+      mnt_nck_q <= mnt_nck;
     end
   end
 
@@ -199,18 +261,18 @@ module tdmc_sched_formal
     cfg.timing.t_wtr_l     = 8'(T_WTR_L);
     cfg.timing.t_rtw       = 8'(T_RTW);
     cfg.timing.t_rtrs      = 8'(T_RTRS);
-    cfg.timing.t_cke       = 8'(T_CKE);
-    cfg.timing.t_ckesr     = 8'(T_CKESR);
-    cfg.timing.t_xp        = 8'(T_XP);
-    cfg.timing.t_mod       = 8'(T_MOD);
-    cfg.timing.t_mrd       = 8'(T_MRD);
-    cfg.timing.t_rfc       = 11'(T_RFC);
-    cfg.timing.t_xs        = 11'(T_XS);
-    cfg.timing.t_xsdll     = 11'(T_XSDLL);
-    cfg.timing.t_xpr       = 11'(T_XPR);
-    cfg.timing.t_zqcs      = 10'(T_ZQCS);
-    cfg.timing.t_zqoper    = 10'(T_ZQOPER);
-    cfg.timing.t_zqinit    = 11'(T_ZQINIT);
+    cfg.timing.t_cke       = 8'(t_cke);
+    cfg.timing.t_ckesr     = 8'(t_ckesr);
+    cfg.timing.t_xp        = 8'(t_xp);
+    cfg.timing.t_mod       = 8'(t_mod);
+    cfg.timing.t_mrd       = 8'(t_mrd);
+    cfg.timing.t_rfc       = 11'(t_rfc);
+    cfg.timing.t_xs        = 11'(t_xs);
+    cfg.timing.t_xsdll     = 11'(t_xsdll);
+    cfg.timing.t_xpr       = 11'(t_xpr);
+    cfg.timing.t_zqcs      = 10'(t_zqcs);
+    cfg.timing.t_zqoper    = 10'(t_zqoper);
+    cfg.timing.t_zqinit    = 11'(t_zqinit);
     cfg.timing.t_refi      = 16'd1560;
     cfg.sched.wm_high      = 6'd6;
     cfg.sched.wm_low       = 6'd2;
@@ -293,13 +355,19 @@ module tdmc_sched_formal
     maint_init.block         = '0;
     maint_init.close         = '0;
     maint_init.hold          = 1'b0;
-    maint_ref.req            = ref_req;
-    maint_ref.cmd            = '0;
-    maint_ref.cmd.op         = ref_op;
-    maint_ref.cmd.rank_mask  = RANK_MASK;
-    maint_ref.hold           = 1'b0;
-    maint_ref.block          = RANK_MASK & {MAX_RANKS{ref_block}};
-    maint_ref.close          = RANK_MASK & {MAX_RANKS{ref_close}};
+    if (MAINT != 0) begin
+      maint_init.cmd.rank_mask = init_mask & RANK_MASK;
+      maint_init.block         = init_block & RANK_MASK;
+      maint_init.close         = init_close & RANK_MASK;
+      maint_init.hold          = mnt_hold;
+    end
+    maint_ref.req           = ref_req;
+    maint_ref.cmd           = '0;
+    maint_ref.cmd.op        = ref_op;
+    maint_ref.cmd.rank_mask = (MAINT != 0) ? (ref_mask & RANK_MASK) : RANK_MASK;
+    maint_ref.hold          = 1'b0;
+    maint_ref.block         = RANK_MASK & {MAX_RANKS{ref_block}};
+    maint_ref.close         = RANK_MASK & {MAX_RANKS{ref_close}};
   end
 
   // ==========================================================================
@@ -379,12 +447,16 @@ module tdmc_sched_formal
   // ==========================================================================
   // Interface rules
   // ==========================================================================
-  mnt_op_e init_op_q;
-  mnt_op_e ref_op_q;
+  mnt_op_e                 init_op_q;
+  mnt_op_e                 ref_op_q;
+  logic    [MAX_RANKS-1:0] ref_mask_q;
+  logic    [MAX_RANKS-1:0] init_mask_q;
 
   always_ff @(posedge clk) begin
-    init_op_q <= init_op;
-    ref_op_q  <= ref_op;
+    init_op_q   <= init_op;
+    ref_op_q    <= ref_op;
+    ref_mask_q  <= maint_ref.cmd.rank_mask;
+    init_mask_q <= maint_init.cmd.rank_mask;
   end
 
   always_comb begin
@@ -416,12 +488,25 @@ module tdmc_sched_formal
       assume (read_out[result_entry[IDX_W-1:0]]);
     end
 
-    // Maintenance requests hold until granted
-    if (init_pend) begin
-      assume (init_req && (init_op == init_op_q));
+    // Maintenance requests hold until granted. The maintenance proof drops
+    // this rule, because the refresh unit withdraws requests.
+    if (init_pend && (MAINT == 0)) begin
+      assume (init_req && (init_op == init_op_q) && (maint_init.cmd.rank_mask == init_mask_q));
     end
-    if (ref_pend) begin
-      assume (ref_req && (ref_op == ref_op_q));
+    if (init_req) begin
+      assume ((init_op == MNT_CKE) ? (maint_init.cmd.rank_mask == RANK_MASK) :
+              (maint_init.cmd.rank_mask != '0));
+    end
+    if (ref_pend && (MAINT == 0)) begin
+      assume (ref_req && (ref_op == ref_op_q) && (maint_ref.cmd.rank_mask == ref_mask_q));
+    end
+    if (ref_req) begin
+      assume (maint_ref.cmd.rank_mask != '0);
+    end
+    if (rst_n && (MAINT != 0)) begin
+      for (int k = 0; k < 12; k++) begin
+        assume ((mnt_nck_q[k] != '0) && (int'(mnt_nck_q[k]) <= MNT_MAX));
+      end
     end
     if (init_req) begin
       assume (rank_up ? (init_op inside {MNT_MRS, MNT_ZQCL}) : (init_op == MNT_CKE));
@@ -614,6 +699,95 @@ module tdmc_sched_formal
   end
 
   // ==========================================================================
+  // Maintenance history per rank
+  // ==========================================================================
+  // The power state follows the commands on the bus (0 reset, 1 active,
+  // 2 power-down, 3 self-refresh). The last CKE edge is the latest CKE,
+  // PDE, PDX, SRE or SRX.
+  localparam logic [1:0] POWER_RESET = 2'd0;
+  localparam logic [1:0] POWER_ACTIVE = 2'd1;
+  localparam logic [1:0] POWER_DOWN = 2'd2;
+  localparam logic [1:0] POWER_SREF = 2'd3;
+
+  hist_t [RANKS-1:0]      mrs_age;
+  hist_t [RANKS-1:0]      zqcs_age;
+  hist_t [RANKS-1:0]      zqcl_age;
+  hist_t [RANKS-1:0]      srx_age;
+  hist_t [RANKS-1:0]      pdx_age;
+  hist_t [RANKS-1:0]      cke_age;
+  hist_t [RANKS-1:0]      edge_age;
+  logic  [RANKS-1:0]      edge_sre;
+  logic  [RANKS-1:0]      zq_first;
+  logic  [RANKS-1:0]      zq_init;
+  logic  [RANKS-1:0][1:0] power;
+  logic  [RANKS-1:0]      mnt_here;
+
+  always_comb begin
+    for (int r = 0; r < RANKS; r++) begin
+      mnt_here[r] = cmd.mnt.valid && cmd.mnt.rank_mask[r];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mrs_age  <= {RANKS{AGE_SAT}};
+      zqcs_age <= {RANKS{AGE_SAT}};
+      zqcl_age <= {RANKS{AGE_SAT}};
+      srx_age  <= {RANKS{AGE_SAT}};
+      pdx_age  <= {RANKS{AGE_SAT}};
+      cke_age  <= {RANKS{AGE_SAT}};
+      edge_age <= {RANKS{AGE_SAT}};
+      edge_sre <= '0;
+      zq_first <= '1;
+      zq_init  <= '0;
+      power    <= '0;
+    end else begin
+      for (int r = 0; r < RANKS; r++) begin
+        mnt_op_e op;
+        logic    edge_now;
+        op = cmd.mnt.op;
+        edge_now = mnt_here[r] && (op inside {MNT_CKE, MNT_PDE, MNT_PDX, MNT_SRE, MNT_SRX});
+
+        mrs_age[r] <= (mnt_here[r] && (op == MNT_MRS)) ? at_phase(PHASE_MNT) : advance(mrs_age[r]);
+        zqcs_age[r] <= (mnt_here[r] && (op == MNT_ZQCS)) ? at_phase(
+            PHASE_MNT
+        ) : advance(
+            zqcs_age[r]
+        );
+        zqcl_age[r] <= (mnt_here[r] && (op == MNT_ZQCL)) ? at_phase(
+            PHASE_MNT
+        ) : advance(
+            zqcl_age[r]
+        );
+        srx_age[r] <= (mnt_here[r] && (op == MNT_SRX)) ? at_phase(PHASE_MNT) : advance(srx_age[r]);
+        pdx_age[r] <= (mnt_here[r] && (op == MNT_PDX)) ? at_phase(PHASE_MNT) : advance(pdx_age[r]);
+        cke_age[r] <= (mnt_here[r] && (op == MNT_CKE)) ? at_phase(PHASE_MNT) : advance(cke_age[r]);
+        edge_age[r] <= edge_now ? at_phase(PHASE_MNT) : advance(edge_age[r]);
+        if (edge_now) begin
+          edge_sre[r] <= (op == MNT_SRE);
+        end
+
+        if (mnt_here[r]) begin
+          case (op)
+            MNT_CKE: begin
+              power[r]    <= POWER_ACTIVE;
+              zq_first[r] <= 1'b1;
+            end
+            MNT_ZQCL: begin
+              zq_init[r]  <= zq_first[r];
+              zq_first[r] <= 1'b0;
+            end
+            MNT_PDE: power[r] <= POWER_DOWN;
+            MNT_SRE: power[r] <= POWER_SREF;
+            MNT_PDX, MNT_SRX: power[r] <= POWER_ACTIVE;
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Timing rules on the commands of this cycle
   // ==========================================================================
   // Every rule reads as a gap in nCK from the recorded command to the phase
@@ -671,7 +845,7 @@ module tdmc_sched_formal
     ok_trrd_s   = !cmd.act.valid || gap(rank_act_age[ar], PHASE_ACT, T_RRD_S);
     ok_trrd_l   = !cmd.act.valid || gap(bg_act_age[ar][cmd.act.bg], PHASE_ACT, T_RRD_L);
     ok_tfaw     = !cmd.act.valid || gap(faw_age[ar][3], PHASE_ACT, T_FAW);
-    ok_act_trfc = !cmd.act.valid || gap(ref_age[ar], PHASE_ACT, T_RFC);
+    ok_act_trfc = !cmd.act.valid || gap(ref_age[ar], PHASE_ACT, t_rfc);
 
     // Precharge of an open bank, one or all
     ok_tras     = 1'b1;
@@ -725,7 +899,95 @@ module tdmc_sched_formal
     end
     ok_ref_trfc = 1'b1;
     for (int r = 0; r < RANKS; r++) begin
-      ok_ref_trfc = ok_ref_trfc && (!ref_here[r] || gap(ref_age[r], PHASE_MNT, T_RFC));
+      ok_ref_trfc = ok_ref_trfc && (!ref_here[r] || gap(ref_age[r], PHASE_MNT, t_rfc));
+    end
+  end
+
+  // ==========================================================================
+  // Maintenance and power rules
+  // ==========================================================================
+  // A busy time applies to every later command of the rank on the bus
+  // other than CKE, PDX and SRX. tMOD leaves out MRS, which waits tMRD.
+  logic ok_trfc;
+  logic ok_tmod;
+  logic ok_tmrd;
+  logic ok_tzq;
+  logic ok_txs;
+  logic ok_txsdll;
+  logic ok_txp;
+  logic ok_txpr;
+  logic ok_tcke;
+  logic ok_pde_cas;
+  logic ok_mnt_closed;
+  logic ok_mnt_trp;
+  logic ok_power;
+
+  function automatic logic spaced_all(hist_t age, int nck, logic act_now, logic pre_now,
+                                      logic cas_now, logic mnt_now);
+    return (!act_now || gap(age, PHASE_ACT, nck)) && (!pre_now || gap(age, PHASE_PRE, nck)) &&
+        (!cas_now || gap(age, PHASE_CAS, nck)) && (!mnt_now || gap(age, PHASE_MNT, nck));
+  endfunction
+
+  always_comb begin
+    ok_trfc       = 1'b1;
+    ok_tmod       = 1'b1;
+    ok_tmrd       = 1'b1;
+    ok_tzq        = 1'b1;
+    ok_txs        = 1'b1;
+    ok_txsdll     = 1'b1;
+    ok_txp        = 1'b1;
+    ok_txpr       = 1'b1;
+    ok_tcke       = 1'b1;
+    ok_pde_cas    = 1'b1;
+    ok_mnt_closed = 1'b1;
+    ok_mnt_trp    = 1'b1;
+    ok_power      = 1'b1;
+    for (int r = 0; r < RANKS; r++) begin
+      logic    act_r;
+      logic    pre_r;
+      logic    cas_r;
+      logic    rd_r;
+      logic    busy_r;
+      logic    mod_r;
+      mnt_op_e op;
+      op = cmd.mnt.op;
+      act_r = cmd.act.valid && ((RANKS == 1) || (cmd.act.rank == RANK_W'(r)));
+      pre_r = cmd.pre.valid && ((RANKS == 1) || (cmd.pre.rank == RANK_W'(r)));
+      cas_r = cmd.cas.valid && ((RANKS == 1) || (cmd.cas.rank == RANK_W'(r)));
+      rd_r = cas_r && !cmd.cas.write;
+      busy_r = mnt_here[r] && (op inside {MNT_REF, MNT_MRS, MNT_ZQCS, MNT_ZQCL, MNT_SRE, MNT_PDE});
+      mod_r = busy_r && (op != MNT_MRS);
+
+      ok_trfc = ok_trfc && spaced_all(ref_age[r], t_rfc, act_r, pre_r, cas_r, busy_r);
+      ok_tmod = ok_tmod && spaced_all(mrs_age[r], t_mod, act_r, pre_r, cas_r, mod_r);
+      ok_tmrd = ok_tmrd && !(mnt_here[r] && (op == MNT_MRS) && !gap(mrs_age[r], PHASE_MNT, t_mrd));
+      ok_tzq = ok_tzq && spaced_all(zqcs_age[r], t_zqcs, act_r, pre_r, cas_r, busy_r) &&
+          spaced_all(zqcl_age[r], zq_init[r] ? t_zqinit : t_zqoper, act_r, pre_r, cas_r, busy_r);
+      ok_txs = ok_txs && spaced_all(srx_age[r], t_xs, act_r, pre_r, cas_r, busy_r);
+      ok_txsdll = ok_txsdll && !(rd_r && !gap(srx_age[r], PHASE_CAS, t_xsdll));
+      ok_txp = ok_txp && spaced_all(pdx_age[r], t_xp, act_r, pre_r, cas_r, busy_r);
+      ok_txpr = ok_txpr && spaced_all(cke_age[r], t_xpr, act_r, pre_r, cas_r, busy_r);
+      ok_tcke = ok_tcke && !(mnt_here[r] && (op inside {MNT_PDE, MNT_PDX, MNT_SRE, MNT_SRX}) &&
+                             !gap(edge_age[r], PHASE_MNT, edge_sre[r] ? t_ckesr : t_cke));
+      ok_pde_cas = ok_pde_cas &&
+          !(mnt_here[r] && (op == MNT_PDE) && !(gap(rank_rd_age[r], PHASE_MNT, T_CL + T_AL + 5) &&
+                                                gap(rank_wr_age[r], PHASE_MNT, WL_BURST + T_WR)));
+
+      // Rank state
+      ok_power = ok_power && !((act_r || pre_r || cas_r || busy_r) && (power[r] != POWER_ACTIVE)) &&
+          !(mnt_here[r] && (op == MNT_PDX) && (power[r] != POWER_DOWN)) &&
+          !(mnt_here[r] && (op == MNT_SRX) && (power[r] != POWER_SREF));
+    end
+
+    // MRS, ZQ calibration and self-refresh entry need the rank precharged
+    for (int s = 0; s < SLOTS; s++) begin
+      if (mnt_here[slot_rank(
+              s
+          )] && (cmd.mnt.op inside {MNT_MRS, MNT_ZQCS, MNT_ZQCL, MNT_SRE})) begin
+        ok_mnt_closed = ok_mnt_closed && !open[s];
+        ok_mnt_trp = ok_mnt_trp && gap(pre_age[s], PHASE_MNT, T_RP) &&
+            gap(act_age[s], PHASE_MNT, T_RC);
+      end
     end
   end
 
@@ -739,7 +1001,7 @@ module tdmc_sched_formal
   function automatic int conv(int nck, int phase_from, int phase_to);
     int span;
     span = nck + phase_from - phase_to - 1;
-    return (span < 0) ? 0 : span / 4;
+    return (span < 0) ? 0 : (span >>> 2);
   endfunction
 
   function automatic logic covers(int count, hist_t age, int phase, int cycles);
@@ -762,7 +1024,36 @@ module tdmc_sched_formal
   localparam int W_WRPRE = conv(WL_BURST + T_WR, PHASE_CAS, PHASE_PRE);
   localparam int W_RP_MNT = conv(T_RP, PHASE_PRE, PHASE_MNT);
   localparam int W_RC_MNT = conv(T_RC, PHASE_ACT, PHASE_MNT);
-  localparam int W_RFC = conv(T_RFC, PHASE_MNT, PHASE_ACT);
+
+  // Maintenance timings in cycles, from the values in use
+  int rfc_cycles;
+  int mod_cycles;
+  int mrd_cycles;
+  int zqcs_cycles;
+  int zqoper_cycles;
+  int zqinit_cycles;
+  int xp_cycles;
+  int xs_cycles;
+  int xsdll_cycles;
+  int xpr_cycles;
+  int cke_cycles;
+  int ckesr_cycles;
+
+  assign rfc_cycles    = conv(t_rfc, PHASE_MNT, PHASE_ACT);
+  assign mod_cycles    = conv(t_mod, PHASE_MNT, PHASE_ACT);
+  assign mrd_cycles    = conv(t_mrd, PHASE_MNT, PHASE_MNT);
+  assign zqcs_cycles   = conv(t_zqcs, PHASE_MNT, PHASE_ACT);
+  assign zqoper_cycles = conv(t_zqoper, PHASE_MNT, PHASE_ACT);
+  assign zqinit_cycles = conv(t_zqinit, PHASE_MNT, PHASE_ACT);
+  assign xp_cycles     = conv(t_xp, PHASE_MNT, PHASE_ACT);
+  assign xs_cycles     = conv(t_xs, PHASE_MNT, PHASE_ACT);
+  assign xsdll_cycles  = conv(t_xsdll, PHASE_MNT, PHASE_CAS);
+  assign xpr_cycles    = conv(t_xpr, PHASE_MNT, PHASE_ACT);
+  assign cke_cycles    = conv(t_cke, PHASE_MNT, PHASE_MNT);
+  assign ckesr_cycles  = conv(t_ckesr, PHASE_MNT, PHASE_MNT);
+
+  localparam int W_RDPDE = conv(T_CL + T_AL + 5, PHASE_CAS, PHASE_MNT);
+  localparam int W_WRPDE = conv(WL_BURST + T_WR, PHASE_CAS, PHASE_MNT);
 
   function automatic int min3(int a, int b, int c);
     int m;
@@ -813,7 +1104,7 @@ module tdmc_sched_formal
                          (int'(u_timing.w_wrpre) == W_WRPRE));
       a_w_mnt :
       assert ((int'(u_timing.w_rp_mnt) == W_RP_MNT) &&
-                        (int'(u_timing.w_rc_mnt) == W_RC_MNT) && (int'(u_timing.w_rfc) == W_RFC));
+                        (int'(u_timing.w_rc_mnt) == W_RC_MNT) && (int'(u_timing.w_rfc) == rfc_cycles));
     end
     if (rst_n) begin
       a_inv_cke :
@@ -885,7 +1176,7 @@ module tdmc_sched_formal
         ));
         a_inv_init_rank : assert (rank_up || (u_timing.g_rank[r].g_used.u_rank.state == 2'd0));
         a_inv_rrd_s : assert (covers(int'(rrd_s_wait), rank_act_age[r], PHASE_ACT, W_RRD_S));
-        a_inv_ref : assert (covers(busy_wait, ref_age[r], PHASE_MNT, W_RFC));
+        a_inv_ref : assert (covers(busy_wait, ref_age[r], PHASE_MNT, rfc_cycles));
       end
     end
 
@@ -962,6 +1253,111 @@ module tdmc_sched_formal
       end
     end
   end
+
+`ifdef PROVE_MAINT
+  // Maintenance counters of each rank against the maintenance history
+  for (genvar r = 0; r < RANKS; r++) begin : g_mnt_inv
+    int         busy_wait;
+    int         mrs_wait;
+    int         cke_wait;
+    int         rdblk_wait;
+    int         pde_wait;
+    logic [1:0] state;
+    logic       engine_zq_first;
+    int         zqcl_cycles;
+
+    assign busy_wait       = int'(u_timing.g_rank[r].g_used.u_rank.busy_wait);
+    assign mrs_wait        = int'(u_timing.g_rank[r].g_used.u_rank.mrs_wait);
+    assign cke_wait        = int'(u_timing.g_rank[r].g_used.u_rank.cke_wait);
+    assign rdblk_wait      = int'(u_timing.g_rank[r].g_used.u_rank.rdblk_wait);
+    assign pde_wait        = int'(u_timing.g_rank[r].g_used.u_rank.pde_wait);
+    assign state           = u_timing.g_rank[r].g_used.u_rank.state;
+    assign engine_zq_first = u_timing.g_rank[r].g_used.u_rank.zq_first;
+    assign zqcl_cycles     = zq_init[r] ? zqinit_cycles : zqoper_cycles;
+
+    always_comb begin
+      if (rst_n) begin
+        a_clear_mnt :
+        assert ((u_timing.g_rank[r].g_used.u_rank.mrs_clear == (mrs_wait == 0)) &&
+                (u_timing.g_rank[r].g_used.u_rank.cke_clear == (cke_wait == 0)) &&
+                (u_timing.g_rank[r].g_used.u_rank.rdblk_clear == (rdblk_wait == 0)) &&
+                (u_timing.g_rank[r].g_used.u_rank.pde_clear == (pde_wait == 0)));
+        a_inv_floor_mnt :
+        assert (above_floor(
+            mrs_age[r], PHASE_MNT
+        ) && above_floor(
+            zqcs_age[r], PHASE_MNT
+        ) && above_floor(
+            zqcl_age[r], PHASE_MNT
+        ) && above_floor(
+            srx_age[r], PHASE_MNT
+        ) && above_floor(
+            pdx_age[r], PHASE_MNT
+        ) && above_floor(
+            cke_age[r], PHASE_MNT
+        ) && above_floor(
+            edge_age[r], PHASE_MNT
+        ));
+        a_inv_power :
+        assert ((state == power[r]) && ((power[r] == POWER_RESET) ||
+                                        (engine_zq_first == zq_first[r])));
+        a_inv_busy :
+        assert (covers(
+            busy_wait, mrs_age[r], PHASE_MNT, mod_cycles
+        ) && covers(
+            busy_wait, zqcs_age[r], PHASE_MNT, zqcs_cycles
+        ) && covers(
+            busy_wait, zqcl_age[r], PHASE_MNT, zqcl_cycles
+        ) && covers(
+            busy_wait, srx_age[r], PHASE_MNT, xs_cycles
+        ) && covers(
+            busy_wait, pdx_age[r], PHASE_MNT, xp_cycles
+        ) && covers(
+            busy_wait, cke_age[r], PHASE_MNT, xpr_cycles
+        ));
+        a_inv_mrs :
+        assert (covers(
+            mrs_wait, mrs_age[r], PHASE_MNT, mrd_cycles
+        ) && covers(
+            mrs_wait, ref_age[r], PHASE_MNT, rfc_cycles
+        ) && covers(
+            mrs_wait, zqcs_age[r], PHASE_MNT, zqcs_cycles
+        ) && covers(
+            mrs_wait, zqcl_age[r], PHASE_MNT, zqcl_cycles
+        ) && covers(
+            mrs_wait, srx_age[r], PHASE_MNT, xs_cycles
+        ) && covers(
+            mrs_wait, pdx_age[r], PHASE_MNT, xp_cycles
+        ) && covers(
+            mrs_wait, cke_age[r], PHASE_MNT, xpr_cycles
+        ));
+        a_inv_edge :
+        assert (covers(cke_wait, edge_age[r], PHASE_MNT, edge_sre[r] ? ckesr_cycles : cke_cycles));
+        a_inv_rdblk : assert (covers(rdblk_wait, srx_age[r], PHASE_MNT, xsdll_cycles));
+        a_inv_pde :
+        assert (covers(
+            pde_wait, rank_rd_age[r], PHASE_CAS, W_RDPDE
+        ) && covers(
+            pde_wait, rank_wr_age[r], PHASE_CAS, W_WRPDE
+        ));
+      end
+    end
+  end
+
+  always_comb begin
+    if (converted) begin
+      a_w_power :
+      assert ((int'(u_timing.w_mod) == mod_cycles) && (int'(u_timing.w_mrd) == mrd_cycles) &&
+              (int'(u_timing.w_zqcs) == zqcs_cycles) &&
+              (int'(u_timing.w_zqoper) == zqoper_cycles) &&
+              (int'(u_timing.w_zqinit) == zqinit_cycles) && (int'(u_timing.w_xp) == xp_cycles) &&
+              (int'(u_timing.w_xs) == xs_cycles) && (int'(u_timing.w_xsdll) == xsdll_cycles) &&
+              (int'(u_timing.w_xpr) == xpr_cycles) && (int'(u_timing.w_cke) == cke_cycles) &&
+              (int'(u_timing.w_ckesr) == ckesr_cycles) && (int'(u_timing.w_rdpde) == W_RDPDE) &&
+              (int'(u_timing.w_wrpde) == W_WRPDE));
+    end
+  end
+`endif
 
   // Bank counters. While an auto-precharge is pending in the engine, the
   // recorded precharge lies no later than the end of the last CAS recovery
@@ -1113,6 +1509,26 @@ module tdmc_sched_formal
   end
 `endif
 
+`ifdef PROVE_MAINT
+  always_comb begin
+    if (rst_n) begin
+      a_trfc : assert (ok_trfc);
+      a_tmod : assert (ok_tmod);
+      a_tmrd : assert (ok_tmrd);
+      a_tzq : assert (ok_tzq);
+      a_txs : assert (ok_txs);
+      a_txsdll : assert (ok_txsdll);
+      a_txp : assert (ok_txp);
+      a_txpr : assert (ok_txpr);
+      a_tcke : assert (ok_tcke);
+      a_pde_cas : assert (ok_pde_cas);
+      a_mnt_closed : assert (ok_mnt_closed);
+      a_mnt_trp : assert (ok_mnt_trp);
+      a_power : assert (ok_power);
+    end
+  end
+`endif
+
 `ifdef COVER_TIMING
   // ==========================================================================
   // Reach of the bank group, activate window and rank switch rules
@@ -1159,6 +1575,72 @@ module tdmc_sched_formal
       if (rst_n) begin
         c_cas_other_rank : cover (cas_other_rank);
       end
+    end
+  end
+`endif
+
+`ifdef COVER_MAINT
+  // ==========================================================================
+  // Reach of the maintenance and power rules
+  // ==========================================================================
+  // Each cover is a command of rank 0 less than one cycle beyond the limit
+  // of its rule.
+  logic act_0;
+  logic pre_0;
+  logic cas_0;
+  logic busy_0;
+  logic mod_0;
+  logic near_mnt_trp;
+
+  assign act_0 = cmd.act.valid && (cmd.act.rank == '0);
+  assign pre_0 = cmd.pre.valid && (cmd.pre.rank == '0);
+  assign cas_0 = cmd.cas.valid && (cmd.cas.rank == '0);
+  assign busy_0 = mnt_here[0] &&
+      (cmd.mnt.op inside {MNT_REF, MNT_MRS, MNT_ZQCS, MNT_ZQCL, MNT_SRE, MNT_PDE});
+  assign mod_0 = busy_0 && (cmd.mnt.op != MNT_MRS);
+
+  always_comb begin
+    near_mnt_trp = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if ((slot_rank(
+              s
+          ) == '0) && mnt_here[0] && (cmd.mnt.op inside {MNT_MRS, MNT_ZQCS, MNT_ZQCL, MNT_SRE}) &&
+              !gap(
+              pre_age[s], PHASE_MNT, T_RP + 4
+          )) begin
+        near_mnt_trp = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      c_trfc : cover (!spaced_all(ref_age[0], t_rfc + 4, act_0, pre_0, cas_0, busy_0));
+      c_tmod : cover (!spaced_all(mrs_age[0], t_mod + 4, act_0, pre_0, cas_0, mod_0));
+      c_tmrd :
+      cover (mnt_here[0] && (cmd.mnt.op == MNT_MRS) && !gap(mrs_age[0], PHASE_MNT, t_mrd + 4));
+      c_tzqcs : cover (!spaced_all(zqcs_age[0], t_zqcs + 4, act_0, pre_0, cas_0, busy_0));
+      c_tzqinit :
+      cover (zq_init[0] && !spaced_all(zqcl_age[0], t_zqinit + 4, act_0, pre_0, cas_0, busy_0));
+      c_tzqoper :
+      cover (!zq_init[0] && !spaced_all(zqcl_age[0], t_zqoper + 4, act_0, pre_0, cas_0, busy_0));
+      c_txs : cover (!spaced_all(srx_age[0], t_xs + 4, act_0, pre_0, cas_0, busy_0));
+      c_txsdll : cover (cas_0 && !cmd.cas.write && !gap(srx_age[0], PHASE_CAS, t_xsdll + 4));
+      c_txp : cover (!spaced_all(pdx_age[0], t_xp + 4, act_0, pre_0, cas_0, busy_0));
+      c_txpr : cover (!spaced_all(cke_age[0], t_xpr + 4, act_0, pre_0, cas_0, busy_0));
+      c_tcke :
+      cover (mnt_here[0] && (cmd.mnt.op inside {MNT_PDE, MNT_PDX, MNT_SRE}) && !edge_sre[0] && !gap(
+          edge_age[0], PHASE_MNT, t_cke + 4
+      ));
+      c_tckesr :
+      cover (mnt_here[0] && (cmd.mnt.op == MNT_SRX) && !gap(edge_age[0], PHASE_MNT, t_ckesr + 4));
+      c_pde_cas :
+      cover (mnt_here[0] && (cmd.mnt.op == MNT_PDE) && !(gap(
+          rank_rd_age[0], PHASE_MNT, T_CL + T_AL + 9
+      ) && gap(
+          rank_wr_age[0], PHASE_MNT, WL_BURST + T_WR + 4
+      )));
+      c_mnt_trp : cover (near_mnt_trp);
     end
   end
 `endif

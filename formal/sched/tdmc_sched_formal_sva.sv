@@ -4,8 +4,9 @@
 module tdmc_sched_formal_sva
   import tdmc_pkg::*;
 #(
-    parameter int unsigned ENTRIES = 8,
-    parameter int unsigned BANKS   = 2
+    parameter int unsigned ENTRIES   = 8,
+    parameter int unsigned BANKS     = 2,
+    parameter bit          CHECK_AGE = 1'b1
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -307,6 +308,175 @@ module tdmc_sched_formal_sva
   else $error("REF within tRFC of the previous one");
 
   // ==========================================================================
+  // Maintenance and power
+  // ==========================================================================
+  // The last CKE edge is the latest CKE, PDE, PDX, SRE or SRX. Power state
+  // 0 is reset, 1 active, 2 power-down and 3 self-refresh.
+  count_t       mrs_cycles;
+  count_t       zqcs_cycles;
+  count_t       zqcl_cycles;
+  count_t       srx_cycles;
+  count_t       pdx_cycles;
+  count_t       cke_cycles;
+  count_t       edge_cycles;
+  logic         edge_sre;
+  logic         zq_first;
+  logic         zq_init;
+  logic   [1:0] power;
+
+  logic         mnt_now;
+  logic         busy_now;
+  logic         mod_now;
+  logic         idle_now;
+  logic         edge_now;
+
+  assign mnt_now = mnt.valid && mnt.rank_mask[0];
+  assign busy_now = mnt_now &&
+      (mnt.op inside {MNT_REF, MNT_MRS, MNT_ZQCS, MNT_ZQCL, MNT_SRE, MNT_PDE});
+  assign mod_now = busy_now && (mnt.op != MNT_MRS);
+  assign idle_now = mnt_now && (mnt.op inside {MNT_MRS, MNT_ZQCS, MNT_ZQCL, MNT_SRE});
+  assign edge_now = mnt_now && (mnt.op inside {MNT_CKE, MNT_PDE, MNT_PDX, MNT_SRE, MNT_SRX});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mrs_cycles  <= CYC_SAT;
+      zqcs_cycles <= CYC_SAT;
+      zqcl_cycles <= CYC_SAT;
+      srx_cycles  <= CYC_SAT;
+      pdx_cycles  <= CYC_SAT;
+      cke_cycles  <= CYC_SAT;
+      edge_cycles <= CYC_SAT;
+      edge_sre    <= 1'b0;
+      zq_first    <= 1'b1;
+      zq_init     <= 1'b0;
+      power       <= 2'd0;
+    end else begin
+      mrs_cycles  <= (mnt_now && (mnt.op == MNT_MRS)) ? count_t'(1) : tick(mrs_cycles);
+      zqcs_cycles <= (mnt_now && (mnt.op == MNT_ZQCS)) ? count_t'(1) : tick(zqcs_cycles);
+      zqcl_cycles <= (mnt_now && (mnt.op == MNT_ZQCL)) ? count_t'(1) : tick(zqcl_cycles);
+      srx_cycles  <= (mnt_now && (mnt.op == MNT_SRX)) ? count_t'(1) : tick(srx_cycles);
+      pdx_cycles  <= (mnt_now && (mnt.op == MNT_PDX)) ? count_t'(1) : tick(pdx_cycles);
+      cke_cycles  <= (mnt_now && (mnt.op == MNT_CKE)) ? count_t'(1) : tick(cke_cycles);
+      edge_cycles <= edge_now ? count_t'(1) : tick(edge_cycles);
+      if (edge_now) begin
+        edge_sre <= (mnt.op == MNT_SRE);
+      end
+      if (mnt_now) begin
+        case (mnt.op)
+          MNT_CKE: begin
+            power    <= 2'd1;
+            zq_first <= 1'b1;
+          end
+          MNT_ZQCL: begin
+            zq_init  <= zq_first;
+            zq_first <= 1'b0;
+          end
+          MNT_PDE: power <= 2'd2;
+          MNT_SRE: power <= 2'd3;
+          MNT_PDX, MNT_SRX: power <= 2'd1;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Every command of the rank on the bus now, with the given maintenance
+  // commands, lies at least nck after the maintenance command counted
+  function automatic logic after_mnt(count_t cycles, int unsigned nck, logic mnt_counted);
+    return (!act.valid || spaced(cycles, PHASE_MNT, PHASE_ACT, nck)) &&
+        (!pre.valid || spaced(cycles, PHASE_MNT, PHASE_PRE, nck)) &&
+        (!cas.valid || spaced(cycles, PHASE_MNT, PHASE_CAS, nck)) &&
+        (!mnt_counted || spaced(cycles, PHASE_MNT, PHASE_MNT, nck));
+  endfunction
+
+  a_trfc :
+  assert property (@(posedge clk) disable iff (!rst_n) after_mnt(
+      ref_cycles, timing.t_rfc, busy_now
+  ))
+  else $error("tRFC");
+
+  a_tmod :
+  assert property (@(posedge clk) disable iff (!rst_n) after_mnt(mrs_cycles, timing.t_mod, mod_now))
+  else $error("tMOD");
+
+  a_tmrd :
+  assert property (@(posedge clk) disable iff (!rst_n) mnt_now && (mnt.op == MNT_MRS) |-> spaced(
+      mrs_cycles, PHASE_MNT, PHASE_MNT, timing.t_mrd
+  ))
+  else $error("tMRD");
+
+  a_tzq :
+  assert property (@(posedge clk) disable iff (!rst_n) after_mnt(
+      zqcs_cycles, timing.t_zqcs, busy_now
+  ) && after_mnt(
+      zqcl_cycles, zq_init ? timing.t_zqinit : timing.t_zqoper, busy_now
+  ))
+  else $error("tZQCS, tZQoper or tZQinit");
+
+  a_txs :
+  assert property (@(posedge clk) disable iff (!rst_n) after_mnt(srx_cycles, timing.t_xs, busy_now))
+  else $error("tXS");
+
+  a_txsdll :
+  assert property (@(posedge clk) disable iff (!rst_n) cas.valid && !cas.write |-> spaced(
+      srx_cycles, PHASE_MNT, PHASE_CAS, timing.t_xsdll
+  ))
+  else $error("tXSDLL");
+
+  a_txp :
+  assert property (@(posedge clk) disable iff (!rst_n) after_mnt(pdx_cycles, timing.t_xp, busy_now))
+  else $error("tXP");
+
+  a_txpr :
+  assert property (@(posedge clk) disable iff (!rst_n) after_mnt(
+      cke_cycles, timing.t_xpr, busy_now
+  ))
+  else $error("tXPR");
+
+  a_tcke :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mnt_now && (mnt.op inside {MNT_PDE, MNT_PDX, MNT_SRE, MNT_SRX}) |-> spaced(
+      edge_cycles, PHASE_MNT, PHASE_MNT, edge_sre ? timing.t_ckesr : timing.t_cke
+  ))
+  else $error("tCKE or tCKESR");
+
+  a_pde_cas :
+  assert property (@(posedge clk) disable iff (!rst_n) mnt_now && (mnt.op == MNT_PDE) |-> spaced(
+      any_rd_cycles, PHASE_CAS, PHASE_MNT, timing.cl + timing.al + 5
+  ) && spaced(
+      any_wr_cycles, PHASE_CAS, PHASE_MNT, wl_burst + timing.t_wr
+  ))
+  else $error("power-down entry after a CAS");
+
+  a_mnt_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_now |-> (bank_open == '0))
+  else $error("MRS, ZQ calibration or SRE with a bank open");
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_mnt
+    a_mnt_trp :
+    assert property (@(posedge clk) disable iff (!rst_n) idle_now |-> spaced(
+        act_cycles[b], PHASE_ACT, PHASE_MNT, timing.t_rc
+    ) && (closed_by_ap[b] ? spaced(
+        ap_cycles[b],
+        PHASE_CAS,
+        PHASE_MNT,
+        (ap_write[b] ? wl_burst + timing.t_wr : timing.al + timing.t_rtp) + timing.t_rp
+    ) && spaced(
+        act_cycles[b], PHASE_ACT, PHASE_MNT, timing.t_ras + timing.t_rp
+    ) : spaced(
+        pre_cycles[b], PHASE_PRE, PHASE_MNT, timing.t_rp
+    )))
+    else $error("MRS, ZQ calibration or SRE before tRP or tRC");
+  end
+
+  a_power :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!(act.valid || pre.valid || cas.valid || busy_now) || (power == 2'd1)) &&
+      (!(mnt_now && (mnt.op == MNT_PDX)) || (power == 2'd2)) &&
+      (!(mnt_now && (mnt.op == MNT_SRX)) || (power == 2'd3)))
+  else $error("command in the wrong power state");
+
+  // ==========================================================================
   // Age cap
   // ==========================================================================
   logic [ENTRIES-1:0][15:0] wait_cycles;
@@ -339,7 +509,8 @@ module tdmc_sched_formal_sva
     end
 
     a_age_cap :
-    assert property (@(posedge clk) disable iff (!rst_n) queued[e] |-> wait_cycles[e] <= age_cap)
+    assert property (@(posedge clk) disable iff (!rst_n || !CHECK_AGE) queued[e] |->
+        wait_cycles[e] <= age_cap)
     else $error("entry %0d waited past the age cap", e);
   end
 

@@ -6,7 +6,10 @@ module tdmc_sched_sim
 #(
     parameter int unsigned PROFILE    = 1,
     parameter int unsigned AGE_THRESH = 4,
-    parameter int unsigned MNT_GAP    = 278
+    parameter int unsigned MNT_GAP    = 278,
+    // Every maintenance and power command at random timings, without the
+    // age cap
+    parameter int unsigned MAINT      = 0
 );
 
   localparam int unsigned ENTRIES = 8;
@@ -14,36 +17,42 @@ module tdmc_sched_sim
   localparam int unsigned CYCLES = 200000;
   localparam int unsigned RESULT_LAT = 6;
 
-  logic                            clk = 1'b0;
-  logic                            insert_valid;
-  logic         [ENTRY_W-1:0]      insert_idx;
-  req_op_e                         insert_op;
-  logic         [   BA_W-1:0]      insert_ba;
-  logic                            insert_row;
-  logic         [CLASS_W-1:0]      insert_cls;
-  logic         [  SRC_W-1:0]      insert_src;
-  logic                            insert_pred_valid;
-  logic         [ENTRY_W-1:0]      insert_pred;
-  logic                            result_valid;
-  logic         [ENTRY_W-1:0]      result_entry;
-  rd_status_e                      result_status;
-  logic                            init_req;
-  mnt_op_e                         init_op;
-  logic                            ref_req;
-  mnt_op_e                         ref_op;
-  logic                            ref_block;
-  logic                            ref_close;
-  page_policy_e                    page_policy;
+  logic                              clk = 1'b0;
+  logic                              insert_valid;
+  logic         [  ENTRY_W-1:0]      insert_idx;
+  req_op_e                           insert_op;
+  logic         [     BA_W-1:0]      insert_ba;
+  logic                              insert_row;
+  logic         [  CLASS_W-1:0]      insert_cls;
+  logic         [    SRC_W-1:0]      insert_src;
+  logic                              insert_pred_valid;
+  logic         [  ENTRY_W-1:0]      insert_pred;
+  logic                              result_valid;
+  logic         [  ENTRY_W-1:0]      result_entry;
+  rd_status_e                        result_status;
+  logic                              init_req;
+  mnt_op_e                           init_op;
+  logic                              ref_req;
+  mnt_op_e                           ref_op;
+  logic                              ref_block;
+  logic                              ref_close;
+  logic         [MAX_RANKS-1:0]      ref_mask;
+  logic         [MAX_RANKS-1:0]      init_mask;
+  logic         [MAX_RANKS-1:0]      init_block;
+  logic         [MAX_RANKS-1:0]      init_close;
+  logic                              mnt_hold;
+  logic         [         11:0][5:0] mnt_nck;
+  page_policy_e                      page_policy;
 
-  logic                            rst_n;
-  logic         [ENTRIES-1:0]      queued;
-  logic         [ENTRIES-1:0]      read_out;
-  logic         [ENTRIES-1:0][3:0] read_since;
-  logic         [ENTRIES-1:0]      retiring;
-  logic                            init_gnt;
-  logic                            ref_gnt;
-  logic                            rank_up;
-  logic         [       11:0]      since_grant;
+  logic                              rst_n;
+  logic         [  ENTRIES-1:0]      queued;
+  logic         [  ENTRIES-1:0]      read_out;
+  logic         [  ENTRIES-1:0][3:0] read_since;
+  logic         [  ENTRIES-1:0]      retiring;
+  logic                              init_gnt;
+  logic                              ref_gnt;
+  logic                              rank_up;
+  logic         [         11:0]      since_grant;
 
   tdmc_sched_formal #(
       .ENTRIES   (ENTRIES),
@@ -51,7 +60,8 @@ module tdmc_sched_sim
       .AGE_THRESH(AGE_THRESH),
       .RESULT_LAT(RESULT_LAT),
       .MNT_GAP   (MNT_GAP),
-      .PROFILE   (PROFILE)
+      .PROFILE   (PROFILE),
+      .MAINT     (MAINT)
   ) u_harness (
       .clk              (clk),
       .insert_valid     (insert_valid),
@@ -72,6 +82,12 @@ module tdmc_sched_sim
       .ref_op           (ref_op),
       .ref_block        (ref_block),
       .ref_close        (ref_close),
+      .ref_mask         (ref_mask),
+      .init_mask        (init_mask),
+      .init_block       (init_block),
+      .init_close       (init_close),
+      .mnt_hold         (mnt_hold),
+      .mnt_nck          (mnt_nck),
       .page_policy      (page_policy),
       .rst_n            (rst_n),
       .queued           (queued),
@@ -103,6 +119,7 @@ module tdmc_sched_sim
     insert_valid      = 1'b0;
     insert_pred_valid = 1'b0;
     if (!rank_up || ($urandom_range(99, 0) >= load)) return;
+    if (ref_req && (ref_op == MNT_PDE)) return;
     for (int e = 0; e < ENTRIES; e++) free_count += int'(!queued[e] && !retiring[e]);
     if (free_count == 0) return;
     pick = $urandom_range(free_count - 1, 0);
@@ -149,11 +166,15 @@ module tdmc_sched_sim
     result_status = rd_status_e'($urandom_range(3, 0));
   endtask
 
+  int unsigned ref_wait = 0;
+
   // Initialization raises CKE once. Afterwards refresh, ZQCS and MRS come
-  // from the refresh source, each covered by block until its grant.
+  // from the refresh source, each covered by block until its grant, or with
+  // MAINT set every maintenance command.
   task automatic drive_maint();
     if (init_req && init_gnt) init_req = 1'b0;
-    if (ref_req && ref_gnt) begin
+    ref_wait = ref_req ? ref_wait + 1 : 0;
+    if (ref_req && (ref_gnt || ((MAINT != 0) && (ref_wait > 64)))) begin
       ref_req   = 1'b0;
       ref_block = 1'b0;
       ref_close = 1'b0;
@@ -162,13 +183,40 @@ module tdmc_sched_sim
       init_req = 1'b1;
       init_op  = MNT_CKE;
     end
-    if (rank_up && !ref_req && (since_grant >= 12'(MNT_GAP)) && ($urandom_range(99, 0) < 5)) begin
-      int unsigned draw = $urandom_range(9, 0);
-      ref_req   = 1'b1;
-      ref_op    = (draw < 7) ? MNT_REF : ((draw < 9) ? MNT_ZQCS : MNT_MRS);
-      ref_block = 1'b1;
-      ref_close = 1'b1;
+    if (rank_up && !ref_req) begin
+      if (MAINT != 0) begin
+        if ($urandom_range(99, 0) < 3) drive_power();
+      end else if ((since_grant >= 12'(MNT_GAP)) && ($urandom_range(99, 0) < 5)) begin
+        int unsigned draw = $urandom_range(9, 0);
+        ref_req   = 1'b1;
+        ref_op    = (draw < 7) ? MNT_REF : ((draw < 9) ? MNT_ZQCS : MNT_MRS);
+        ref_block = 1'b1;
+        ref_close = 1'b1;
+      end
     end
+  endtask
+
+  // A rank in power-down or self-refresh gets its exit. Otherwise any
+  // maintenance command, the ones that need the banks closed with block
+  // and close. Inserts pause while power-down entry is requested, so that
+  // the queue drains. A request not granted within 64 cycles is withdrawn.
+  task automatic drive_power();
+    int unsigned draw = $urandom_range(99, 0);
+    ref_req = 1'b1;
+    case (u_harness.power[0])
+      2'd2: ref_op = MNT_PDX;
+      2'd3: ref_op = MNT_SRX;
+      default: begin
+        if (draw < 25) ref_op = MNT_REF;
+        else if (draw < 40) ref_op = MNT_ZQCS;
+        else if (draw < 50) ref_op = MNT_ZQCL;
+        else if (draw < 65) ref_op = MNT_MRS;
+        else if (draw < 85) ref_op = MNT_PDE;
+        else ref_op = MNT_SRE;
+      end
+    endcase
+    ref_block = ref_op inside {MNT_REF, MNT_ZQCS, MNT_ZQCL, MNT_MRS, MNT_SRE};
+    ref_close = ref_block;
   endtask
 
   initial begin
@@ -176,6 +224,7 @@ module tdmc_sched_sim
     int unsigned load;
     int unsigned cas_count = 0;
     int unsigned max_wait = 0;
+    int unsigned mnt_count[10] = '{default: 0};
     void'($value$plusargs("seed=%d", seed));
     process::self().srandom(seed);
     page_policy  = page_policy_e'($urandom_range(2, 0));
@@ -185,15 +234,25 @@ module tdmc_sched_sim
     ref_req      = 1'b0;
     ref_block    = 1'b0;
     ref_close    = 1'b0;
-    insert_idx   = '0;
-    insert_pred  = '0;
-    insert_op    = OP_READ;
-    init_op      = MNT_NOP;
-    ref_op       = MNT_NOP;
+    ref_mask     = '1;
+    init_mask    = '1;
+    init_block   = '0;
+    init_close   = '0;
+    mnt_hold     = 1'b0;
+    mnt_nck      = '0;
+    if (MAINT != 0) begin
+      for (int k = 0; k < 12; k++) mnt_nck[k] = 6'($urandom_range(48, 1));
+    end
+    insert_idx  = '0;
+    insert_pred = '0;
+    insert_op   = OP_READ;
+    init_op     = MNT_NOP;
+    ref_op      = MNT_NOP;
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
       #1 clk = 1'b1;
       #1 clk = 1'b0;
       if (u_harness.cmd.cas.valid) cas_count++;
+      if (u_harness.cmd.mnt.valid) mnt_count[int'(u_harness.cmd.mnt.op)]++;
       for (int e = 0; e < ENTRIES; e++) begin
         if (queued[e] && (int'(u_harness.wait_cycles[e]) > max_wait)) begin
           max_wait = int'(u_harness.wait_cycles[e]);
@@ -201,12 +260,21 @@ module tdmc_sched_sim
       end
       load = ((cycle / 5000) % 2 == 0) ? 20 : 80;
       if (rst_n) begin
+        if (MAINT != 0) mnt_hold = ($urandom_range(99, 0) < 5);
         drive_insert(load);
         drive_result();
         drive_maint();
       end
     end
     if (cas_count == 0) $fatal(1, "no CAS issued");
+    if (MAINT != 0) begin
+      $display("REF %0d, MRS %0d, ZQCS %0d, ZQCL %0d, SRE %0d, SRX %0d, PDE %0d, PDX %0d",
+               mnt_count[MNT_REF], mnt_count[MNT_MRS], mnt_count[MNT_ZQCS], mnt_count[MNT_ZQCL],
+               mnt_count[MNT_SRE], mnt_count[MNT_SRX], mnt_count[MNT_PDE], mnt_count[MNT_PDX]);
+      for (int op = int'(MNT_REF); op <= int'(MNT_PDX); op++) begin
+        if (mnt_count[op] == 0) $fatal(1, "no %s issued", mnt_op_e'(op));
+      end
+    end
     $display("PASS %0d cycles, %0d CAS, page policy %0d, longest wait %0d cycles", CYCLES,
              cas_count, page_policy, max_wait);
     $finish;
@@ -215,8 +283,9 @@ module tdmc_sched_sim
 endmodule
 
 bind tdmc_sched_formal tdmc_sched_formal_sva #(
-    .ENTRIES(ENTRIES),
-    .BANKS  (BANKS)
+    .ENTRIES  (ENTRIES),
+    .BANKS    (BANKS),
+    .CHECK_AGE(MAINT == 0)
 ) u_sva (
     .clk         (clk),
     .rst_n       (rst_n),
