@@ -171,9 +171,10 @@ requirements ask.
        at one timing profile (two for the layout with one bank group). Four-bank interactions are not
        covered by the proof. The maintenance and power rules (tRFC, tMOD,
        tMRD, the ZQ times, tXS, tXSDLL, tXP, tXPR, tCKE, tCKESR) are proved
-       with free maintenance sources in place of the refresh and
-       initialization units, and without a second initialization or the
-       clock stop rules of the DFI unit.
+       with free maintenance sources and with the refresh and
+       initialization units, but without a second initialization or the
+       clock stop rules of the DFI unit. The unit cover task reaches CKE,
+       MRS, ZQCL and PDE but not yet REF or PDX within its depth.
    * - Clock target
      - ``make synth`` times the netlist before placement, with ideal clocks
        and no wire load, and found a worst slack of +3.0 ps, from a port's

@@ -11,17 +11,19 @@ BUILD_DIR ?= $(ROOT)/build/formal
 # ones ahead of the coding tasks. The induction tasks take about two
 # minutes each.
 TIMING_TASKS := timing_bmc timing_bg_bmc timing_rank_bmc timing_kind timing_bg_kind \
-                timing_rank_kind timing_short_kind age_inv maint_kind maint_rank_kind maint_cover
+                timing_rank_kind timing_short_kind age_inv maint_kind maint_rank_kind maint_cover \
+                maint_unit_kind maint_unit_rank_kind
 CODING_TASKS := $(foreach mode,secded byteinv wordinv raw,$(mode)_rdbi $(mode)_nordbi)
-PROVE_TASKS  := age_pdr
+PROVE_TASKS  := age_pdr maint_unit_cover
 
 TIMING_RUNS := $(addprefix sched.,$(TIMING_TASKS))
 PROVE_RUNS  := $(addprefix sched.,$(PROVE_TASKS))
 CODING_RUNS := $(addprefix coding.,$(CODING_TASKS))
 
-.PHONY: formal formal-prove $(TIMING_RUNS) $(PROVE_RUNS) $(CODING_RUNS) sched-sim maint-sim
+.PHONY: formal formal-prove $(TIMING_RUNS) $(PROVE_RUNS) $(CODING_RUNS) sched-sim maint-sim \
+        maint-unit-sim
 
-formal: $(TIMING_RUNS) $(CODING_RUNS) sched-sim maint-sim
+formal: $(TIMING_RUNS) $(CODING_RUNS) sched-sim maint-sim maint-unit-sim
 
 formal-prove: $(PROVE_RUNS)
 
@@ -59,10 +61,15 @@ sched-sim:
 	$(MAKE) --no-print-directory -f $(ROOT)/formal/sched/formal.mk ROOT=$(ROOT) \
 	  BUILD_DIR=$(BUILD_DIR) formal-sim
 
-# Every maintenance and power command at random maintenance timings
+# Every maintenance and power command at random maintenance timings, from
+# the driver and from the refresh and initialization units
 maint-sim:
 	$(MAKE) --no-print-directory -f $(ROOT)/formal/sched/formal.mk ROOT=$(ROOT) \
 	  BUILD_DIR=$(BUILD_DIR)/maint SIM_PARAMS=-GMAINT=1 formal-sim
+
+maint-unit-sim:
+	$(MAKE) --no-print-directory -f $(ROOT)/formal/sched/formal.mk ROOT=$(ROOT) \
+	  BUILD_DIR=$(BUILD_DIR)/maint_unit SIM_PARAMS=-GMAINT=2 formal-sim
 
 # ----------------------------------------------------------------------------
 # Completion and order

@@ -17,6 +17,10 @@ timing_short_kind timing_short_kind kind
 maint_kind       maint_kind kind
 maint_rank_kind  maint_rank_kind kind
 maint_cover      maint_cover cover
+maint_unit_kind  maint_unit_kind kind
+maint_unit_cover maint_unit_cover cover
+maint_unit_rank_kind maint_unit_rank_kind kind
+age_small_bmc    age_small bmc3
 
 [options]
 pdr:  mode prove
@@ -30,10 +34,14 @@ timing_rank_kind: depth 4
 timing_short_kind: depth 4
 maint_kind: depth 4
 maint_rank_kind: depth 4
+maint_unit_kind: depth 4
+maint_unit_rank_kind: depth 4
 age_bmc: depth 250
+age_small_bmc: depth 80
 cover: mode cover
 cover: depth 20
 maint_cover: depth 16
+maint_unit_cover: depth 40
 timing_bmc: depth 32
 timing_bg_bmc: depth 20
 timing_rank_bmc: depth 20
@@ -59,9 +67,13 @@ cover_rank: read_slang -D FORMAL -D COVER_TIMING tdmc_pkg.sv tdmc_cfg_if.sv tdmc
 age:      read_slang -D FORMAL -D PROVE_AGE tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G RESULT_LAT=6 -G MNT_GAP=278
 age_inv:  read_slang -D FORMAL -D PROVE_AGE_INV tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G RESULT_LAT=6 -G MNT_GAP=278
 age_p0:   read_slang -D FORMAL -D PROVE_AGE tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G RESULT_LAT=6 -G MNT_GAP=120 -G PROFILE=0 -G AGE_THRESH=1
+age_small: read_slang -D FORMAL -D PROVE_AGE -D AGE_BOUNDED tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G ENTRIES=2 -G RESULT_LAT=6 -G MNT_GAP=26 -G PROFILE=3 -G AGE_THRESH=1
 maint_kind: read_slang -D FORMAL -D PROVE_TIMING_KIND -D PROVE_MAINT tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G MAINT=1
 maint_rank_kind: read_slang -D FORMAL -D PROVE_TIMING_KIND -D PROVE_MAINT tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G LAYOUT=2 -G RANKS=2 -G BANKS=1 -G PROFILE=2 -G MAINT=1
 maint_cover: read_slang -D FORMAL -D COVER_MAINT tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G MAINT=1
+maint_unit_kind: read_slang -D FORMAL -D PROVE_TIMING_KIND -D PROVE_MAINT tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_refresh_zq.sv tdmc_refresh_rank.sv tdmc_refresh.sv tdmc_init_seq.sv tdmc_dbi_switch.sv tdmc_phy_hs.sv tdmc_init.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G MAINT=2
+maint_unit_rank_kind: read_slang -D FORMAL -D PROVE_TIMING_KIND -D PROVE_MAINT tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_refresh_zq.sv tdmc_refresh_rank.sv tdmc_refresh.sv tdmc_init_seq.sv tdmc_dbi_switch.sv tdmc_phy_hs.sv tdmc_init.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G LAYOUT=2 -G RANKS=2 -G BANKS=1 -G PROFILE=2 -G MAINT=2
+maint_unit_cover: read_slang -D FORMAL -D COVER_SOURCES tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_refresh_zq.sv tdmc_refresh_rank.sv tdmc_refresh.sv tdmc_init_seq.sv tdmc_dbi_switch.sv tdmc_phy_hs.sv tdmc_init.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G MAINT=2
 prep -top tdmc_sched_formal
 
 [files]
@@ -82,4 +94,11 @@ prep -top tdmc_sched_formal
 ../../rtl/tdmc_timing_bank.sv
 ../../rtl/tdmc_timing_rank.sv
 ../../rtl/tdmc_timing.sv
+../../rtl/tdmc_refresh_zq.sv
+../../rtl/tdmc_refresh_rank.sv
+../../rtl/tdmc_refresh.sv
+../../rtl/tdmc_init_seq.sv
+../../rtl/tdmc_dbi_switch.sv
+../../rtl/tdmc_phy_hs.sv
+../../rtl/tdmc_init.sv
 tdmc_sched_formal.sv

@@ -19,7 +19,8 @@ module tdmc_sched_formal
     parameter int unsigned RESULT_W   = 4,
     parameter int unsigned PROFILE    = 1,
     // Maintenance proof: symbolic maintenance timings, and free rank masks,
-    // block, close and hold on both maintenance sources
+    // block, close and hold on both maintenance sources (1), or the refresh
+    // and initialization units as the sources (2)
     parameter int unsigned MAINT      = 0
 ) (
     input logic clk,
@@ -55,6 +56,13 @@ module tdmc_sched_formal
 
     // Maintenance timings in nCK, taken in reset (MAINT only)
     input logic [11:0][5:0] mnt_nck,
+
+    // Refresh and initialization units in the design (MAINT 2 only): their
+    // register commands, their configuration taken in reset and their PHY
+    // and status inputs
+    input csr_cmd_t        source_cmd,
+    input cfg_t            source_cfg,
+    input logic     [16:0] source_in,
 
     input page_policy_e page_policy,
 
@@ -232,11 +240,13 @@ module tdmc_sched_formal
   batch_hint_t                  batch_hint;
   cfg_t                         cfg;
   page_policy_e                 policy_q;
+  cfg_t                         source_cfg_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      policy_q  <= page_policy;
-      mnt_nck_q <= mnt_nck;
+      policy_q     <= page_policy;
+      mnt_nck_q    <= mnt_nck;
+      source_cfg_q <= source_cfg;
     end
   end
 
@@ -282,6 +292,13 @@ module tdmc_sched_formal
     cfg.sched.escal_time   = 12'd0;
     cfg.sched.page_policy  = policy_q;
     cfg.misc.prof_quota    = 6'(ENTRIES);
+    if (MAINT == 2) begin
+      cfg.refresh           = source_cfg_q.refresh;
+      cfg.init              = source_cfg_q.init;
+      cfg.dfi               = source_cfg_q.dfi;
+      cfg.misc.rank_offline = source_cfg_q.misc.rank_offline;
+      cfg.timing.t_refi     = source_cfg_q.timing.t_refi;
+    end
     for (int p = 0; p < NUM_PORTS; p++) begin
       cfg.port_qos[p].rd_max = 6'(ENTRIES);
       cfg.port_qos[p].wr_max = 6'(ENTRIES);
@@ -289,7 +306,7 @@ module tdmc_sched_formal
   end
 
   assign csr.cfg = cfg;
-  assign csr.cmd = '0;
+  assign csr.cmd = (MAINT == 2) ? source_cmd : '0;
 
   tdmc_sched #(
       .ENTRIES(ENTRIES),
@@ -348,26 +365,138 @@ module tdmc_sched_formal
     rd_result.data           = '0;
     rd_result.ecc            = '0;
 
-    maint_init.req           = init_req;
-    maint_init.cmd           = '0;
-    maint_init.cmd.op        = init_op;
-    maint_init.cmd.rank_mask = RANK_MASK;
-    maint_init.block         = '0;
-    maint_init.close         = '0;
-    maint_init.hold          = 1'b0;
-    if (MAINT != 0) begin
-      maint_init.cmd.rank_mask = init_mask & RANK_MASK;
-      maint_init.block         = init_block & RANK_MASK;
-      maint_init.close         = init_close & RANK_MASK;
-      maint_init.hold          = mnt_hold;
+  end
+
+  // ==========================================================================
+  // Maintenance sources
+  // ==========================================================================
+  logic init_done;
+  logic zq_done;
+  logic upd_defer;
+  logic upd_stop;
+  logic [MAX_RANKS-1:0] ref_forced;
+  logic [MAX_RANKS-1:0] rank_sref;
+  logic [MAX_RANKS-1:0] rank_pdown;
+
+  if (MAINT == 2) begin : g_sources
+    logic                 mstr_active;
+    logic                 mstr_prep;
+    logic [MAX_RANKS-1:0] mstr_sr;
+    logic [          1:0] mstr_type;
+    logic                 mstr_ready;
+
+    // verilator lint_off PINCONNECTEMPTY
+    tdmc_refresh #(
+        .RANKS(RANKS)
+    ) u_refresh (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .csr          (csr),
+        .cmd          (cmd),
+        .maint        (maint_ref),
+        .init_done    (init_done),
+        .prof_hold    (source_in[1:0]),
+        .rank_sref    (rank_sref),
+        .rank_pdown   (rank_pdown),
+        .zq_done      (zq_done),
+        .mstr_active  (mstr_active),
+        .mstr_prep    (mstr_prep),
+        .mstr_sr      (mstr_sr),
+        .mstr_type    (mstr_type),
+        .mstr_ready   (mstr_ready),
+        .clk_ready    (source_in[2]),
+        .clk_stop_ok  (),
+        .insert_valid (queue.insert_valid),
+        .insert_entry (queue.insert_entry),
+        .bank_open    (bank.open),
+        .bank_open_row(bank.open_row),
+        .upd_defer    (upd_defer),
+        .upd_stop     (upd_stop),
+        .ref_forced   (ref_forced)
+    );
+
+    tdmc_init #(
+        .RANKS(RANKS)
+    ) u_init (
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .csr                  (csr),
+        .maint                (maint_init),
+        .bus_idle             (bus_idle),
+        .zq_done              (zq_done),
+        .dram_reset_n         (),
+        .init_done            (init_done),
+        .init_done_pulse      (),
+        .init_busy            (),
+        .init_error           (),
+        .mr_busy              (),
+        .phymstr_active       (),
+        .phymstr_late         (),
+        .upd_defer            (upd_defer),
+        .upd_stop             (upd_stop),
+        .ref_forced           (ref_forced),
+        .wr_dbi_prog          (source_in[3]),
+        .rd_dbi_prog          (source_in[4]),
+        .cl_base              (6'(T_CL)),
+        .rank_pending         (rank_pending),
+        .rd_idle              (source_in[5]),
+        .rank_sref            (rank_sref),
+        .rank_pdown           (rank_pdown),
+        .wr_dbi_active        (),
+        .rd_dbi_active        (),
+        .admit_hold           (),
+        .lp_suspend           (),
+        .dbi_busy             (),
+        .mstr_active          (mstr_active),
+        .mstr_prep            (mstr_prep),
+        .mstr_sr              (mstr_sr),
+        .mstr_type            (mstr_type),
+        .mstr_ready           (mstr_ready),
+        .dfi_init_start       (),
+        .dfi_init_complete    (source_in[6]),
+        .dfi_phymstr_req      (source_in[7]),
+        .dfi_phymstr_cs_state (source_in[9:8]),
+        .dfi_phymstr_state_sel(source_in[10]),
+        .dfi_phymstr_type     (source_in[12:11]),
+        .dfi_phymstr_ack      (),
+        .dfi_phyupd_req       (source_in[13]),
+        .dfi_phyupd_type      (source_in[15:14]),
+        .dfi_phyupd_ack       (),
+        .ctrlupd_req          (),
+        .dfi_ctrlupd_ack      (source_in[16])
+    );
+    // verilator lint_on PINCONNECTEMPTY
+  end else begin : g_free_sources
+    assign init_done  = 1'b0;
+    assign zq_done    = 1'b0;
+    assign upd_defer  = 1'b0;
+    assign upd_stop   = 1'b0;
+    assign ref_forced = '0;
+    assign rank_sref  = '0;
+    assign rank_pdown = '0;
+
+    always_comb begin
+      maint_init.req           = init_req;
+      maint_init.cmd           = '0;
+      maint_init.cmd.op        = init_op;
+      maint_init.cmd.rank_mask = RANK_MASK;
+      maint_init.block         = '0;
+      maint_init.close         = '0;
+      maint_init.hold          = 1'b0;
+      if (MAINT != 0) begin
+        maint_init.cmd.rank_mask = init_mask & RANK_MASK;
+        maint_init.block         = init_block & RANK_MASK;
+        maint_init.close         = init_close & RANK_MASK;
+        maint_init.hold          = mnt_hold;
+      end
+      maint_ref.req           = ref_req;
+      maint_ref.cmd           = '0;
+      maint_ref.cmd.op        = ref_op;
+      maint_ref.cmd.rank_mask = (MAINT != 0) ? (ref_mask & RANK_MASK) : RANK_MASK;
+      maint_ref.hold          = 1'b0;
+      maint_ref.block         = RANK_MASK & {MAX_RANKS{ref_block}};
+      maint_ref.close         = RANK_MASK & {MAX_RANKS{ref_close}};
     end
-    maint_ref.req           = ref_req;
-    maint_ref.cmd           = '0;
-    maint_ref.cmd.op        = ref_op;
-    maint_ref.cmd.rank_mask = (MAINT != 0) ? (ref_mask & RANK_MASK) : RANK_MASK;
-    maint_ref.hold          = 1'b0;
-    maint_ref.block         = RANK_MASK & {MAX_RANKS{ref_block}};
-    maint_ref.close         = RANK_MASK & {MAX_RANKS{ref_close}};
   end
 
   // ==========================================================================
@@ -514,6 +643,24 @@ module tdmc_sched_formal
     if (ref_req) begin
       assume (rank_up && (ref_op inside {MNT_REF, MNT_ZQCS, MNT_ZQCL, MNT_MRS, MNT_PDE,
                                          MNT_PDX, MNT_SRE, MNT_SRX}));
+    end
+  end
+
+  // Firmware starts initialization once and never again, because a second
+  // start resets the devices.
+  logic init_started;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_started <= 1'b0;
+    end else if (csr.cmd.init_start) begin
+      init_started <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (!rst_n || init_started) begin
+      assume (!source_cmd.init_start);
     end
   end
 
@@ -1344,6 +1491,42 @@ module tdmc_sched_formal
     end
   end
 
+  // The initialization sequence has raised CKE exactly when the rank is up
+  if (MAINT == 2) begin : g_seq_inv
+    int seq_state;
+
+    assign seq_state = int'(g_sources.u_init.u_seq.state_q);
+
+    always_comb begin
+      if (rst_n) begin
+        a_inv_seq :
+        assert ((rank_up == !(seq_state inside {0, 1, 2, 3, 4})) &&
+                (!g_sources.u_init.start_pending_q || (seq_state == 0)) &&
+                (init_started || ((seq_state == 0) && !g_sources.u_init.start_pending_q)));
+        a_inv_source_op :
+        assert (g_sources.u_refresh.op_q inside {MNT_NOP, MNT_REF, MNT_ZQCS, MNT_PDE, MNT_PDX,
+                                                 MNT_SRE, MNT_SRX});
+        a_inv_grant :
+        assert (!(u_sched.u_maint.init_granted || u_sched.u_maint.ref_granted) ||
+                (cmd.mnt.valid && !(u_sched.u_maint.init_granted && u_sched.u_maint.ref_granted) &&
+                 (!((seq_state == 4) && u_sched.u_maint.init_granted) ||
+                  (cmd.mnt.op == MNT_CKE))));
+      end
+    end
+  end
+
+  if (MAINT == 2) begin : g_source_rank_inv
+    for (genvar r = 0; r < RANKS; r++) begin : g_rank
+      always_comb begin
+        if (rst_n) begin
+          a_inv_rank_op :
+          assert (g_sources.u_refresh.g_rank[r].g_used.u_rank.op_q inside
+                  {MNT_NOP, MNT_REF, MNT_ZQCS, MNT_PDE, MNT_PDX, MNT_SRE, MNT_SRX});
+        end
+      end
+    end
+  end
+
   always_comb begin
     if (converted) begin
       a_w_power :
@@ -1645,8 +1828,28 @@ module tdmc_sched_formal
   end
 `endif
 
+`ifdef COVER_SOURCES
+  // ==========================================================================
+  // Commands of the refresh and initialization units
+  // ==========================================================================
+  // SRE, SRX and ZQCS come only after SR_IDLE x 256 or ZQ_INTERVAL x 1024
+  // cycles, beyond the depth of a cover task.
+  for (genvar k = 0; k < 6; k++) begin : g_cover_source
+    localparam mnt_op_e OP = (k == 0) ? MNT_CKE : (k == 1) ? MNT_MRS : (k == 2) ? MNT_ZQCL :
+        (k == 3) ? MNT_REF : (k == 4) ? MNT_PDE : MNT_PDX;
+
+    always_comb begin
+      if (rst_n) begin
+        c_source_cmd : cover (cmd.mnt.valid && (cmd.mnt.op == OP));
+      end
+    end
+  end
+`endif
+
 `ifdef PROVE_AGE
   // The timing rules are assumed here. timing_kind proves them at profile 1.
+  // The bounded task at two entries leaves them to the design.
+`ifndef AGE_BOUNDED
   always_comb begin
     if (rst_n) begin
       assume (ok_act_closed && ok_trc && ok_trp && ok_trrd_s && ok_trrd_l && ok_tfaw &&
@@ -1655,6 +1858,7 @@ module tdmc_sched_formal
               ok_ref_closed && ok_ref_trp && ok_ref_trfc);
     end
   end
+`endif
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_age_cap
     always_comb begin

@@ -8,7 +8,8 @@ module tdmc_sched_sim
     parameter int unsigned AGE_THRESH = 4,
     parameter int unsigned MNT_GAP    = 278,
     // Every maintenance and power command at random timings, without the
-    // age cap
+    // age cap, from the driver (1) or from the refresh and initialization
+    // units (2)
     parameter int unsigned MAINT      = 0
 );
 
@@ -42,6 +43,9 @@ module tdmc_sched_sim
   logic         [MAX_RANKS-1:0]      init_close;
   logic                              mnt_hold;
   logic         [         11:0][5:0] mnt_nck;
+  csr_cmd_t                          source_cmd;
+  cfg_t                              source_cfg;
+  logic         [         16:0]      source_in;
   page_policy_e                      page_policy;
 
   logic                              rst_n;
@@ -88,6 +92,9 @@ module tdmc_sched_sim
       .init_close       (init_close),
       .mnt_hold         (mnt_hold),
       .mnt_nck          (mnt_nck),
+      .source_cmd       (source_cmd),
+      .source_cfg       (source_cfg),
+      .source_in        (source_in),
       .page_policy      (page_policy),
       .rst_n            (rst_n),
       .queued           (queued),
@@ -170,7 +177,7 @@ module tdmc_sched_sim
 
   // Initialization raises CKE once. Afterwards refresh, ZQCS and MRS come
   // from the refresh source, each covered by block until its grant, or with
-  // MAINT set every maintenance command.
+  // MAINT 1 every maintenance command.
   task automatic drive_maint();
     if (init_req && init_gnt) init_req = 1'b0;
     ref_wait = ref_req ? ref_wait + 1 : 0;
@@ -183,10 +190,11 @@ module tdmc_sched_sim
       init_req = 1'b1;
       init_op  = MNT_CKE;
     end
-    if (rank_up && !ref_req) begin
-      if (MAINT != 0) begin
-        if ($urandom_range(99, 0) < 3) drive_power();
-      end else if ((since_grant >= 12'(MNT_GAP)) && ($urandom_range(99, 0) < 5)) begin
+    if (rank_up && !ref_req && (MAINT == 1)) begin
+      if ($urandom_range(99, 0) < 3) drive_power();
+    end
+    if (rank_up && !ref_req && (MAINT == 0) && (since_grant >= 12'(MNT_GAP))) begin
+      if ($urandom_range(99, 0) < 5) begin
         int unsigned draw = $urandom_range(9, 0);
         ref_req   = 1'b1;
         ref_op    = (draw < 7) ? MNT_REF : ((draw < 9) ? MNT_ZQCS : MNT_MRS);
@@ -219,6 +227,38 @@ module tdmc_sched_sim
     ref_close = ref_block;
   endtask
 
+  // Short idle timers and intervals, three MR table entries and a PHY that
+  // completes initialization at once. Firmware starts initialization in
+  // the first cycle after reset.
+  task automatic set_sources();
+    source_cmd                      = '0;
+    source_cfg                      = '0;
+    source_in                       = '0;
+    source_cfg.timing.t_refi        = 16'd800;
+    source_cfg.refresh.ref_en       = 1'b1;
+    source_cfg.refresh.postpone_max = 4'd4;
+    source_cfg.refresh.pullin_max   = 4'd2;
+    source_cfg.refresh.zq_en        = 1'b1;
+    source_cfg.refresh.zq_interval  = 16'd2;
+    source_cfg.refresh.zq_limit     = 16'd2048;
+    source_cfg.refresh.zq_guard     = 12'd32;
+    source_cfg.refresh.pd_en        = 1'b1;
+    source_cfg.refresh.pd_idle      = 12'd16;
+    source_cfg.refresh.sr_en        = 1'b1;
+    source_cfg.refresh.sr_idle      = 16'd1;
+    source_cfg.init.reset_cycles    = 20'd4;
+    source_cfg.init.cke_cycles      = 20'd4;
+    for (int k = 0; k < 3; k++) begin
+      source_cfg.init.mr_table[k].valid       = 1'b1;
+      source_cfg.init.mr_table[k].rank_mask   = '1;
+      source_cfg.init.mr_table[k].mr          = 3'(k);
+      source_cfg.init.mr_table[k].wait_cycles = 12'd2;
+    end
+    source_in[2] = 1'b1;
+    source_in[5] = 1'b1;
+    source_in[6] = 1'b1;
+  endtask
+
   initial begin
     int unsigned seed = 1;
     int unsigned load;
@@ -243,6 +283,7 @@ module tdmc_sched_sim
     if (MAINT != 0) begin
       for (int k = 0; k < 12; k++) mnt_nck[k] = 6'($urandom_range(48, 1));
     end
+    set_sources();
     insert_idx  = '0;
     insert_pred = '0;
     insert_op   = OP_READ;
@@ -259,8 +300,12 @@ module tdmc_sched_sim
         end
       end
       load = ((cycle / 5000) % 2 == 0) ? 20 : 80;
+      if (MAINT == 2) begin
+        load = ((cycle / 5000) % 2 == 0) ? 0 : 50;
+        source_cmd.init_start = (cycle == 1);
+      end
       if (rst_n) begin
-        if (MAINT != 0) mnt_hold = ($urandom_range(99, 0) < 5);
+        if (MAINT == 1) mnt_hold = ($urandom_range(99, 0) < 5);
         drive_insert(load);
         drive_result();
         drive_maint();
