@@ -148,15 +148,18 @@ requirements ask.
        reaches about 60 cycles in ten minutes against a cap of at least 112
        cycles at the proof size.
    * - Age cap at short timings
-     - The margin does not hold when the programmed timings lie below the
-       spacing of the scheduler's pick pipeline. In the scheduler proof
-       harness at ENTRIES 8, with every rule of the margin at 1 nCK (the
-       margin is then 112 cycles at AGE_THRESH 1), random simulation saw
-       entries wait 144 to 170 cycles (seeds 1, 2 and 4). The margin has no
-       floor for the spacing of the pick pipeline, which is the likely cause,
-       not yet shown. In the seed 1 run every batch is one CAS long, with
-       16 CASs in the 113 cycles the failing read waits. No DDR4 speed grade
-       has timings this short.
+     - The margin does not hold when the programmed timings are short.
+       ``age_small_bmc`` (``make formal-prove``) finds a trace at ENTRIES 2,
+       every rule of the margin at 1 nCK and AGE_THRESH 1 in which an entry
+       waits 53 cycles against a cap of 52. A partial write and a class-3
+       scrub of one bank need different rows in opposite directions, and
+       each one-CAS batch opens the row of the other direction's entry and
+       ends before using it, so the next batch closes it again. At ENTRIES
+       8 (cap 112) ``age-short-sim`` fails, and seeds 1 to 30 waited 140 to
+       238 cycles. A slot counted with the pick pipeline's spacing (cap 202)
+       is still exceeded by two of those seeds, so the fault lies in the
+       scheduler's row and batch rules, not in the margin formula. No DDR4
+       speed grade has timings this short.
    * - Completion proof
      - Completion, per-ID order and data of AXI transactions are proved
        through one port only in part (``make formal-prove``). With a free

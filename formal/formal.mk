@@ -14,18 +14,18 @@ TIMING_TASKS := timing_bmc timing_bg_bmc timing_rank_bmc timing_kind timing_bg_k
                 timing_rank_kind timing_short_kind age_inv maint_kind maint_rank_kind maint_cover \
                 maint_unit_kind maint_unit_rank_kind
 CODING_TASKS := $(foreach mode,secded byteinv wordinv raw,$(mode)_rdbi $(mode)_nordbi)
-PROVE_TASKS  := age_pdr maint_unit_cover
+PROVE_TASKS  := age_pdr maint_unit_cover age_small_bmc
 
 TIMING_RUNS := $(addprefix sched.,$(TIMING_TASKS))
 PROVE_RUNS  := $(addprefix sched.,$(PROVE_TASKS))
 CODING_RUNS := $(addprefix coding.,$(CODING_TASKS))
 
 .PHONY: formal formal-prove $(TIMING_RUNS) $(PROVE_RUNS) $(CODING_RUNS) sched-sim maint-sim \
-        maint-unit-sim
+        maint-unit-sim age-short-sim
 
 formal: $(TIMING_RUNS) $(CODING_RUNS) sched-sim maint-sim maint-unit-sim
 
-formal-prove: $(PROVE_RUNS)
+formal-prove: $(PROVE_RUNS) age-short-sim
 
 # ----------------------------------------------------------------------------
 # One SymbiYosys task
@@ -70,6 +70,12 @@ maint-sim:
 maint-unit-sim:
 	$(MAKE) --no-print-directory -f $(ROOT)/formal/sched/formal.mk ROOT=$(ROOT) \
 	  BUILD_DIR=$(BUILD_DIR)/maint_unit SIM_PARAMS=-GMAINT=2 formal-sim
+
+# The age cap at the shortest timings (profile 3) and AGE_THRESH 1
+age-short-sim:
+	$(MAKE) --no-print-directory -f $(ROOT)/formal/sched/formal.mk ROOT=$(ROOT) \
+	  BUILD_DIR=$(BUILD_DIR)/age_short \
+	  SIM_PARAMS="-GPROFILE=3 -GAGE_THRESH=1 -GMNT_GAP=57" formal-sim
 
 # ----------------------------------------------------------------------------
 # Completion and order

@@ -37,7 +37,7 @@ maint_rank_kind: depth 4
 maint_unit_kind: depth 4
 maint_unit_rank_kind: depth 4
 age_bmc: depth 250
-age_small_bmc: depth 80
+age_small_bmc: depth 60
 cover: mode cover
 cover: depth 20
 maint_cover: depth 16
