@@ -176,8 +176,7 @@ requirements ask.
        tMRD, the ZQ times, tXS, tXSDLL, tXP, tXPR, tCKE, tCKESR) are proved
        with free maintenance sources and with the refresh and
        initialization units, but without a second initialization or the
-       clock stop rules of the DFI unit. The unit cover task reaches CKE,
-       MRS, ZQCL and PDE but not yet REF or PDX within its depth.
+       clock stop rules of the DFI unit.
    * - Clock target
      - ``make synth`` times the netlist before placement, with ideal clocks
        and no wire load, and found a worst slack of +3.0 ps, from a port's
