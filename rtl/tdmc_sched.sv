@@ -70,7 +70,7 @@ module tdmc_sched
   logic       [   RANK_W-1:0]                  next_rank;
   logic                                        batch_end_valid;
   // verilator lint_off UNUSEDSIGNAL
-  // Read by the coverage points only
+  // Read by the coverage points and the bound checker only
   batch_end_e                                  batch_end_cause;
   // verilator lint_on UNUSEDSIGNAL
   logic                                        end_write;
@@ -344,6 +344,7 @@ module tdmc_sched
       .wr_idle_exit   (csr.cfg.sched.wr_idle_exit),
       .rank_batch     (csr.cfg.sched.rank_batch),
       .guar_floor     (csr.cfg.sched.guar_floor),
+      .two_ranks      ((RANKS > 1) && csr.cfg.geom.two_ranks),
       .port_qos       (csr.cfg.port_qos),
       .wr_held        (wr_held),
       .prof_quota     (csr.cfg.misc.prof_quota),
