@@ -151,15 +151,17 @@ requirements ask.
      - The margin does not hold when the programmed timings are short.
        ``age_small_bmc`` (``make formal-prove``) finds a trace at ENTRIES 2,
        every rule of the margin at 1 nCK and AGE_THRESH 1 in which an entry
-       waits 53 cycles against a cap of 52. A partial write and a class-3
-       scrub of one bank need different rows in opposite directions, and
-       each one-CAS batch opens the row of the other direction's entry and
-       ends before using it, so the next batch closes it again. At ENTRIES
-       8 (cap 112) ``age-short-sim`` fails, and seeds 1 to 30 waited 140 to
-       238 cycles. A slot counted with the pick pipeline's spacing (cap 202)
-       is still exceeded by two of those seeds, so the fault lies in the
-       scheduler's row and batch rules, not in the margin formula. No DDR4
-       speed grade has timings this short.
+       waits 53 cycles against a cap of 52. An urgent class-3 scrub holding
+       its bank for its write loses it to an urgent class-3 read two cycles
+       after its write batch ended, one cycle short of its CAS, and the
+       read's PRE closes the row. The specification says urgent and class-3
+       entries never take a bank from each other. At ENTRIES
+       8 (cap 112) ``age-short-sim`` fails, and seeds 1 to 30 waited 127 to
+       275 cycles with bank owners and batch-length alternation. A slot
+       counted with the pick pipeline's spacing (cap at most 202) is still
+       exceeded by 13 of those seeds, so the fault lies in the scheduler's
+       row and batch rules, not in the margin formula. No DDR4 speed grade
+       has timings this short.
    * - Completion proof
      - Completion, per-ID order and data of AXI transactions are proved
        through one port only in part (``make formal-prove``). With a free

@@ -11,10 +11,10 @@ BUILD_DIR ?= $(ROOT)/build/formal
 # ones ahead of the coding tasks. The induction tasks take about two
 # minutes each.
 TIMING_TASKS := timing_bmc timing_bg_bmc timing_rank_bmc timing_kind timing_bg_kind \
-                timing_rank_kind timing_short_kind age_inv maint_kind maint_rank_kind maint_cover \
-                maint_unit_kind maint_unit_rank_kind
+                timing_rank_kind timing_short_kind age_inv maint_kind maint_rank_kind \
+                maint_unit_kind
 CODING_TASKS := $(foreach mode,secded byteinv wordinv raw,$(mode)_rdbi $(mode)_nordbi)
-PROVE_TASKS  := age_pdr maint_unit_cover age_small_bmc
+PROVE_TASKS  := age_pdr age_small_bmc maint_cover maint_unit_rank_kind maint_unit_cover
 
 TIMING_RUNS := $(addprefix sched.,$(TIMING_TASKS))
 PROVE_RUNS  := $(addprefix sched.,$(PROVE_TASKS))

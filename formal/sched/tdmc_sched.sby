@@ -40,7 +40,7 @@ age_bmc: depth 250
 age_small_bmc: depth 60
 cover: mode cover
 cover: depth 20
-maint_cover: depth 16
+maint_cover: depth 20
 maint_unit_cover: depth 40
 timing_bmc: depth 32
 timing_bg_bmc: depth 20
