@@ -207,14 +207,19 @@ requirements ask.
        reaches about 60 cycles in ten minutes against a cap of at least 112
        cycles at the proof size.
    * - Age cap at short timings
-     - The margin does not hold when the programmed timings lie below the
-       spacing of the scheduler's pick pipeline. In the scheduler proof
-       harness at ENTRIES 8, with every rule of the margin at 1 nCK (the
-       margin is then 112 cycles at AGE_THRESH 1), random simulation saw
-       entries wait 144 to 170 cycles (seeds 1, 2 and 4). The margin has no
-       floor for the spacing of the pick pipeline, which is the likely cause,
-       not yet shown. In the seed 1 run every batch is one CAS long, with
-       16 CASs in the 113 cycles the failing read waits. No DDR4 speed grade
+     - The margin does not hold when the programmed timings are short.
+       ``age_small_bmc`` (``make formal-prove``) finds a trace at ENTRIES 2,
+       every rule of the margin at 1 nCK and AGE_THRESH 1 in which an entry
+       waits 53 cycles against a cap of 52. An urgent class-3 scrub holding
+       its bank for its write loses it to an urgent class-3 read two cycles
+       after its write batch ended, one cycle short of its CAS, and the
+       read's PRE closes the row. The specification says urgent and class-3
+       entries never take a bank from each other. At ENTRIES
+       8 (cap 112) ``age-short-sim`` fails, and seeds 1 to 30 waited 127 to
+       275 cycles with bank owners and batch-length alternation. A slot
+       counted with the pick pipeline's spacing (cap at most 202) is still
+       exceeded by 13 of those seeds, so the fault lies in the scheduler's
+       row and batch rules, not in the margin formula. No DDR4 speed grade
        has timings this short.
    * - Completion proof
      - Completion, per-ID order and data of AXI transactions are proved
@@ -227,8 +232,12 @@ requirements ask.
    * - Timing proof
      - ``make formal`` proves every scheduler timing rule unbounded by
        k-induction in all three two-bank layouts of the proof harness, each
-       at one timing profile (two for the layout with one bank group). Four-bank interactions, tXS, tXSDLL, tXP, tCKE,
-       tMOD, tMRD and the ZQ times are not covered by the proof.
+       at one timing profile (two for the layout with one bank group). Four-bank interactions are not
+       covered by the proof. The maintenance and power rules (tRFC, tMOD,
+       tMRD, the ZQ times, tXS, tXSDLL, tXP, tXPR, tCKE, tCKESR) are proved
+       with free maintenance sources and with the refresh and
+       initialization units, but without a second initialization or the
+       clock stop rules of the DFI unit.
    * - Clock target
      - ``make synth`` times the netlist before placement, with ideal clocks
        and no wire load, and found a worst slack of +3.0 ps, from a port's
