@@ -15,6 +15,11 @@ rtl/chk/tdmc_timing_chk.sv
 rtl/chk/tdmc_wpath_chk.sv
 rtl/chk/tdmc_coding_chk.sv
 rtl/chk/tdmc_axi_order_chk.sv
+rtl/chk/tdmc_beat_encode_ref.sv
+rtl/chk/tdmc_beat_decode_ref.sv
+rtl/chk/tdmc_wpath_data_chk.sv
+rtl/chk/tdmc_rpath_data_chk.sv
+rtl/chk/tdmc_queue_order_chk.sv
 rtl/chk/tdmc_admit_bind.sv
 rtl/chk/tdmc_csr_bind.sv
 rtl/chk/tdmc_datapath_bind.sv
@@ -29,3 +34,4 @@ rtl/chk/tdmc_scrub_bind.sv
 rtl/chk/tdmc_timing_bind.sv
 rtl/chk/tdmc_coding_bind.sv
 rtl/chk/tdmc_axi_order_bind.sv
+rtl/chk/tdmc_dpath_bind.sv
