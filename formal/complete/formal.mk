@@ -1,17 +1,34 @@
 # ============================================================================
-# formal.mk : completion and order proof tasks
+# formal.mk : completion, order and data proof tasks
 # ============================================================================
-COMPLETE_CI_TASKS    :=
-COMPLETE_PROVE_TASKS := complete_bmc complete_directed_bmc complete_cover
+# The proof of the requirement is split by unit: the port front end
+# (formal/port), the write buffer and the data path (formal/dpath), and the
+# chain and scheduler entries (formal/queue). The whole-path harness in this
+# folder is kept for its directed round trip.
+# The data path tasks take about five minutes each, so they run outside CI
+# with the port's bounded check.
+COMPLETE_CI_TASKS    := dpath.wbuf_kind queue.chain_kind queue.entry_kind
+COMPLETE_PROVE_TASKS := dpath.dpath_p0_kind dpath.dpath_p1_kind dpath.dpath_p2_kind \
+                        dpath.dpath_p3_kind port.port_order_bmc complete.complete_bmc \
+                        complete.complete_directed_bmc complete.complete_cover
 
-COMPLETE_CI_RUNS    := $(addprefix complete.,$(COMPLETE_CI_TASKS))
-COMPLETE_PROVE_RUNS := $(addprefix complete.,$(COMPLETE_PROVE_TASKS))
+.PHONY: $(COMPLETE_CI_TASKS) $(COMPLETE_PROVE_TASKS)
 
-.PHONY: $(COMPLETE_CI_RUNS) $(COMPLETE_PROVE_RUNS)
+formal: $(COMPLETE_CI_TASKS)
 
-formal: $(COMPLETE_CI_RUNS)
+formal-prove: $(COMPLETE_PROVE_TASKS)
 
-formal-prove: $(COMPLETE_PROVE_RUNS)
-
-$(COMPLETE_CI_RUNS) $(COMPLETE_PROVE_RUNS): complete.%:
+$(filter complete.%,$(COMPLETE_CI_TASKS) $(COMPLETE_PROVE_TASKS)): complete.%:
 	$(call run_sby,complete,complete,$*,tdmc_complete.sby)
+
+$(filter port.%,$(COMPLETE_CI_TASKS) $(COMPLETE_PROVE_TASKS)): port.%:
+	$(call run_sby,port,port,$*,tdmc_port.sby)
+
+$(filter queue.%,$(COMPLETE_CI_TASKS) $(COMPLETE_PROVE_TASKS)): queue.%:
+	$(call run_sby,queue,queue,$*,tdmc_queue.sby)
+
+$(filter dpath.wbuf_%,$(COMPLETE_CI_TASKS) $(COMPLETE_PROVE_TASKS)): dpath.wbuf_%:
+	$(call run_sby,dpath,dpath,wbuf_$*,tdmc_wbuf.sby)
+
+$(filter dpath.dpath_%,$(COMPLETE_CI_TASKS) $(COMPLETE_PROVE_TASKS)): dpath.dpath_%:
+	$(call run_sby,dpath,dpath,dpath_$*,tdmc_dpath.sby)

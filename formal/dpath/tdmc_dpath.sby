@@ -6,7 +6,7 @@ dpath_p0_kind   p0 kind
 dpath_p1_kind   p1 kind
 dpath_p2_kind   p2 kind
 dpath_p3_kind   p3 kind
-dpath_p0_cover  p0 cover
+dpath_p1_cover  p1 cover
 dpath_p3_cover  p3 cover
 
 [options]

@@ -754,21 +754,34 @@ module tdmc_dpath_formal
   // ==========================================================================
   // Covers
   // ==========================================================================
+  // Cells written from the witness buffer, and whether that write was of
+  // merged RMW data
   logic snapshot_merged;
-  logic expected_merged;
+  logic cells_written;
+  logic cells_merged;
 
   always_ff @(posedge clk) begin
-    if (witness_write_cas) snapshot_merged <= shadow_merged;
-    if (landing && land.witness) expected_merged <= land.from_buffer && snapshot_merged;
+    if (!rst_n) begin
+      snapshot_merged <= 1'b0;
+      cells_written   <= 1'b0;
+      cells_merged    <= 1'b0;
+    end else begin
+      if (witness_write_cas) snapshot_merged <= shadow_merged;
+      if (landing && land.witness) begin
+        cells_written <= land.from_buffer;
+        cells_merged  <= land.from_buffer && snapshot_merged;
+      end
+    end
   end
 
   always_comb begin
     if (rst_n) begin
-      c_checked_read: cover (rd_result.valid && done_pipe[2].check);
-      c_checked_rmw: cover (rd_result.valid && done_pipe[2].check && expected_merged &&
-                            (rd_result.info.tag.op == OP_READ));
-      c_split_burst: cover (rd_result.valid && done_pipe[2].check && (ret_offset != 2'd0) &&
-                            (wr_data_lead[1:0] != 2'd0));
+      c_written_read: cover (done_pipe[0].valid && done_pipe[0].check && cells_written &&
+                             (done_pipe[0].tag.op == OP_READ));
+      c_merged_read: cover (done_pipe[0].valid && done_pipe[0].check && cells_merged &&
+                            (done_pipe[0].tag.op == OP_READ));
+      c_split_burst: cover (done_pipe[0].valid && done_pipe[0].check && cells_written &&
+                            (ret_offset != 2'd0) && (wr_data_lead[1:0] != 2'd0));
     end
   end
 
