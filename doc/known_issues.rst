@@ -158,13 +158,19 @@ requirements ask.
        16 CASs in the 113 cycles the failing read waits. No DDR4 speed grade
        has timings this short.
    * - Completion proof
-     - Completion, per-ID order and data of AXI transactions are proved
-       through one port only in part (``make formal-prove``). With a free
-       AXI master the bound is 12 cycles, shorter than the first response
-       (cycle 15). The data of a read after a write is checked only for one
-       directed write and read, the smtbmc cover task has not been run to
-       the end, and that every transaction gets its response is not
-       asserted. The rest relies on the simulation tests.
+     - The requirement is proved by parts (formal/README, section
+       Completion by parts). The chain, the scheduler entries, the write
+       buffer and the data path are proved by k-induction. The port front end
+       is not: its read order and data are checked only to a bounded depth
+       that ends before the port's queues can fill, and its write side (W
+       beats into the buffer, write lines, B order) has no harness. Two
+       rules that the data path assumes are not proved of a neighbour: that a
+       port writes no buffer line between its write CAS and its release, and
+       that a line keeps its region attributes. Admission
+       (``tdmc_admit``) is in no part, so that it grants only with a free
+       entry and grants each accepted request once is not proved. That every
+       accepted transaction is answered (the liveness half of the
+       requirement) is not proved, as the age cap is not.
    * - Timing proof
      - ``make formal`` proves every scheduler timing rule unbounded by
        k-induction in all three two-bank layouts of the proof harness, each

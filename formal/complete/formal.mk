@@ -5,11 +5,13 @@
 # (formal/port), the write buffer and the data path (formal/dpath), and the
 # chain and scheduler entries (formal/queue). The whole-path harness in this
 # folder is kept for its directed round trip.
-# The data path tasks take about five minutes each, so they run outside CI
-# with the port's bounded check.
+# The four data path tasks take about ten minutes together, two solvers
+# each, which is more than CI has left, so they run outside CI with the
+# port's bounded checks.
 COMPLETE_CI_TASKS    := dpath.wbuf_kind queue.chain_kind queue.entry_kind
 COMPLETE_PROVE_TASKS := dpath.dpath_p0_kind dpath.dpath_p1_kind dpath.dpath_p2_kind \
-                        dpath.dpath_p3_kind port.port_order_bmc complete.complete_bmc \
+                        dpath.dpath_p3_kind port.port_order_bmc port.port_data_bmc \
+                        complete.complete_bmc \
                         complete.complete_directed_bmc complete.complete_cover
 
 .PHONY: $(COMPLETE_CI_TASKS) $(COMPLETE_PROVE_TASKS)
