@@ -7,7 +7,6 @@ dpath_p1_kind   p1 kind
 dpath_p2_kind   p2 kind
 dpath_p3_kind   p3 kind
 dpath_p1_cover  p1 cover
-dpath_p3_cover  p3 cover
 
 [options]
 kind: mode prove

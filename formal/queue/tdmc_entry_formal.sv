@@ -17,6 +17,8 @@ module tdmc_entry_formal
     input logic                  insert_row,
     input logic    [CLASS_W-1:0] insert_cls,
     input logic    [  SRC_W-1:0] insert_src,
+    input logic    [  BUF_W-1:0] insert_buf,
+    input logic    [LINE_ADDR_W-1:0] insert_line,
     input logic                  insert_pred_valid,
     input logic    [ENTRY_W-1:0] insert_pred,
 
@@ -158,13 +160,18 @@ module tdmc_entry_formal
   // ==========================================================================
   // Stimulus into the interfaces
   // ==========================================================================
-  req_op_e [ENTRIES-1:0] shadow_op;
+  req_op_e [ENTRIES-1:0]                  shadow_op;
+  logic    [ENTRIES-1:0][      SRC_W-1:0] shadow_src;
+  logic    [ENTRIES-1:0][      BUF_W-1:0] shadow_buf;
+  logic    [ENTRIES-1:0][LINE_ADDR_W-1:0] shadow_line;
 
   always_comb begin
     entry_t ins;
     ins                      = '0;
     ins.op                   = insert_op;
     ins.src                  = insert_src;
+    ins.buf_idx              = insert_buf;
+    ins.line_addr            = insert_line;
     ins.addr.ba              = BA_W'(insert_ba);
     ins.addr.row             = ROW_W'(insert_row);
     ins.cls                  = insert_cls;
@@ -223,8 +230,11 @@ module tdmc_entry_formal
     end else begin
       for (int e = 0; e < ENTRIES; e++) begin
         if (insert_valid && (insert_idx == ENTRY_W'(e))) begin
-          queued[e]    <= 1'b1;
-          shadow_op[e] <= insert_op;
+          queued[e]      <= 1'b1;
+          shadow_op[e]   <= insert_op;
+          shadow_src[e]  <= insert_src;
+          shadow_buf[e]  <= insert_buf;
+          shadow_line[e] <= insert_line;
         end else if (retiring[e]) begin
           queued[e] <= 1'b0;
         end
@@ -393,7 +403,11 @@ module tdmc_entry_formal
       a_retire_distinct: assert (!(queue.retire_valid[0] && queue.retire_valid[1] &&
                                    (queue.retire_idx[0] == queue.retire_idx[1])));
       a_cas_entry_op: assert (!cmd.cas.valid ||
-                              (cmd.cas.tag.op == shadow_op[cmd.cas.tag.entry[IDX_W-1:0]]));
+                              ((cmd.cas.tag.op == shadow_op[cmd.cas.tag.entry[IDX_W-1:0]]) &&
+                               (cmd.cas.tag.src == shadow_src[cmd.cas.tag.entry[IDX_W-1:0]]) &&
+                               (cmd.cas.tag.buf_idx == shadow_buf[cmd.cas.tag.entry[IDX_W-1:0]]) &&
+                               (cmd.cas.tag.line_addr ==
+                                shadow_line[cmd.cas.tag.entry[IDX_W-1:0]])));
 
       // The tracking entry issues each CAS of its operation once, in order,
       // after its predecessor has retired
@@ -455,6 +469,9 @@ module tdmc_entry_formal
       if (rst_n) begin
         a_inv_queued: assert (queued[e] == (sched_valid[e] || retiring[e]));
         a_inv_retire: assert (!retiring[e] || !sched_valid[e]);
+        a_inv_fields: assert (!queued[e] || ((shadow_src[e] == u_sched.entry[e].src) &&
+                                             (shadow_buf[e] == u_sched.entry[e].buf_idx) &&
+                                             (shadow_line[e] == u_sched.entry[e].line_addr)));
         a_inv_op: assert (!queued[e] || ((shadow_op[e] == u_sched.entry[e].op) &&
                                          (shadow_op[e] inside {OP_READ, OP_WRITE, OP_PWRITE,
                                                                OP_SCRUB, OP_FILL, OP_COMPARE})));
