@@ -143,6 +143,7 @@ module tdmc_entry_formal
       .rd_result   (rd_result),
       .rank_pending(rank_pending),
       .bus_idle    (bus_idle),
+      .wr_held     ('0),
       .batch_hint  (batch_hint)
   );
 
