@@ -32,7 +32,6 @@ module tdmc_port_formal
 );
 
   localparam int unsigned IDS = 2;
-  localparam int unsigned TXN_MAX = PORT_OUTSTANDING;
   localparam int unsigned CNT_W = 8;
   localparam int unsigned LINE_HALF = LINE_W / 2;
 
@@ -253,13 +252,11 @@ module tdmc_port_formal
   // ==========================================================================
   logic [CNT_W-1:0]           lines_owed;
   logic [IDS-1:0][CNT_W-1:0]  beats_owed;
-  logic [CNT_W-1:0]           txns_open;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lines_owed <= '0;
       beats_owed <= '0;
-      txns_open  <= '0;
     end else begin
       lines_owed <= lines_owed + ((ar_fire && ar_legal) ? CNT_W'(ar_lines) : '0)
                   - CNT_W'(req_fire);
@@ -267,7 +264,6 @@ module tdmc_port_formal
         beats_owed[i] <= beats_owed[i] + ((ar_fire && (arid == 1'(i))) ? CNT_W'(ar_beats) : '0)
                        - CNT_W'(r_fire && (rid == AXI_ID_W'(i)));
       end
-      txns_open <= txns_open + CNT_W'(ar_fire) - CNT_W'(r_fire && rlast);
     end
   end
 
