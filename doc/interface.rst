@@ -733,7 +733,9 @@ tokens nor a queue entry.
 
 A guaranteed bucket is full when it holds BURST lines and RATE_GUAR is not 0.
 A grant is charged to the buckets in the cycle after it, and a bucket is not
-full in that cycle. The guarantee is kept by the bucket. A bucket that is not
+full in that cycle. A bucket that is full in the cycle of its grant still
+keeps the refill of that cycle, so a port that is granted only while its
+bucket is full is granted its whole rate. The guarantee is kept by the bucket. A bucket that is not
 full loses no guaranteed tokens, so admission may serve the ports of the
 current and next batch for as long as no other port's guaranteed bucket is
 full. A full bucket puts its port ahead of every batch head, and a full port

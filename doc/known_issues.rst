@@ -71,9 +71,10 @@ failure and does not fail CI. The reason given is what the failing run showed.
        not traced.
    * - ``test_dr26_write_only_share``
      - Port 2, guaranteed 0.199 lines a cycle and writing only, completes
-       0.060 lines a cycle at 8 Gb and 0.062 at 16 Gb (30.3% at worst) while
-       ports 0, 1 and 3 stream 2 KB reads (seed 56), against 95%. The cause
-       was not traced.
+       0.0615 lines a cycle at 8 Gb and 0.0624 at 16 Gb (30.9% at worst)
+       while ports 0, 1 and 3 stream 2 KB reads (seed 56), against 95%. Of
+       the 3,204 batches at 8 Gb, 2,945 end by the idle exit and 3 by the
+       guaranteed-rate exit. The cause was not traced.
      - In the class-0 random mix 9.5% (seed 1) and 9.6% (seed 2) of the
        ACTs are closed by a PRE before any CAS to their row, against a limit
        of 2%, with bank owners and the announced next batch. Before the owners
@@ -93,22 +94,19 @@ failure and does not fail CI. The reason given is what the failing run showed.
        that phase no longer holds every bank at the same time (26 of 30
        owned). The two class-3 reads of one bank and the RMW chain pass at
        both sizes.
-   * - ``unit_admit_order``
-     - A port served only through a full guaranteed bucket (RATE_GUAR 32,
-       BURST 4, heads of neither batch) is granted 889 lines in 8,000 cycles
-       against the 1,000 of its rate. This is 8/9 of the rate, as if the
-       bucket lost one refill in every grant cycle. The quota and class-3
-       phases pass.
    * - ``unit_admit``
-     - The admission checker's held-write assertion stops the run in the
-       cycle after the testbench writes new WR_MAX values (cycle 22). The
-       testbench's own check, the previous cycle's backlog capped at the
-       previous cycle's WR_MAX, holds there. With that assertion off in a
-       local run, guaranteed shares fall below 95%: 2,000 of 2,500 lines for
-       the port with unmatched heads (both seeds), 86% for ports 1 and 3
-       with full writes (seed 1), and in the partial-write flood without
-       rate caps port 1 gets no line in 20,000 cycles (seed 1) and ports 1
-       to 3 get 80% (seed 2). The starved port has not been traced.
+     - Guaranteed shares fall below 95% in random configurations, which
+       also set DEF_CLASS and QOS_MAP at random. At seed 1 the reservation
+       phase grants port 1 172 lines in 4,000 cycles against at least 200.
+       In a traced window of that phase port 0 won every contested grant
+       through group 1 (class-3 heads) while the heads of port 1 were of a
+       lower class, so port 1 was granted only the entries reserved for it.
+       In the partial-write flood without rate caps two of ports 1 to 3 get
+       about 3,000 lines against 6,250 (seeds 1 and 2), and with full writes
+       at seed 2 ports 1 and 2 get no line while port 3 is held at its
+       maximum rate and port 0 takes the rest. These two phases have not
+       been traced. The guaranteed-first phase passes at both seeds and the
+       held-write assertion no longer fires after a WR_MAX write.
 
 Missed targets
 ==============

@@ -44,6 +44,10 @@ module tdmc_qos_bucket (
   token_t        level_guar_next;
   token_t        level_max_next;
   token_t        cap;
+  token_t        spill_guar_q;
+  token_t        spill_max_q;
+  token_t        spill_guar_next;
+  token_t        spill_max_next;
   logic    [2:0] guar_ge_q;
   logic    [2:0] max_ge_q;
   logic    [2:0] guar_ge_next;
@@ -51,14 +55,17 @@ module tdmc_qos_bucket (
   logic          guar_full_q;
   logic          guar_full_next;
 
-  function automatic token_t refill(token_t level, logic [8:0] rate, logic charge,
+  function automatic token_t refill(token_t level, token_t spill, logic [8:0] rate, logic charge,
                                     logic double_cost);
     token_t cost;
-    cost = '0;
+    token_t carry;
+    cost  = '0;
+    carry = '0;
     if (charge) begin
-      cost = double_cost ? token_t'(2 * LINE_UNIT) : token_t'(LINE_UNIT);
+      cost  = double_cost ? token_t'(2 * LINE_UNIT) : token_t'(LINE_UNIT);
+      carry = spill;
     end
-    return level + token_t'(rate) - cost;
+    return level + carry + token_t'(rate) - cost;
   endfunction
 
   // At least one, two and three lines of tokens
@@ -76,11 +83,18 @@ module tdmc_qos_bucket (
 
   assign cap = token_t'({burst, 8'h00});
   assign sum_guar = refill(
-      level_guar_q, rate_guar, charge_q.valid & charge_q.guar, charge_q.double_cost
+      level_guar_q, spill_guar_q, rate_guar, charge_q.valid & charge_q.guar, charge_q.double_cost
   );
-  assign sum_max = refill(level_max_q, rate_max, charge_q.valid, charge_q.double_cost);
+  assign sum_max = refill(level_max_q, spill_max_q, rate_max, charge_q.valid, charge_q.double_cost);
   assign level_guar_next = (sum_guar > cap) ? cap : sum_guar;
   assign level_max_next = (sum_max > cap) ? cap : sum_max;
+
+  // A grant charges the bucket one cycle late, after its own cycle has
+  // already clipped the refill at the depth. The clipped part is kept and
+  // returned with the charge, so a full bucket keeps its refill whenever it
+  // is granted in that cycle.
+  assign spill_guar_next = (sum_guar > cap) ? sum_guar - cap : '0;
+  assign spill_max_next = (sum_max > cap) ? sum_max - cap : '0;
   assign guar_ge_next = lines_at_least(level_guar_next);
   assign max_ge_next = lines_at_least(level_max_next);
 
@@ -98,6 +112,8 @@ module tdmc_qos_bucket (
       charge_q     <= '0;
       level_guar_q <= '0;
       level_max_q  <= '0;
+      spill_guar_q <= '0;
+      spill_max_q  <= '0;
       guar_ge_q    <= '0;
       max_ge_q     <= '0;
       guar_full_q  <= 1'b0;
@@ -107,6 +123,8 @@ module tdmc_qos_bucket (
       charge_q.guar        <= charge_guar;
       level_guar_q         <= level_guar_next;
       level_max_q          <= level_max_next;
+      spill_guar_q         <= spill_guar_next;
+      spill_max_q          <= spill_max_next;
       guar_ge_q            <= guar_ge_next;
       max_ge_q             <= max_ge_next;
       guar_full_q          <= guar_full_next;
