@@ -95,17 +95,20 @@ failure and does not fail CI. The reason given is what the failing run showed.
        owned). The two class-3 reads of one bank and the RMW chain pass at
        both sizes.
    * - ``unit_admit``
-     - Guaranteed shares fall below 95% in random configurations, which
-       also set DEF_CLASS and QOS_MAP at random. At seed 1 the reservation
-       phase grants port 1 172 lines in 4,000 cycles against at least 200.
-       In a traced window of that phase port 0 won every contested grant
-       through group 1 (class-3 heads) while the heads of port 1 were of a
-       lower class, so port 1 was granted only the entries reserved for it.
-       In the partial-write flood without rate caps two of ports 1 to 3 get
-       about 3,000 lines against 6,250 (seeds 1 and 2), and with full writes
-       at seed 2 ports 1 and 2 get no line while port 3 is held at its
-       maximum rate and port 0 takes the rest. These two phases have not
-       been traced. The guaranteed-first phase passes at both seeds and the
+     - Guaranteed shares fall below 95% in random configurations that give
+       a flooding port DEF_CLASS 3. With full writes at seed 2 ports 0 and 3
+       have DEF_CLASS 3, so every head of theirs is in group 1. Ports 1 and
+       2 hold full guaranteed buckets and heads of a lower class for the
+       whole phase and get no line, while port 3 is held at its maximum rate
+       and port 0 takes the rest. This follows the group order, under which
+       class-3 heads go ahead of full buckets. In the partial-write flood
+       without rate caps at seed 2 port 2 has DEF_CLASS 3 and gets 13,266
+       lines, and ports 1 and 3 about 3,000 against 6,250. Seed 1 shows the
+       same pattern in that phase (port 3 13,285 lines, ports 1 and 2 about
+       3,000) and in the reservation phase, where port 1 is granted 172
+       lines in 4,000 cycles against at least 200 while port 0 wins every
+       contested grant through group 1. The DEF_CLASS values of seed 1 were
+       not printed. The guaranteed-first phase passes at both seeds and the
        held-write assertion no longer fires after a WR_MAX write.
 
 Missed targets
