@@ -674,6 +674,15 @@ module tdmc_admit_tb;
     end
   endtask
 
+  // Class-3 heads go ahead of full guaranteed buckets, so the share and
+  // reservation figures hold only among ports of the lower classes
+  task automatic classes_below_top();
+    for (int q = 0; q < 16; q++) cfg.qos_map[q] = CLASS_W'($urandom_range(0, CLASS_TOP - 1));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg.port_qos[p].def_class = CLASS_W'($urandom_range(0, CLASS_TOP - 1));
+    end
+  endtask
+
   // ==========================================================================
   // Token bucket share
   // ==========================================================================
@@ -686,6 +695,7 @@ module tdmc_admit_tb;
                              int pct_read_other, int pct_write_other, int pct_pwrite);
     longint start[NUM_PORTS];
     config_base();
+    classes_below_top();
     for (int i = 0; i < POOL; i++) pool[i] = pool[i] & LINE_ADDR_W'(24'hffffff);
     cfg.misc.rank_offline = '0;
     cfg.port_qos[0].rate_guar = 9'd16;
@@ -831,6 +841,7 @@ module tdmc_admit_tb;
     longint start_count;
     longint port1_grants;
     config_base();
+    classes_below_top();
     for (int i = 0; i < POOL; i++) pool[i] = pool[i] & LINE_ADDR_W'(24'hffffff);
     cfg.misc.rank_offline = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
