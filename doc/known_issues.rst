@@ -17,99 +17,54 @@ failure and does not fail CI. The reason given is what the failing run showed.
    * - Test
      - Reason
    * - ``test_perf_stream``
-     - Utilization 61.5% at 8 Gb and 59.5% at 16 Gb against the 85%
-       target (seed 25, 64,000-cycle windows) with bank owners, the CAS pick
-       that takes the new batch in the cycle the old one ends, and the
-       announced next batch. The largest losses at 8 Gb are row misses with
-       no other CAS (9.4%), other slots (6.9%), rank switches (5.6%) and
-       mode-switch waits (5.4%). The same build without the announced next
-       batch reached 66.8% and 66.2%. Earlier schedulers reached 62.6% and
-       60.5% (rank batches with row guards) and 68.3% and 66.7% (direction
-       only).
-       target (seed 25, 64,000-cycle windows) with bank owners, the next
-       batch announced when a batch starts and reads and writes alternating
-       by batch length. The largest losses at 8 Gb are row misses with no
-       other CAS (9.4%), other slots (6.9%), rank switches (5.6%) and
-       mode-switch waits (5.4%). The direction-only
-       scheduler reached 68.3% and 66.7%, and two earlier rank-batching
-       attempts 65.4% and 63.7%, and 59.7% and 58.4%.
+     - Utilization 65.9% at 8 Gb and 65.3% at 16 Gb against the 85% target
+       (seed 25, 64,000-cycle windows) with bank owners, the announced next
+       batch and admission without rounds. The scheduler monitor shows CAS
+       batches of 8.0 on average, 4,518 of 5,275 of them ending by the idle
+       exit and 19 by their length, and the current batch holding 8.9 of the
+       queued entries against 10.6 for the next and 19.3 for the other pairs.
+       Guaranteed rates of 0 or 32 in place of the reset 64 gave 67.8% and
+       68.2% at 8 Gb, but 32 took the 16 Gb top-class read under the flood in
+       ``test_perf_latency`` to 410 cycles against 284, so the rates stay as
+       the test sets them. Earlier schedulers reached 62.6% and 60.5% (rank
+       batches with row guards) and 68.3% and 66.7% (direction only).
    * - ``test_zq_top_class``
-     - The worst top-class read is 138 cycles against a bound of 90 in the
-       short timing set (seed 44). This build was not traced. In the build
-       without the announced next batch (worst 131 cycles) the DRAM command
-       trace showed the read's bank (rank 1, bank group 3, bank 3) opening
-       five rows in turn for the queued reads ahead of it, each row waiting
-       for a read batch of rank 1 before its CAS. The row guards before the
-       bank owners gave 201 cycles, with top-class reads of one bank closing
-       each other's rows.
+     - The worst top-class read is 152 cycles against a bound of 90 in the
+       short timing set (seed 44). In a build without the announced next
+       batch (worst 131 cycles) the DRAM command trace showed the read's bank
+       (rank 1, bank group 3, bank 3) opening five rows in turn for the
+       queued reads ahead of it, each row waiting for a read batch of rank 1
+       before its CAS. The row guards before the bank owners gave 201 cycles,
+       with top-class reads of one bank closing each other's rows.
    * - ``unit_sched_prep``
-     - In the class-0 random mix 9.5% of the ACTs are closed by a PRE
-       before any CAS to their row (206 of 2,168 at seed 1, 207 of 2,157 at
-       seed 2), against a limit of 2%. In a traced run of the build without
-       the announced next batch, 356 of 361 bank takeovers were by a
-       current-batch entry from an owner that had become neither current
-       nor next, and 355 of 478 batch ends were idle exits. The row guards
-       before the bank owners gave 15.8%. ``test_perf_random`` counts 10.0%
-       (8 Gb) and 10.5% (16 Gb) of its ACTs closed before any CAS, against
-       1.6% with the row guards, and still meets its utilization target.
-     - In the class-0 random mix 9.5% of the ACTs (206 of 2168, seed 1) are
-       closed by a PRE before any CAS to their row, against a limit of 2%,
-       and ``test_perf_random`` shows 10.5%. The earlier scheduler, with row
-       guards in place of bank owners, showed 15.8% here and 1.6% in
-       ``test_perf_random``. A batch that ends early by the idle exit can
-       leave an entry whose row was opened for it in neither the current nor
-       the next batch, and such an entry can lose its bank. This cause is
-       inferred, not traced.
-     - In the class-0 random mix 15.8% of the ACTs are closed by a PRE
-       before any CAS to their row, against a limit of 2%. A row opened for
-       the expected next batch loses its guard when that expectation
-       changes, and an urgent entry may close any row. Keeping the guard on
-       a row until its first CAS lowered the share in ``test_perf_random``
-       from 1.6% to 0.3%, but the same build raised the worst top-class
-       read after a write in ``test_perf_latency`` (16 Gb) from 250 to 338
-       cycles against 282, so it was not kept. The cause of that rise was
-       not traced.
+     - In the class-0 random mix 9.5% of the ACTs are closed by a PRE before
+       any CAS to their row (206 of 2,168 at seed 1), against a limit of 2%.
+       In a traced run of the build without the announced next batch, 356 of
+       361 bank takeovers were by a current-batch entry from an owner that
+       had become neither current nor next, and 355 of 478 batch ends were
+       idle exits. ``test_perf_random`` counts 10.8% of its ACTs closed
+       before any CAS (1.6% with the row guards) and still meets its
+       utilization target. Letting next-batch entries also take such banks
+       was tried in the owner unit and dropped untested at the top level.
    * - ``test_dr26_write_only_share``
      - Port 2, guaranteed 0.199 lines a cycle and writing only, completes
-       0.0615 lines a cycle at 8 Gb and 0.0624 at 16 Gb (30.9% at worst)
-       while ports 0, 1 and 3 stream 2 KB reads (seed 56), against 95%. Of
-       the 3,204 batches at 8 Gb, 2,945 end by the idle exit and 3 by the
-       guaranteed-rate exit. The cause was not traced.
-     - In the class-0 random mix 9.5% (seed 1) and 9.6% (seed 2) of the
-       ACTs are closed by a PRE before any CAS to their row, against a limit
-       of 2%, with bank owners and the announced next batch. Before the owners
-       the share was 15.8%. The cause of the remaining closes has not been
-       traced.
+       0.060 lines a cycle at 8 Gb and 0.062 at 16 Gb while ports 0, 1 and 3
+       stream 2 KB reads (seed 56), against 95% of its share. Only 3 of
+       3,204 batches end by the guaranteed-rate exit and 2,945 by the idle
+       exit, and the 417 write batches hold about 4.7 CAS each. The cause
+       has not been traced to admission or to the scheduler.
    * - ``unit_sched_owner``
      - At product size the take-over, stale-owner and refresh phases never
        reach their starting state. With reads of both ranks inserted one a
-       cycle and RANK_BATCH 32, the rank-0 read batch runs from about cycle
-       540 for about 400 cycles with rank-1 reads queued, so the class-0
-       write is announced only once it is urgent. At the proof size the
-       scheduler announces rank 1, which does not exist, or reads again on
-       rank 0, never the writes. With two class-3 writes holding both banks
-       of the proof size, the queued reads of other rows wait until they are
-       urgent (421 cycles), and the urgent reads then take the banks from
-       the class-3 writes. At product size the writes are served at once, so
-       that phase no longer holds every bank at the same time (26 of 30
-       owned). The two class-3 reads of one bank and the RMW chain pass at
-       both sizes.
-   * - ``unit_admit``
-     - Guaranteed shares fall below 95% in random configurations that give
-       a flooding port DEF_CLASS 3. With full writes at seed 2 ports 0 and 3
-       have DEF_CLASS 3, so every head of theirs is in group 1. Ports 1 and
-       2 hold full guaranteed buckets and heads of a lower class for the
-       whole phase and get no line, while port 3 is held at its maximum rate
-       and port 0 takes the rest. This follows the group order, under which
-       class-3 heads go ahead of full buckets. In the partial-write flood
-       without rate caps at seed 2 port 2 has DEF_CLASS 3 and gets 13,266
-       lines, and ports 1 and 3 about 3,000 against 6,250. Seed 1 shows the
-       same pattern in that phase (port 3 13,285 lines, ports 1 and 2 about
-       3,000) and in the reservation phase, where port 1 is granted 172
-       lines in 4,000 cycles against at least 200 while port 0 wins every
-       contested grant through group 1. The DEF_CLASS values of seed 1 were
-       not printed. The guaranteed-first phase passes at both seeds and the
-       held-write assertion no longer fires after a WR_MAX write.
+       cycle and RANK_BATCH 32, the rank-0 read batch runs for about 400
+       cycles with rank-1 reads queued, so the class-0 write is announced
+       only once it is urgent. At the proof size the scheduler announces
+       rank 1, which does not exist, or reads again on rank 0. With two
+       class-3 writes holding both banks of the proof size, the queued reads
+       of other rows wait until they are urgent (421 cycles), and the urgent
+       reads then take the banks from the class-3 writes, which the owner
+       rules forbid. The two class-3 reads of one bank and the RMW chain pass
+       at both sizes.
 
 Missed targets
 ==============
@@ -124,27 +79,31 @@ measured it.
    * - Target
      - Status
    * - Streaming utilization 85%
-     - Missed: 61.5% (8 Gb) and 59.5% (16 Gb), ``test_perf_stream``. The
-       best figures so far are 68.3% and 66.7% (direction-only scheduler)
-       and 73.5% (an earlier attempt not kept).
-     - Missed with rank batches: 61.5% (8 Gb) and 59.5%
-       (16 Gb), ``test_perf_stream``. The direction-only scheduler gave 68.3%
-       and 66.7%, and the best figure of an earlier attempt not kept is 73.5%.
+     - Missed after two attempts with bank owners, the announced next batch
+       and admission without rounds: 65.9% (8 Gb) and 65.3% (16 Gb),
+       ``test_perf_stream``, with CAS batches of 8.0 on average. The best
+       figures of any scheduler are 68.3% and 66.7% (direction only) and
+       73.5% (an earlier attempt not kept).
    * - Random utilization 55%
-     - Met: 63.2% (8 Gb) and 62.1% (16 Gb), ``test_perf_random``.
+     - Met: 63.4% (8 Gb) and 62.4% (16 Gb), ``test_perf_random``, with
+       10.8% of the ACTs closed before any CAS (see ``unit_sched_prep``).
    * - 95% of the guaranteed share under a port-0 flood
-     - Met: 108.9% (8 Gb) and 107.0% (16 Gb) for full lines,
-       ``test_perf_share``, 110.8% and 109.4% while port 0 floods write row
-       misses, ``test_perf_share_write``, and 0.172 lines a cycle against
-       0.119 for partial writes, ``test_dr11_partial_share``.
+     - Met: 106.0% (8 Gb) and 102.4% (16 Gb) for full lines,
+       ``test_perf_share``, about 111% while port 0 floods write row
+       misses, ``test_perf_share_write``, and 0.187 lines a cycle against
+       0.119 for partial writes, ``test_dr11_partial_share``. A port that
+       only writes is held to 30% of its share, ``test_dr26_write_only_share``.
    * - Latency-class bound
-     - Met with little margin at 16 Gb: worst 189 cycles against 204 (8 Gb)
-       and 260 against 284 (16 Gb) under the flood, 153 and 245 for a read of
-       a line just written on rank 0, ``test_perf_latency``. With a row
-       conflict on the read's bank timed against a forced refresh, 194
-       against 204 (8 Gb) and 275 against 284 (16 Gb),
-       ``test_refresh_row_conflict``. ``test_zq_top_class`` misses it in the
-       short timing set, see above.
+     - Met: worst 173 cycles against 204 (8 Gb) and 250 against 284 (16 Gb)
+       under the flood, 171 and 254 for a read of a line just written on
+       rank 0, ``test_perf_latency``. With a row conflict on the read's bank
+       timed against a forced refresh, 193 against 204 (8 Gb) and 277
+       against 284 (16 Gb), ``test_refresh_row_conflict``. The bound moved
+       from 202 and 282 because the unloaded latency rose by one cycle (an
+       ACT now follows its entry's insertion by four cycles). With the
+       latency port's reads on a rank and direction that are neither
+       current nor next, 266 against 284, ``test_dr25_top_class_other_batch``.
+       ``test_zq_top_class`` misses it in the short timing set, see above.
    * - Coverage: 90% of lines and branches, every cover point
      - Met, ``make coverage`` (figures in the README). Eight cover point bins
        are reached by no passing test and are listed with their reasons in
@@ -169,12 +128,16 @@ requirements ask.
 
    * - Item
      - Limit
-   * - Rank batching
-     - Rank batches, the guaranteed-rate batch exit, next-batch preparation
-       by ACT and PRE and admission's preference for the heads of the
-       current and next batch are built. The streaming target is still
-       missed, and rows prepared for a next batch that changes are closed
-       before use, see the failing tests above.
+   * - Bank owners
+     - The owners follow the architecture with two additions that a proof-size
+       deadlock needed: an urgent or class-3 entry of the current batch takes
+       a held bank from an owner outside the current batch, and inside each
+       owner group current-batch entries rank above next-batch entries before
+       age. The first lets a pressing entry take a bank from another pressing
+       entry, which the specification forbids (see the age cap at short
+       timings). Removing it, with the mode letting a stalled pressing read
+       give way to pressing writes, still failed ``age_small_bmc`` at step 57
+       and was not kept.
    * - Grant after a withdrawn request
      - A rank that gives up a requested REF, SRE or power-down entry stays
        blocked for two cycles and follows a grant that the refresh arbiter
@@ -246,15 +209,12 @@ requirements ask.
        initialization units, but without a second initialization or the
        clock stop rules of the DFI unit.
    * - Clock target
-     - ``make synth`` times the netlist before placement, with ideal clocks
-       and no wire load, and found a worst slack of +3.0 ps, from a port's
-       write request through admission's batch match into the profiler's
-       outstanding count. That run predates the power-down pick fix, the late
-       grant of a withdrawn maintenance request, the second ACT guard of the
-       timing engine, the command park at the DFI merge and the APB bridge
-       reset change, which have not been synthesized. With so little margin
-       before placement, the admission path may fail once placed. No
-       ``make pnr`` run has finished routing, see the layout row below.
+     - The last finished ``make synth`` (+3.0 ps before placement, with ideal
+       clocks and no wire load) predates the bank owners, the announced next
+       batch, admission without rounds and five earlier changes. The
+       synthesis of the present RTL was started but had not finished when
+       this list was written, so the timing of the owner choice and of the
+       new admission order is not known.
    * - Review rows without a full top-level run
      - The 16 Gb runs of rows R10 and S5 are not written. In
        ``test_excl_at_admission`` every trial saw the read admitted before the
@@ -265,12 +225,14 @@ requirements ask.
    * - Layout
      - No ``make pnr`` run has finished, so no unit is shown to route without
        DRC violations or to meet 2,500 ps at the slow and fast corners. The
-       timing engine and read path runs reached detailed routing after about
-       2 h 17 min and 2 h 30 min on a shared machine and had not finished it,
-       and the other runs had not started. The
-       timing engine had +13.1 ps of setup slack after global routing. The
-       scheduler run is at 16 of 48 entries, and its cell count at that size
-       has not been measured.
+       timing engine, read path and write path runs were started from the
+       RTL before the scheduler and admission changes (none of the three
+       units changed since, except one constant output). After global
+       routing the timing engine had +44.3 ps and the read path +590.0 ps of
+       setup slack at the slow corner, with no hold violation, and both
+       were in detailed routing when this list was written. The scheduler
+       run is at 16 of 48 entries, and its cell count at that size has not
+       been measured.
    * - Gate-level simulation
      - ``make gate`` runs at ENTRIES=16, not 48. There ``test_smoke`` and the
        reset check from X in all three reset orders pass. The full-size
