@@ -229,8 +229,11 @@ requirements ask.
        RTL before the scheduler and admission changes (none of the three
        units changed since, except one constant output). After global
        routing the timing engine had +44.3 ps and the read path +590.0 ps of
-       setup slack at the slow corner, with no hold violation, and both
-       were in detailed routing when this list was written. The scheduler
+       setup slack at the slow corner, with no hold violation. The timing
+       engine run was then ended by the machine's memory limit at 70% of the
+       first detailed-route iteration (8.8 GB, with test builds beside it),
+       and the read path run was still in its first iteration when this list
+       was written. The write path run was stopped in detailed placement. The scheduler
        run is at 16 of 48 entries, and its cell count at that size has not
        been measured.
    * - Gate-level simulation

@@ -35,14 +35,15 @@ BL8 burst.
   and 16 writes outstanding per port, per-ID read reordering, exclusive access
   monitor with four reservations a port, read data two cycles after decode.
 - Admission with per-port token buckets (guaranteed and maximum rate), latency
-  classes from AxQOS, per-port queue quotas, a preference for requests of the
-  current and next batch, one line a cycle.
+  classes from AxQOS, read and write queue quotas per port, and an order
+  without rounds: top-class heads, full guaranteed buckets, heads of the
+  current and next batch in turn, then guaranteed tokens, one line a cycle.
 - Programmable address map with bank hashing, 16 regions with cell polarity and
   coding mode, same-line ordering chain across ports.
 - Scheduler with two-stage pipelined selection, row-hit-first with an age cap,
   bank-group alternation, write-drain watermarks, CAS batches of one rank and
-  direction with a guaranteed-rate exit, and ACT and PRE preparing the next
-  batch.
+  direction with a length and an announced next batch, a guaranteed-rate
+  exit, and one owner per bank for ACT and PRE.
 - Timing engine for every DDR4 constraint, programmed in DRAM clocks.
 - Per-rank refresh with postponement and pull-in, ZQCS with a deferral limit,
   power-down and self-refresh with DRAM clock stop, initialization with a
@@ -59,9 +60,9 @@ The specification is `doc/interface.rst`. Known issues are listed in
 
 ## Release
 
-Release 1.0 is not yet made. Layout has no finished run, the completion and
-age-cap proofs are open, and the streaming target is missed (see
-`doc/known_issues.rst`).
+Release 1.0 is not yet made. Layout has no finished run, the completion proof
+is done only in part, the age cap is not proved and fails at the shortest
+timings, and the streaming target is missed (see `doc/known_issues.rst`).
 
 ## Build and test
 
@@ -170,11 +171,11 @@ gives each harness, its abstractions and every task.
 
 | Property | Status | Command |
 | --- | --- | --- |
-| Every command meets every programmed timing | Proved unbounded by k-induction in three two-bank layouts (21 rules), and to depth 32 and 20 | `make formal` |
-| Completion and order of AXI transactions with their data | Not proved. The one-port harness passes to depth 12, where no response can occur yet; the check of read data was undecided at cycle 34 after 30 minutes | `make formal-prove` |
+| Every command meets every programmed timing | Proved unbounded by k-induction in three two-bank layouts (21 scheduler rules), and to depth 32 and 20. The maintenance and power rules (tRFC, tXS, tXSDLL, tXP, tXPR, tCKE, tCKESR, tMOD, tMRD, the ZQ times) are proved by k-induction at one and two ranks, with free maintenance sources and with the refresh and initialization units | `make formal`, two-rank unit sources in `make formal-prove` |
+| Completion and order of AXI transactions with their data | Proved in part. The same-line chain, a tagged scheduler entry from insert to retire and the write buffer are proved by k-induction, and the data path behind a one-line memory model in four latency sets. The port front end is checked only to depth 10 on its read side, admission is in no part, and that every transaction is answered is not proved | `make formal` (chain, entry, buffer), `make formal-prove` (data path, port) |
 | Decode of encode is the identity | Proved for every mode, polarity and read DBI setting | `make formal` |
 | No stored byte holds a majority of weak values in the inversion modes | Proved | `make formal` |
-| No entry waits past the age cap | Not proved. The queue invariants are proved; the cap itself was undecided at 3,600 s | `make formal-prove` |
+| No entry waits past the age cap | Not proved, and false at the shortest timings: bounded checking at two entries (cap 52 cycles) finds a wait of 53 at step 57, where one pressing entry takes a bank from another. The queue invariants are proved | `make formal-prove` |
 
 ### Synthesis
 
@@ -192,15 +193,17 @@ ports are left out because resets are not yet buffered.
 | Cells | 648,767 | `make synth` |
 | Area | 88,922.7 um2 | `make synth` |
 
-No path fails at the slow corner, with little margin. The worst paths run from
-a port's write request through admission's batch match and arbitration into
-the profiler's outstanding count (+3.0 ps, 56 cells) and the admission quota
-counts (+16.9 ps). The batch match first put the quota counts at -69.5 ps,
-which selecting between two precomputed sums now avoids. The synthesis ran on the RTL before five
-later changes (the power-down pick and the late grant of a withdrawn
-maintenance request, the second ACT guard of the timing engine, the command
-hold at the DFI merge and the APB bridge reset). These were not synthesized,
-see `doc/known_issues.rst`.
+These figures come from the last finished run, on the RTL before the bank
+owners, the announced next batch, admission without rounds and five earlier
+changes (the power-down pick and the late grant of a withdrawn maintenance
+request, the second ACT guard of the timing engine, the command hold at the
+DFI merge and the APB bridge reset). In that run no path failed, with little
+margin: the worst paths ran from a port's write request through admission's
+batch match into the profiler's outstanding count (+3.0 ps) and the admission
+quota counts (+16.9 ps). A synthesis of the present RTL was started on a build
+machine shared with the tests and did not finish within the working time, so
+the timing of the owner choice and of the new admission order is not known
+(see `doc/known_issues.rst`).
 
 The design is far above the 40,000 cells that one layout run can take on the
 build machines, so `make pnr` lays it out unit by unit (see Layout below).
@@ -247,18 +250,19 @@ interfaces of the write path set its utilization to 4%.
 | `maint` | `tdmc_refresh`, `tdmc_init`, `tdmc_dfi` | full | not finished | | | | | | | |
 | `sched` | `tdmc_sched` | 16 entries | not finished | | | | | | | |
 
-No run has finished. The runs were started one after another in two lanes on
-a build machine shared with other jobs, from the sources before hold was
-repaired to 20 ps. The first run of each lane, the timing engine and the read
-path, reached detailed routing after about 2 h 17 min and 2 h 30 min, of which
-global routing took 1 h 17 min and 1 h 29 min. Both were still in detailed
-routing when this table was written, and the other seven runs had not started.
-
-The flow's report after global routing in `make pnr RUN=timing` gave the timing
-engine +13.1 ps of setup slack at the slow corner, on a path from the CAS
-command input through one bank's PRE mask to the PREA legality output, which
-carries both 30% port budgets. After global routing the read path had
-+600.7 ps of setup slack at the slow corner (`make pnr RUN=rpath`).
+No run has finished. The timing engine, read path and write path runs were
+started side by side from the RTL before the scheduler and admission changes,
+which leave these three units unchanged, on a build machine shared with the
+tests. After global routing (about 1 h 20 min) the timing engine had
++44.3 ps and the read path +590.0 ps of setup slack at the slow corner, with
+no hold violation (the flow's global-route report of `make pnr RUN=timing`
+and `RUN=rpath`). In detailed routing the timing engine run was ended by the
+machine's memory limit at 70% of the first iteration, after 54 minutes and
+8.8 GB, while test builds ran beside it, and the read path run was still in
+its first iteration when this was written. The write path run was stopped in
+detailed placement to free the machine, and the other six runs were not
+started. One layout run of about 30,000 cells needs the machine to itself for
+several hours.
 
 ### Gate-level simulation
 
