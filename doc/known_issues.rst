@@ -17,10 +17,11 @@ failure and does not fail CI. The reason given is what the failing run showed.
    * - Test
      - Reason
    * - ``test_perf_stream``
-     - Utilization 65.9% at 8 Gb and 65.3% at 16 Gb against the 85% target
-       (seed 25, 64,000-cycle windows) with bank owners, the announced next
-       batch and admission without rounds. The scheduler monitor shows CAS
-       batches of 8.0 on average, 4,518 of 5,275 of them ending by the idle
+     - Utilization 65.6% at 8 Gb and 63.8% at 16 Gb against the 85% target
+       (seed 25, 64,000-cycle windows, ``make test COVERAGE=1``) with bank
+       owners, the announced next batch and admission without rounds. In an
+       earlier run of the same scheduler the monitor showed CAS batches of
+       8.0 on average, 4,518 of 5,275 of them ending by the idle
        exit and 19 by their length, and the current batch holding 8.9 of the
        queued entries against 10.6 for the next and 19.3 for the other pairs.
        Guaranteed rates of 0 or 32 in place of the reset 64 gave 67.8% and
@@ -29,8 +30,9 @@ failure and does not fail CI. The reason given is what the failing run showed.
        the test sets them. Earlier schedulers reached 62.6% and 60.5% (rank
        batches with row guards) and 68.3% and 66.7% (direction only).
    * - ``test_zq_top_class``
-     - The worst top-class read is 152 cycles against a bound of 90 in the
-       short timing set (seed 44). In a build without the announced next
+     - The worst top-class read is 123 cycles against a bound of 90 in the
+       short timing set (seed 44), and 152 in a run without the bucket
+       refill fix. In a build without the announced next
        batch (worst 131 cycles) the DRAM command trace showed the read's bank
        (rank 1, bank group 3, bank 3) opening five rows in turn for the
        queued reads ahead of it, each row waiting for a read batch of rank 1
@@ -42,8 +44,8 @@ failure and does not fail CI. The reason given is what the failing run showed.
        In a traced run of the build without the announced next batch, 356 of
        361 bank takeovers were by a current-batch entry from an owner that
        had become neither current nor next, and 355 of 478 batch ends were
-       idle exits. ``test_perf_random`` counts 10.8% of its ACTs closed
-       before any CAS (1.6% with the row guards) and still meets its
+       idle exits. ``test_perf_random`` counts 11.4% (8 Gb) and 10.9%
+       (16 Gb) of its ACTs closed before any CAS (1.6% with the row guards) and still meets its
        utilization target. Letting next-batch entries also take such banks
        was tried in the owner unit and dropped untested at the top level.
    * - ``test_dr26_write_only_share``
@@ -54,14 +56,14 @@ failure and does not fail CI. The reason given is what the failing run showed.
        exit, and the 417 write batches hold about 4.7 CAS each. The cause
        has not been traced to admission or to the scheduler.
    * - ``unit_admit``
-     - Passed before admission without rounds and passes in the build
-       without coverage (seeds 1 and 2), but the coverage build that CI runs
-       fails seed 1 with 236 order errors in the batch order phase (a
-       lower group granted ahead of a candidate of a higher one, starting at
-       cycle 78154). The two builds already differ before that phase (port 1
-       is granted 494 lines in the reservation phase without coverage and
-       477 with it), which points to a race between the testbench and the
-       clock edge rather than to the admission order itself. Not traced.
+     - Passed before admission without rounds. The rewritten testbench gives
+       different results in the builds with and without coverage, which
+       points to a race between the testbench and the clock. With phases
+       changing the configuration at the falling edge, the coverage build
+       passes seed 1 and fails seed 2 with order errors in the batch order
+       phase (a lower group granted ahead of a candidate of a higher one,
+       from cycle 78170), and the build without coverage fails seed 1 on its
+       guard that every check class ran. The race has not been found.
    * - ``test_refresh_postpone_limit``
      - Passed before this landing and passes on the same RTL without the
        bucket refill fix in the build without coverage (13 REFs, most owed
@@ -96,17 +98,18 @@ measured it.
      - Status
    * - Streaming utilization 85%
      - Missed after two attempts with bank owners, the announced next batch
-       and admission without rounds: 65.9% (8 Gb) and 65.3% (16 Gb),
-       ``test_perf_stream``, with CAS batches of 8.0 on average. The best
+       and admission without rounds: 65.6% (8 Gb) and 63.8% (16 Gb),
+       ``test_perf_stream``, with CAS batches of 7.9 and 7.7 on average. The best
        figures of any scheduler are 68.3% and 66.7% (direction only) and
        73.5% (an earlier attempt not kept).
    * - Random utilization 55%
-     - Met: 63.4% (8 Gb) and 62.4% (16 Gb), ``test_perf_random``, with
-       10.8% of the ACTs closed before any CAS (see ``unit_sched_prep``).
+     - Met: 63.1% (8 Gb) and 62.2% (16 Gb), ``test_perf_random``, with
+       11.4% and 10.9% of the ACTs closed before any CAS (see
+       ``unit_sched_prep``).
    * - 95% of the guaranteed share under a port-0 flood
-     - Met: 106.0% (8 Gb) and 102.4% (16 Gb) for full lines,
-       ``test_perf_share``, about 111% while port 0 floods write row
-       misses, ``test_perf_share_write``, and 0.187 lines a cycle against
+     - Met: 101.4% (8 Gb) and 102.9% (16 Gb) for full lines,
+       ``test_perf_share``, 111.4% and 110.2% while port 0 floods write row
+       misses, ``test_perf_share_write``, and 0.186 lines a cycle against
        0.119 for partial writes, ``test_dr11_partial_share``. A port that
        only writes is held to 30% of its share, ``test_dr26_write_only_share``.
    * - Latency-class bound

@@ -584,8 +584,12 @@ module tdmc_admit_tb;
     drive_hint();
   end
 
+  // Phases change the configuration and the stimulus settings after a run,
+  // so a run ends at the falling edge, away from the edge that the design
+  // and the model sample.
   task automatic run(int cycles);
     repeat (cycles) @(posedge clk);
+    @(negedge clk);
   endtask
 
   task automatic drain();

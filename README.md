@@ -95,24 +95,26 @@ It prints the wall, user and system time of each step and the compiler cache
 hits. The units and the top-level testbench are compiled once, with coverage,
 and the mutant copies reuse those builds from the cache.
 
-A fresh clone ran `.ci/run` with an empty HOME on eight cores in 44.6 minutes
-of wall time and 120 minutes of CPU time (user and system), against the aims
-of 30 minutes and about 180 minutes. The machine carried other work at a load
-average of 13 to 17, so the wall time is an upper figure. The steps are listed
+A fresh clone ran `.ci/run` with an empty HOME on eight cores in 32.0 minutes
+of wall time and 132 minutes of CPU time (user and system), against the aims
+of 30 minutes and about 180 minutes, with layout runs beside it. That run, on
+the commit before the two failures below were listed, ended with two
+unexpected failures (`unit_admit` and `test_refresh_postpone_limit`, both now
+in `doc/known_issues.rst`), a coverage report that failed on their missing
+data, and an admission mutant baseline that failed. The steps are listed
 below.
 
 | Step | Wall s | CPU s (user and system) |
 | --- | --- | --- |
-| `make lint` | 132 | 254 |
-| `make elab` | 81 | 84 |
-| `make formal` | 642 | 1,183 |
-| `make test COVERAGE=1` | 1,514 | 4,229 |
-| `make coverage-report` | 5 | 4 |
-| `make mutants-ci` | 292 | 1,429 |
+| `make lint` | 66 | 199 |
+| `make elab` | 72 | 84 |
+| `make formal` | 550 | 1,849 |
+| `make test COVERAGE=1` | 883 | 4,225 |
+| `make coverage-report` | 6 | 5 |
+| `make mutants-ci` | 336 | 1,562 |
 
 The wall time of `make formal` is set by the bounded timing task `timing_bmc`
-(641 s), and that of `make test` by the scheduler unit test and its coverage
-build (1,192 s).
+(549 s).
 
 ## Measured results
 
@@ -122,20 +124,27 @@ refresh running. The requirement's target is given beside each.
 
 | Figure | Measured | Target | Test |
 | --- | --- | --- | --- |
-| Utilization, four ports streaming 2 KB bursts | 62.6% (8 Gb), 60.5% (16 Gb) | 85% | `test_perf_stream` |
-| Utilization, random 64-byte accesses, 70% reads | 59.9% (8 Gb), 58.5% (16 Gb) | 55% | `test_perf_random` |
-| Worst share of ports 1 to 3 under a port-0 read row-miss flood | 103.8% (8 Gb), 98.7% (16 Gb) of guaranteed | 95% | `test_perf_share` |
-| Worst share of ports 1 to 3 under a port-0 write row-miss flood | 107.8% (8 Gb), 107.0% (16 Gb) of guaranteed | 95% | `test_perf_share_write` |
-| Partial-write share of port 1 under a port-0 flood | 0.202 lines a cycle | 0.119 | `test_dr11_partial_share` |
-| Worst top-class read under the flood | 177 cycles (8 Gb), 277 (16 Gb) | 202, 282 | `test_perf_latency` |
-| Worst top-class read of a line just written on rank 0 | 170 cycles (8 Gb), 242 (16 Gb) | 202, 282 | `test_perf_latency` |
-| Unloaded top-class read, AR to last R beat, refresh off | 31.0 cycles mean | | `test_perf_latency` |
+| Utilization, four ports streaming 2 KB bursts | 65.6% (8 Gb), 63.8% (16 Gb), CAS batches of 7.9 and 7.7 on average | 85% | `test_perf_stream` |
+| Utilization, random 64-byte accesses, 70% reads | 63.1% (8 Gb), 62.2% (16 Gb) | 55% | `test_perf_random` |
+| Worst share of ports 1 to 3 under a port-0 read row-miss flood | 101.4% (8 Gb), 102.9% (16 Gb) of guaranteed | 95% | `test_perf_share` |
+| Worst share of ports 1 to 3 under a port-0 write row-miss flood | 111.4% (8 Gb), 110.2% (16 Gb) of guaranteed | 95% | `test_perf_share_write` |
+| Partial-write share of port 1 under a port-0 flood | 0.186 lines a cycle | 0.119 | `test_dr11_partial_share` |
+| Worst top-class read under the flood | 173 cycles (8 Gb), 250 (16 Gb) | 204, 284 | `test_perf_latency` |
+| Worst top-class read of a line just written on rank 0 | 171 cycles (8 Gb), 254 (16 Gb) | 204, 284 | `test_perf_latency` |
+| Unloaded top-class read, AR to last R beat, refresh off | 32.0 cycles mean | | `test_perf_latency` |
 
 The streaming target is missed. `doc/known_issues.rst` lists it with every
 other failing test and every limit.
 
 `test_perf_random` also counts the ACTs whose row is closed before any CAS
-uses it: 692 of 38,989 (1.8%) at 8 Gb and 688 of 38,139 (1.8%) at 16 Gb.
+uses it: 5,200 of 45,570 (11.4%) at 8 Gb and 4,861 of 44,688 (10.9%) at
+16 Gb, against 1.8% before the bank owners. The scheduler monitor of every
+performance test prints batch lengths, batch end causes, queue composition
+and the reason for each cycle without a CAS as `SCHEDMON` lines (defined in
+`dv/README.rst`). In `test_perf_stream` at 8 Gb the CAS batches hold 7.9 CAS
+on average and end mostly by the idle exit, in `test_perf_random` 7.3, in
+`test_perf_share` 3.9, in `test_perf_share_write` 4.0, in
+`test_dr11_partial_share` 4.0 and in `test_perf_latency` 2.7 under the flood.
 
 The CAS slots lost in the measurement windows, by cause, are listed below as a
 share of all slots in percent. The causes are derived in the testbench from the
@@ -143,19 +152,19 @@ DRAM command trace and the programmed timings.
 
 | Cause | stream 8 Gb | stream 16 Gb | random 8 Gb | random 16 Gb | share 8 Gb | share 16 Gb | share write 8 Gb | share write 16 Gb |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| Read-to-write turnaround | 4.9 | 5.0 | 2.1 | 2.3 | 4.3 | 4.3 | 5.5 | 5.1 |
-| Write-to-read turnaround | 4.1 | 4.4 | 1.4 | 1.4 | 3.1 | 3.5 | 4.1 | 4.0 |
-| Rank switch | 2.5 | 2.3 | 6.3 | 6.0 | 6.5 | 6.2 | 5.6 | 5.8 |
-| Same bank group (tCCD_L) | 0.9 | 1.0 | 2.2 | 2.2 | 4.0 | 4.2 | 4.5 | 4.4 |
-| Row miss, no other CAS | 4.0 | 4.2 | 6.1 | 6.0 | 8.9 | 8.7 | 9.4 | 9.3 |
-| tFAW and tRRD | 0.7 | 0.7 | 2.8 | 2.8 | 3.5 | 3.3 | 2.8 | 3.0 |
-| Refresh and ZQ | 3.4 | 5.6 | 3.7 | 5.7 | 2.8 | 4.8 | 1.8 | 4.1 |
+| Read-to-write turnaround | 3.0 | 3.1 | 0.8 | 1.0 | 2.3 | 2.0 | 2.4 | 2.3 |
+| Write-to-read turnaround | 1.2 | 1.3 | 0.4 | 0.9 | 2.1 | 1.7 | 2.3 | 2.0 |
+| Rank switch | 5.4 | 5.2 | 7.8 | 7.5 | 9.6 | 9.6 | 9.6 | 9.5 |
+| Same bank group (tCCD_L) | 0.7 | 0.8 | 3.2 | 3.2 | 5.2 | 5.1 | 5.0 | 5.1 |
+| Row miss, no other CAS | 6.7 | 6.7 | 4.9 | 4.5 | 13.7 | 13.0 | 13.8 | 13.6 |
+| tFAW and tRRD | 1.4 | 1.3 | 5.5 | 5.2 | 4.5 | 4.3 | 4.2 | 4.4 |
+| Refresh and ZQ | 3.4 | 5.6 | 3.3 | 4.8 | 3.2 | 5.1 | 2.9 | 4.5 |
 | No queued work | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 |
-| Mode-switch wait | 9.8 | 9.9 | 3.9 | 4.3 | 8.1 | 8.1 | 10.4 | 9.5 |
-| Other | 7.1 | 6.5 | 11.7 | 10.9 | 10.6 | 10.2 | 9.2 | 9.0 |
-| Used | 62.6 | 60.5 | 59.9 | 58.5 | 48.3 | 46.8 | 46.6 | 46.0 |
+| Mode-switch wait | 5.6 | 5.7 | 1.1 | 1.2 | 3.0 | 2.6 | 2.7 | 2.5 |
+| Other | 6.9 | 6.6 | 9.9 | 9.5 | 9.8 | 9.6 | 10.2 | 9.8 |
+| Used | 65.6 | 63.8 | 63.1 | 62.2 | 46.6 | 47.0 | 46.9 | 46.2 |
 
-`make coverage` measured 99.4% of the design's lines and 99.0% of its branch
+`make coverage` measured 99.3% of the design's lines and 98.8% of its branch
 arms against the 90% target. Of the 151 cover point bins, 143 are hit, every
 batch-end cause of the scheduler among them, and 8 are listed with their
 reasons in `dv/cov/exclusions.txt` (six raw-storage bins with DBI on, one bin
