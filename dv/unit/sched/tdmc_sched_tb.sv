@@ -1901,6 +1901,33 @@ module tdmc_sched_tb
     end
   endtask
 
+  // Reads of both ranks stream while a class-0 write W to row, col of the
+  // owner bank waits for its batch. Returns once W holds the bank, or with
+  // held_at -1 after the queue has drained when it never did.
+  task automatic held_write_under_reads(int fb, int row, int col, output int unsigned w,
+                                        output longint held_at);
+    insert_gap_pct = 0;
+    clear_trace();
+    own_log.delete();
+    watch_bank = fb;
+    for (int i = 0; i < 12; i++) begin
+      void'(push_req(stream_mixed(i)));
+    end
+    w = push_req(make_req(OP_WRITE, 0, owner_bg(), owner_ba(), row, col, 0, 1));
+    for (int i = 12; i < 600; i++) begin
+      void'(push_req(stream_mixed(i)));
+    end
+    wait_hold(fb, w, 400, held_at);
+    check(held_at >= 0, $sformatf(
+          "precondition: W never held its bank while reads streamed (current %s %0d, next %s %0d)",
+          u_sched.mode_write ? "write" : "read", u_sched.cur_rank,
+          u_sched.next_write ? "write" : "read", u_sched.next_rank));
+    if (held_at < 0) begin
+      wait_until_idle(20000);
+      watch_bank = -1;
+    end
+  endtask
+
   // Reads of both ranks stream while a class-0 write W holds the owner bank
   // for the announced write batch. A top-class read T of another row takes
   // the bank, and W cannot get it back before T's CAS.
@@ -1914,25 +1941,8 @@ module tdmc_sched_tb
     longint      bound;
     begin_phase("owner: top-class read takes a held bank");
     fb = int'(owner_bg() * 4 + owner_ba());
-    insert_gap_pct = 0;
-    clear_trace();
-    own_log.delete();
-    watch_bank = fb;
-    for (int i = 0; i < 12; i++) begin
-      void'(push_req(stream_mixed(i)));
-    end
-    w = push_req(make_req(OP_WRITE, 0, owner_bg(), owner_ba(), 30, 3, 0, 1));
-    for (int i = 12; i < 600; i++) begin
-      void'(push_req(stream_mixed(i)));
-    end
-    wait_hold(fb, w, 400, held_at);
-    check(held_at >= 0, $sformatf(
-          "precondition: W never held its bank while reads streamed (current %s %0d, next %s %0d)",
-          u_sched.mode_write ? "write" : "read", u_sched.cur_rank,
-          u_sched.next_write ? "write" : "read", u_sched.next_rank));
+    held_write_under_reads(fb, 30, 3, w, held_at);
     if (held_at < 0) begin
-      wait_until_idle(20000);
-      watch_bank = -1;
       return;
     end
     $display("[tb]   W holds the bank from cycle %0d, next batch %s rank %0d", held_at,
@@ -2063,25 +2073,8 @@ module tdmc_sched_tb
     longint      reopen;
     begin_phase("owner: forced-refresh block on the owner's rank");
     fb = int'(owner_bg() * 4 + owner_ba());
-    insert_gap_pct = 0;
-    clear_trace();
-    own_log.delete();
-    watch_bank = fb;
-    for (int i = 0; i < 12; i++) begin
-      void'(push_req(stream_mixed(i)));
-    end
-    w = push_req(make_req(OP_WRITE, 0, owner_bg(), owner_ba(), 50, 6, 0, 1));
-    for (int i = 12; i < 600; i++) begin
-      void'(push_req(stream_mixed(i)));
-    end
-    wait_hold(fb, w, 400, held_at);
-    check(held_at >= 0, $sformatf(
-          "precondition: W never held its bank while reads streamed (current %s %0d, next %s %0d)",
-          u_sched.mode_write ? "write" : "read", u_sched.cur_rank,
-          u_sched.next_write ? "write" : "read", u_sched.next_rank));
+    held_write_under_reads(fb, 50, 6, w, held_at);
     if (held_at < 0) begin
-      wait_until_idle(20000);
-      watch_bank = -1;
       return;
     end
 
