@@ -942,6 +942,46 @@ package tdmc_scenario_pkg;
   endclass
 
   // ==========================================================================
+  // Top-class read latency at both timing sets
+  // ==========================================================================
+  virtual class tdmc_latency_scenario extends tdmc_scenario;
+
+    // QoS 15 maps to class 3 under the reset QOS_MAP
+    localparam bit [3:0] TOP_QOS    = 4'hF;
+    localparam int       GUARANTEED = 32;
+    localparam int       SAMPLES    = 40;
+
+    tdmc_slot_monitor slots;
+
+    function new(tdmc_tb_env env);
+      super.new(env);
+      slots = new(env);
+    endfunction
+
+    pure virtual task latency(bit gb16);
+
+    virtual task run();
+      configure();
+      latency(1'b0);
+      next_timing_set();
+      latency(1'b1);
+      finish_checks();
+    endtask
+
+    virtual task body();
+    endtask
+
+    // Unloaded means are taken with refresh off, so each timing set starts
+    // with it off
+    task start_timing_set(bit gb16, output bit done);
+      cfg.ref_en = 1'b0;
+      bring_up_ddr4_3200(gb16, done);
+      if (done) slots.reset();
+    endtask
+
+  endclass
+
+  // ==========================================================================
   // Utilization measurement at both timing sets
   // ==========================================================================
   virtual class tdmc_perf_scenario extends tdmc_scenario;

@@ -6,21 +6,15 @@ import tdmc_ref_codec_pkg::*;
 import tdmc_ref_pkg::*;
 import tdmc_scenario_pkg::*;
 
-class tdmc_test_dr25_top_class_other_batch extends tdmc_scenario;
+class tdmc_test_dr25_top_class_other_batch extends tdmc_latency_scenario;
 
-  // QoS 15 maps to class 3 under the reset QOS_MAP
-  localparam bit [3:0] TOP_QOS    = 4'hF;
-  localparam int       GUARANTEED = 32;
-  localparam int       SAMPLES    = 40;
-  localparam longint   WINDOW     = 24000;
-  localparam int       LATENCY    = 3;
+  localparam longint WINDOW  = 24000;
+  localparam int     LATENCY = 3;
 
-  tdmc_slot_monitor slots;
-  longint           rank1_base;
+  longint rank1_base;
 
   function new(tdmc_tb_env env);
     super.new(env);
-    slots = new(env);
   endfunction
 
   virtual function void configure();
@@ -28,26 +22,13 @@ class tdmc_test_dr25_top_class_other_batch extends tdmc_scenario;
     for (int p = 0; p < LATENCY; p++) cfg.rate_guar[p] = GUARANTEED;
   endfunction
 
-  virtual task run();
-    configure();
-    latency(1'b0);
-    next_timing_set();
-    latency(1'b1);
-    finish_checks();
-  endtask
-
-  virtual task body();
-  endtask
-
-  task latency(bit gb16);
+  virtual task latency(bit gb16);
     bit    done;
     string label = gb16 ? "16 Gb" : "8 Gb";
     real   unloaded;
 
-    cfg.ref_en = 1'b0;
-    bring_up_ddr4_3200(gb16, done);
+    start_timing_set(gb16, done);
     if (!done) return;
-    slots.reset();
     unloaded_mean(LATENCY, TOP_QOS, SAMPLES, unloaded);
     $display("latency %s unloaded mean: port %0d %0.1f cycles", label, LATENCY, unloaded);
     enable_refresh();

@@ -6,20 +6,13 @@ import tdmc_ref_codec_pkg::*;
 import tdmc_ref_pkg::*;
 import tdmc_scenario_pkg::*;
 
-class tdmc_test_perf_latency extends tdmc_scenario;
+class tdmc_test_perf_latency extends tdmc_latency_scenario;
 
-  // QoS 15 maps to class 3 under the reset QOS_MAP
-  localparam bit [3:0] TOP_QOS      = 4'hF;
-  localparam int       GUARANTEED   = 32;
-  localparam int       SAMPLES      = 40;
-  localparam longint   FLOOD_WINDOW = 32000;
-  localparam longint   CHAIN_WINDOW = 24000;
-
-  tdmc_slot_monitor slots;
+  localparam longint FLOOD_WINDOW = 32000;
+  localparam longint CHAIN_WINDOW = 24000;
 
   function new(tdmc_tb_env env);
     super.new(env);
-    slots = new(env);
   endfunction
 
   virtual function void configure();
@@ -27,18 +20,7 @@ class tdmc_test_perf_latency extends tdmc_scenario;
     for (int p = 1; p < PORTS; p++) cfg.rate_guar[p] = GUARANTEED;
   endfunction
 
-  virtual task run();
-    configure();
-    latency(1'b0);
-    next_timing_set();
-    latency(1'b1);
-    finish_checks();
-  endtask
-
-  virtual task body();
-  endtask
-
-  task latency(bit gb16);
+  virtual task latency(bit gb16);
     bit          done;
     string       label    = gb16 ? "16 Gb" : "8 Gb";
     longint      capacity = cfg.capacity_lines();
@@ -49,10 +31,8 @@ class tdmc_test_perf_latency extends tdmc_scenario;
     tdmc_axi_txn txn;
 
     // Unloaded means, refresh off
-    cfg.ref_en = 1'b0;
-    bring_up_ddr4_3200(gb16, done);
+    start_timing_set(gb16, done);
     if (!done) return;
-    slots.reset();
     unloaded_mean(3, TOP_QOS, SAMPLES, unloaded[3]);
     unloaded_mean(0, TOP_QOS, SAMPLES, unloaded[0]);
     $display("latency %s unloaded mean: port 3 %0.1f cycles, port 0 %0.1f cycles", label, unloaded[3],
