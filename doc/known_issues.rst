@@ -55,6 +55,20 @@ failure and does not fail CI. The reason given is what the failing run showed.
        3,204 batches end by the guaranteed-rate exit and 2,945 by the idle
        exit, and the 417 write batches hold about 4.7 CAS each. The cause
        has not been traced to admission or to the scheduler.
+   * - ``test_owner_stress``
+     - Top-class reads miss the latency-class bound, twice the unloaded
+       latency plus one tRFC, which is 94 cycles in the short timing set.
+       At seed 57 the first is a read of 0x508480 at cycle 30025 that took
+       100 cycles with no write of its line queued and no REF or ZQCS of its
+       rank during the wait, and 7 of 746 reads with at most one write of
+       their line ahead miss the bound, the worst at 121 cycles. Seeds 1 to
+       10 fail the same way (7 to 17 reads a seed, worst 141 cycles at seed
+       5 for a read of a shared row on rank 1 with no write ahead and no
+       maintenance). Reads behind two or more queued writes of their line
+       are counted apart and not held to the bound (worst 306 cycles at
+       seed 4). No reference-model mismatch, watchdog or transaction over
+       its age-cap limit was seen in any seed. ``test_zq_top_class`` misses
+       the same bound in the same timing set. The cause has not been traced.
    * - ``unit_admit``
      - Passed before admission without rounds. The rewritten testbench gives
        different results in the builds with and without coverage, which
@@ -122,7 +136,8 @@ measured it.
        ACT now follows its entry's insertion by four cycles). With the
        latency port's reads on a rank and direction that are neither
        current nor next, 266 against 284, ``test_dr25_top_class_other_batch``.
-       ``test_zq_top_class`` misses it in the short timing set, see above.
+       ``test_zq_top_class`` and ``test_owner_stress`` miss it in the short
+       timing set, see above.
    * - Coverage: 90% of lines and branches, every cover point
      - Met, ``make coverage`` (figures in the README). Eight cover point bins
        are reached by no passing test and are listed with their reasons in
