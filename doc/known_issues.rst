@@ -62,13 +62,14 @@ failure and does not fail CI. The reason given is what the failing run showed.
        100 cycles with no write of its line queued and no REF or ZQCS of its
        rank during the wait, and 7 of 746 reads with at most one write of
        their line ahead miss the bound, the worst at 121 cycles. Seeds 1 to
-       10 fail the same way (7 to 17 reads a seed, worst 141 cycles at seed
-       5 for a read of a shared row on rank 1 with no write ahead and no
-       maintenance). Reads behind two or more queued writes of their line
-       are counted apart and not held to the bound (worst 306 cycles at
-       seed 4). No reference-model mismatch, watchdog or transaction over
-       its age-cap limit was seen in any seed. ``test_zq_top_class`` misses
-       the same bound in the same timing set. The cause has not been traced.
+       10 fail the same way, with 7 to 21 such reads a seed and the worst at
+       117 to 166 cycles. At seed 5 a read of a shared row on rank 1 took
+       141 cycles with no write ahead and no maintenance of its rank. Reads
+       behind two or more queued writes of their line are counted apart and
+       not held to the bound (worst 306 cycles at seed 4). No
+       reference-model mismatch, watchdog or transaction over its age-cap
+       limit was seen in any seed. ``test_zq_top_class`` misses the same
+       bound in the same timing set. The cause has not been traced.
    * - ``unit_admit``
      - Passed before admission without rounds. The rewritten testbench gives
        different results in the builds with and without coverage, which
