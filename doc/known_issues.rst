@@ -69,7 +69,16 @@ failure and does not fail CI. The reason given is what the failing run showed.
        not held to the bound (worst 306 cycles at seed 4). No
        reference-model mismatch, watchdog or transaction over its age-cap
        limit was seen in any seed. ``test_zq_top_class`` misses the same
-       bound in the same timing set. The cause has not been traced.
+       bound in the same timing set. In the DRAM command trace of the seed 5
+       read (rank 1, bank group 3, bank 1, row 41), the bank was opened five
+       times for rows 20 and 40 between the read's arrival at cycle 42925
+       and its ACT at cycle 43044. One ACT of row 20 was closed by a PRE
+       before any CAS, and row 20 was opened again seven cycles later for
+       writes. Writes of row 20 were followed by reads of their lines. The
+       specification lets a write that blocks any waiting read own a bank
+       as an inheriting entry ahead of a younger class-3 read, whatever the
+       class of that read, which would explain the trace. This has not been
+       confirmed inside the scheduler.
    * - ``unit_admit``
      - Passed before admission without rounds. The rewritten testbench gives
        different results in the builds with and without coverage, which
