@@ -55,6 +55,30 @@ failure and does not fail CI. The reason given is what the failing run showed.
        3,204 batches end by the guaranteed-rate exit and 2,945 by the idle
        exit, and the 417 write batches hold about 4.7 CAS each. The cause
        has not been traced to admission or to the scheduler.
+   * - ``test_owner_stress``
+     - Top-class reads miss the latency-class bound, twice the unloaded
+       latency plus one tRFC, which is 94 cycles in the short timing set.
+       At seed 57 the first is a read of 0x508480 at cycle 30025 that took
+       100 cycles with no write of its line queued and no REF or ZQCS of its
+       rank during the wait, and 7 of 746 reads with at most one write of
+       their line ahead miss the bound, the worst at 121 cycles. Seeds 1 to
+       10 fail the same way, with 7 to 21 such reads a seed and the worst at
+       117 to 166 cycles. At seed 5 a read of a shared row on rank 1 took
+       141 cycles with no write ahead and no maintenance of its rank. Reads
+       behind two or more queued writes of their line are counted apart and
+       not held to the bound (worst 306 cycles at seed 4). No
+       reference-model mismatch, watchdog or transaction over its age-cap
+       limit was seen in any seed. ``test_zq_top_class`` misses the same
+       bound in the same timing set. In the DRAM command trace of the seed 5
+       read (rank 1, bank group 3, bank 1, row 41), the bank was opened five
+       times for rows 20 and 40 between the read's arrival at cycle 42925
+       and its ACT at cycle 43044. One ACT of row 20 was closed by a PRE
+       before any CAS, and row 20 was opened again seven cycles later for
+       writes. Writes of row 20 were followed by reads of their lines. The
+       specification lets a write that blocks any waiting read own a bank
+       as an inheriting entry ahead of a younger class-3 read, whatever the
+       class of that read, which would explain the trace. This has not been
+       confirmed inside the scheduler.
    * - ``unit_admit``
      - Passed before admission without rounds. The rewritten testbench gives
        different results in the builds with and without coverage, which
@@ -122,7 +146,8 @@ measured it.
        ACT now follows its entry's insertion by four cycles). With the
        latency port's reads on a rank and direction that are neither
        current nor next, 266 against 284, ``test_dr25_top_class_other_batch``.
-       ``test_zq_top_class`` misses it in the short timing set, see above.
+       ``test_zq_top_class`` and ``test_owner_stress`` miss it in the short
+       timing set, see above.
    * - Coverage: 90% of lines and branches, every cover point
      - Met, ``make coverage`` (figures in the README). Eight cover point bins
        are reached by no passing test and are listed with their reasons in
