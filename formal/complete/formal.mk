@@ -8,7 +8,7 @@
 # The four data path tasks take about ten minutes together, two solvers
 # each, which is more than CI has left, so they run outside CI with the
 # port's bounded checks.
-COMPLETE_CI_TASKS    := dpath.wbuf_kind queue.chain_kind queue.entry_kind
+COMPLETE_CI_TASKS    := dpath.wbuf_kind queue.chain_kind queue.entry_kind port.port_wr_kind
 COMPLETE_PROVE_TASKS := dpath.dpath_p0_kind dpath.dpath_p1_kind dpath.dpath_p2_kind \
                         dpath.dpath_p3_kind port.port_order_bmc port.port_data_bmc \
                         complete.complete_bmc \
@@ -23,7 +23,12 @@ formal-prove: $(COMPLETE_PROVE_TASKS)
 $(filter complete.%,$(COMPLETE_CI_TASKS) $(COMPLETE_PROVE_TASKS)): complete.%:
 	$(call run_sby,complete,complete,$*,tdmc_complete.sby)
 
-$(filter port.%,$(COMPLETE_CI_TASKS) $(COMPLETE_PROVE_TASKS)): port.%:
+PORT_WR_TASKS := $(filter port.port_wr_% port.port_b_%,$(COMPLETE_CI_TASKS) $(COMPLETE_PROVE_TASKS))
+
+$(PORT_WR_TASKS): port.%:
+	$(call run_sby,port,port,$*,tdmc_port_wr.sby)
+
+$(filter-out $(PORT_WR_TASKS),$(filter port.%,$(COMPLETE_CI_TASKS) $(COMPLETE_PROVE_TASKS))): port.%:
 	$(call run_sby,port,port,$*,tdmc_port.sby)
 
 $(filter queue.%,$(COMPLETE_CI_TASKS) $(COMPLETE_PROVE_TASKS)): queue.%:
