@@ -22,7 +22,8 @@ module tdmc_chain_formal
     input logic [LINE_ADDR_W-1:0] witness_line_in,
     input logic                   offline_in,
     input cell_pol_e              pol_in,
-    input code_mode_e             mode_in
+    input code_mode_e             mode_in,
+    input region_cfg_t            region_in
 );
 
   localparam int unsigned CAP_BITS = 28;
@@ -51,9 +52,12 @@ module tdmc_chain_formal
   logic                   offline;
   cell_pol_e              pol;
   code_mode_e             mode;
+  region_cfg_t            region_q;
+  region_cfg_t            region;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      region_q       <= region_in;
       witness_line_q <= witness_line_in;
       offline_q      <= offline_in;
       pol_q          <= pol_in;
@@ -65,6 +69,7 @@ module tdmc_chain_formal
   assign offline      = rst_n ? offline_q : offline_in;
   assign pol          = rst_n ? pol_q : pol_in;
   assign mode         = rst_n ? mode_q : mode_in;
+  assign region       = rst_n ? region_q : region_in;
 
   // ==========================================================================
   // Configuration
@@ -85,6 +90,7 @@ module tdmc_chain_formal
     cfg_bus.cfg.geom.map_row[0]       = 5'd2;
     cfg_bus.cfg.def_pol               = pol;
     cfg_bus.cfg.def_mode              = mode;
+    cfg_bus.cfg.region[0]             = region;
     cfg_bus.cfg.misc.rank_offline[0]  = offline;
     cfg_bus.cmd                       = '0;
   end
@@ -225,6 +231,25 @@ module tdmc_chain_formal
     granted_2 <= granted_1;
   end
 
+  // Region 0 is the only region that can be enabled. Profiler lines are
+  // raw, and mode 3 in a region is read as SEC/DED.
+  logic       in_region;
+  cell_pol_e  line_pol;
+  code_mode_e line_mode;
+
+  always_comb begin
+    in_region = region.enable &&
+                (queue.insert_entry.line_addr[LINE_ADDR_W-1:6] >= region.base) &&
+                (queue.insert_entry.line_addr[LINE_ADDR_W-1:6] <= region.limit);
+    line_pol  = in_region ? region.pol : pol;
+    line_mode = in_region ? region.mode : mode;
+    if ((queue.insert_entry.op == OP_FILL) || (queue.insert_entry.op == OP_COMPARE)) begin
+      line_mode = CODE_RAW;
+    end else if (line_mode == CODE_RAW) begin
+      line_mode = CODE_SECDED;
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       // Every grant leaves exactly once, as a drop or as an insert
@@ -241,6 +266,11 @@ module tdmc_chain_formal
                                  (queue.insert_entry.buf_idx == granted_2.req.buf_idx) &&
                                  (queue.insert_entry.line_addr == granted_2.req.line_addr) &&
                                  (queue.insert_entry.cls == granted_2.cls)));
+
+      // With the attributes of its line under the fixed region configuration
+      a_insert_attr: assert (!queue.insert_valid ||
+                             ((queue.insert_entry.attr.pol == line_pol) &&
+                              (queue.insert_entry.attr.mode == line_mode)));
 
       // Into a free entry
       a_insert_free: assert (!queue.insert_valid ||

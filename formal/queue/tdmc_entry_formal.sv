@@ -19,6 +19,7 @@ module tdmc_entry_formal
     input logic    [  SRC_W-1:0] insert_src,
     input logic    [  BUF_W-1:0] insert_buf,
     input logic    [LINE_ADDR_W-1:0] insert_line,
+    input region_attr_t          insert_attr,
     input logic                  insert_pred_valid,
     input logic    [ENTRY_W-1:0] insert_pred,
 
@@ -165,6 +166,7 @@ module tdmc_entry_formal
   logic    [ENTRIES-1:0][      SRC_W-1:0] shadow_src;
   logic    [ENTRIES-1:0][      BUF_W-1:0] shadow_buf;
   logic    [ENTRIES-1:0][LINE_ADDR_W-1:0] shadow_line;
+  region_attr_t [ENTRIES-1:0]             shadow_attr;
 
   always_comb begin
     entry_t ins;
@@ -173,6 +175,7 @@ module tdmc_entry_formal
     ins.src                  = insert_src;
     ins.buf_idx              = insert_buf;
     ins.line_addr            = insert_line;
+    ins.attr                 = insert_attr;
     ins.addr.ba              = BA_W'(insert_ba);
     ins.addr.row             = ROW_W'(insert_row);
     ins.cls                  = insert_cls;
@@ -236,6 +239,7 @@ module tdmc_entry_formal
           shadow_src[e]  <= insert_src;
           shadow_buf[e]  <= insert_buf;
           shadow_line[e] <= insert_line;
+          shadow_attr[e] <= insert_attr;
         end else if (retiring[e]) begin
           queued[e] <= 1'b0;
         end
@@ -409,6 +413,8 @@ module tdmc_entry_formal
                                (cmd.cas.tag.buf_idx == shadow_buf[cmd.cas.tag.entry[IDX_W-1:0]]) &&
                                (cmd.cas.tag.line_addr ==
                                 shadow_line[cmd.cas.tag.entry[IDX_W-1:0]])));
+      a_cas_attr: assert (!cmd.cas.valid ||
+                          (cmd.cas.tag.attr == shadow_attr[cmd.cas.tag.entry[IDX_W-1:0]]));
 
       // The tracking entry issues each CAS of its operation once, in order,
       // after its predecessor has retired
@@ -472,7 +478,8 @@ module tdmc_entry_formal
         a_inv_retire: assert (!retiring[e] || !sched_valid[e]);
         a_inv_fields: assert (!queued[e] || ((shadow_src[e] == u_sched.entry[e].src) &&
                                              (shadow_buf[e] == u_sched.entry[e].buf_idx) &&
-                                             (shadow_line[e] == u_sched.entry[e].line_addr)));
+                                             (shadow_line[e] == u_sched.entry[e].line_addr) &&
+                                             (shadow_attr[e] == u_sched.entry[e].attr)));
         a_inv_op: assert (!queued[e] || ((shadow_op[e] == u_sched.entry[e].op) &&
                                          (shadow_op[e] inside {OP_READ, OP_WRITE, OP_PWRITE,
                                                                OP_SCRUB, OP_FILL, OP_COMPARE})));
