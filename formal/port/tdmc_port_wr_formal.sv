@@ -488,6 +488,8 @@ module tdmc_port_wr_formal
   logic [1:0]                w_resp;
   logic                      w_b;
   logic                      w_unsettled;
+  logic [TXN_W-1:0]          w_txn;
+  logic [TXNS-1:0][CNT_W-1:0] rank;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -500,13 +502,26 @@ module tdmc_port_wr_formal
     end
   end
 
+  // Place of each open write in the B order of its ID, kept by the port's
+  // transaction index
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < TXNS; t++) begin
+      if (b_fire && (bid == AXI_ID_W'(u_port.u_bresp.txn_id[t][0])) && (rank[t] != '0)) begin
+        rank[t] <= rank[t] - 1'b1;
+      end
+    end
+    if (aw_fire) begin
+      rank[u_port.u_wr.aw_txn] <= open_writes[awid] - CNT_W'(b_fire && (bid == AXI_ID_W'(awid)));
+    end
+  end
+
   assign w_b = w_live && b_fire && (bid == AXI_ID_W'(w_id)) && (w_ahead == '0);
 
   // Lines of the witness that admission can still drop or whose merge is due
   always_comb begin
     w_unsettled = 1'b0;
     for (int l = 0; l < PORT_LINES; l++) begin
-      if (witness_line[l] && (queued[l] || (partial[l] ? !merged[l] : in_window[l]))) begin
+      if (witness_line[l] && (queued[l] || (partial[l] ? (admitted[l] && !merged[l]) : in_window[l]))) begin
         w_unsettled = 1'b1;
       end
     end
@@ -522,6 +537,7 @@ module tdmc_port_wr_formal
       w_resp       <= RESP_OKAY;
     end else begin
       if (w_pick) begin
+        w_txn        <= u_port.u_wr.aw_txn;
         w_live       <= 1'b1;
         w_id         <= awid;
         w_ahead      <= open_writes[awid] - CNT_W'(b_fire && (bid == AXI_ID_W'(awid)));
@@ -721,10 +737,204 @@ module tdmc_port_wr_formal
         a_inv_admitted: assert (!admitted[l] || held[l]);
         a_inv_window: assert ((u_port.u_bresp.line_window[l] == in_window[l]) &&
                               (!in_window[l] || (u_port.u_bresp.line_alloc[l] && !is_open)));
+        a_inv_fresh: assert (!(queued[l] || is_open) ||
+                             (!u_port.u_bresp.line_done[l] && !u_port.u_bresp.line_dropped[l]));
+        a_inv_unmerged: assert (!queued[l] || !merged[l]);
+        a_inv_admitted_state: assert (!admitted[l] ||
+                                      (!u_port.u_bresp.line_dropped[l] &&
+                                       (u_port.u_bresp.line_done[l] ==
+                                        (partial[l] ? merged[l] : !in_window[l]))));
+        a_inv_full: assert (!(queued[l] || admitted[l]) ||
+                            (u_port.u_bresp.line_full[l] == !partial[l]));
         a_inv_held_state: assert (!held[l] || queued[l] || admitted[l] || is_open);
         a_inv_open: assert (!is_open || (held[l] && !admitted[l] && !in_window[l]));
       end
     end
   end
+
+`ifdef PORT_WR_B
+  // B order: the port's transaction table holds one chain per ID in AW
+  // order, and each open write's place is its rank
+  logic [IDS-1:0][CNT_W-1:0] txn_count;
+  logic                      w_loaded;
+
+  always_comb begin
+    txn_count = '0;
+    for (int t = 0; t < TXNS; t++) begin
+      if (u_port.u_bresp.txn_valid[t]) begin
+        txn_count[u_port.u_bresp.txn_id[t][0]] = txn_count[u_port.u_bresp.txn_id[t][0]] + 1'b1;
+      end
+    end
+  end
+
+  assign w_loaded = w_live && !u_port.u_bresp.txn_valid[w_txn];
+
+  logic [TXNS-1:0] has_pred_link;
+  logic [TXNS-1:0][CNT_W:0] line_count;
+
+  // Closed lines each transaction still waits for
+  always_comb begin
+    line_count = '0;
+    for (int l = 0; l < PORT_LINES; l++) begin
+      if (u_port.u_bresp.line_alloc[l] && !u_port.u_bresp.line_done[l] &&
+          !(cur_open && (cur_buf == BUF_W'(l)))) begin
+        line_count[u_port.u_bresp.line_txn[l]] = line_count[u_port.u_bresp.line_txn[l]] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    has_pred_link = '0;
+    for (int p = 0; p < TXNS; p++) begin
+      if (u_port.u_bresp.txn_valid[p] && u_port.u_bresp.txn_succ_valid[p]) begin
+        has_pred_link[u_port.u_bresp.txn_succ[p]] = 1'b1;
+      end
+    end
+  end
+
+  // Lines of the witness still counted by the port, and the codes of those
+  // dropped but not yet out of the drop window
+  logic [CNT_W:0] w_pending;
+  logic [    1:0] w_drop_codes;
+
+  always_comb begin
+    w_pending    = '0;
+    w_drop_codes = RESP_OKAY;
+    for (int l = 0; l < PORT_LINES; l++) begin
+      if (u_port.u_bresp.line_alloc[l] && !u_port.u_bresp.line_done[l] &&
+          (u_port.u_bresp.line_txn[l] == w_txn) && !(cur_open && (cur_buf == BUF_W'(l)))) begin
+        w_pending = w_pending + 1'b1;
+        if (u_port.u_bresp.line_dropped[l]) w_drop_codes = w_drop_codes | u_port.u_bresp.line_code[l];
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_inv_open_writes_0: assert (open_writes[0] == txn_count[0] +
+                                   CNT_W'(u_port.u_bresp.bvalid && (bid == AXI_ID_W'(0))));
+      a_inv_open_writes_1: assert (open_writes[1] == txn_count[1] +
+                                   CNT_W'(u_port.u_bresp.bvalid && (bid == AXI_ID_W'(1))));
+      a_inv_bid: assert (!u_port.u_bresp.bvalid || (bid < AXI_ID_W'(IDS)));
+      a_inv_w_txn: assert (!w_live || w_loaded ||
+                           ((u_port.u_bresp.txn_id[w_txn] == AXI_ID_W'(w_id)) &&
+                            (rank[w_txn] == w_ahead)));
+      a_inv_cur_txn: assert (!cur_active ||
+                             (u_port.u_bresp.txn_valid[u_port.u_wr.w_burst.txn] &&
+                              !u_port.u_bresp.txn_wdone[u_port.u_wr.w_burst.txn]));
+      a_inv_w_none: assert (w_live || w_done || ((witness_line == '0) && !(cur_active && cur.witness)));
+      a_inv_w_beats: assert (!w_live || w_loaded ||
+                             (u_port.u_bresp.txn_wdone[w_txn] == w_beats_done));
+      a_inv_w_cur: assert (!(w_live && cur_active) ||
+                           (cur.witness == (u_port.u_wr.w_burst.txn == w_txn)));
+      a_inv_w_pending: assert (!w_live || w_loaded ||
+                               (u_port.u_bresp.txn_pending[w_txn] == 9'(w_pending)));
+      a_inv_w_resp: assert (!w_live || w_loaded ||
+                            (w_resp == (u_port.u_bresp.txn_resp[w_txn] | w_drop_codes)));
+      a_inv_w_loaded: assert (!w_loaded || (u_port.u_bresp.bvalid && (bid == AXI_ID_W'(w_id)) &&
+                                            (w_ahead == '0) && (bresp == w_resp) &&
+                                            w_beats_done && !w_unsettled));
+    end
+  end
+
+  for (genvar t = 0; t < TXNS; t++) begin : g_txn
+    logic valid;
+    logic head_b;
+
+    assign valid  = u_port.u_bresp.txn_valid[t];
+    assign head_b = u_port.u_bresp.bvalid && (bid == u_port.u_bresp.txn_id[t]);
+
+    always_comb begin
+      if (rst_n && valid) begin
+        a_inv_txn_id: assert ((u_port.u_bresp.txn_id[t] < AXI_ID_W'(IDS)) &&
+                              (u_port.u_bresp.txn_resp[t] != RESP_EXOKAY) &&
+                              !u_port.u_bresp.txn_excl[t]);
+      end
+      if (rst_n) begin
+        a_inv_line_count: assert (u_port.u_bresp.txn_pending[t] == 9'(line_count[t]));
+      end
+      if (rst_n && valid) begin
+        a_inv_head: assert (u_port.u_bresp.txn_has_pred[t] || (rank[t] == CNT_W'(head_b)));
+        a_inv_pred: assert (!u_port.u_bresp.txn_has_pred[t] ||
+                            ((rank[t] > CNT_W'(head_b)) && has_pred_link[t]));
+        a_inv_succ: assert (!u_port.u_bresp.txn_succ_valid[t] ||
+                            (u_port.u_bresp.txn_valid[u_port.u_bresp.txn_succ[t]] &&
+                             u_port.u_bresp.txn_has_pred[u_port.u_bresp.txn_succ[t]] &&
+                             (u_port.u_bresp.txn_id[u_port.u_bresp.txn_succ[t]] ==
+                              u_port.u_bresp.txn_id[t]) &&
+                             (rank[u_port.u_bresp.txn_succ[t]] == rank[t] + 1'b1)));
+        a_inv_tail: assert (u_port.u_bresp.txn_tail[t] == !u_port.u_bresp.txn_succ_valid[t]);
+        a_inv_rank: assert (rank[t] < open_writes[u_port.u_bresp.txn_id[t][0]]);
+      end
+    end
+
+    for (genvar u = 0; u < TXNS; u++) begin : g_other
+      if (u != t) begin : g_pair
+        always_comb begin
+          if (rst_n && valid && u_port.u_bresp.txn_valid[u] &&
+              (u_port.u_bresp.txn_id[u] == u_port.u_bresp.txn_id[t])) begin
+            a_inv_rank_distinct: assert (rank[u] != rank[t]);
+            a_inv_one_tail: assert (!(u_port.u_bresp.txn_tail[t] && u_port.u_bresp.txn_tail[u]));
+            a_inv_one_pred: assert (!(u_port.u_bresp.txn_succ_valid[t] &&
+                                      u_port.u_bresp.txn_succ_valid[u] &&
+                                      (u_port.u_bresp.txn_succ[t] == u_port.u_bresp.txn_succ[u])));
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar l = 0; l < PORT_LINES; l++) begin : g_line_w
+    always_comb begin
+      if (rst_n && u_port.u_bresp.line_alloc[l] && !u_port.u_bresp.line_done[l] &&
+          !(cur_open && (cur_buf == BUF_W'(l)))) begin
+        a_inv_line_txn: assert (!(w_live && !w_loaded && (u_port.u_bresp.line_txn[l] == w_txn)) ||
+                                witness_line[l]);
+        a_inv_line_code: assert (u_port.u_bresp.txn_valid[u_port.u_bresp.line_txn[l]] &&
+                                (!u_port.u_bresp.line_dropped[l] ||
+                                 (u_port.u_bresp.line_code[l] == RESP_SLVERR) ||
+                                 (u_port.u_bresp.line_code[l] == RESP_DECERR)));
+      end
+      if (rst_n && in_window[l] && (u_port.u_bresp.line_full[l] || u_port.u_bresp.line_dropped[l])) begin
+        a_inv_window_done: assert (!u_port.u_bresp.line_done[l]);
+      end
+    end
+
+    always_comb begin
+      if (rst_n && w_live && !w_loaded && witness_line[l] &&
+          (queued[l] || (partial[l] ? (admitted[l] && !merged[l]) : in_window[l]))) begin
+        a_inv_w_line: assert (u_port.u_bresp.line_alloc[l] && !u_port.u_bresp.line_done[l] &&
+                              (u_port.u_bresp.line_txn[l] == w_txn) &&
+                              (u_port.u_bresp.line_full[l] == !partial[l]) &&
+                              !u_port.u_bresp.line_dropped[l]);
+      end
+    end
+  end
+
+  for (genvar i = 0; i < TXNS; i++) begin : g_bq_w
+    for (genvar j = i + 1; j < TXNS; j++) begin : g_other
+      always_comb begin
+        if (rst_n && aw_live[i] && aw_live[j]) begin
+          a_inv_bq_distinct: assert (u_port.u_wr.bq_mem[i].txn != u_port.u_wr.bq_mem[j].txn);
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n && aw_live[i] && w_live) begin
+        a_inv_w_bq: assert (aw_mem[i].witness == (u_port.u_wr.bq_mem[i].txn == w_txn));
+      end
+      if (rst_n && aw_live[i]) begin
+        a_inv_bq_txn: assert (u_port.u_bresp.txn_valid[u_port.u_wr.bq_mem[i].txn] &&
+                              !u_port.u_bresp.txn_wdone[u_port.u_wr.bq_mem[i].txn] &&
+                              !(cur_active &&
+                                (u_port.u_wr.bq_mem[i].txn == u_port.u_wr.w_burst.txn)));
+      end
+      if (rst_n && aw_live[i] && !w_live && !w_done) begin
+        a_inv_w_bq_none: assert (!aw_mem[i].witness);
+      end
+    end
+  end
+`endif
 
 endmodule
