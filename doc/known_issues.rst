@@ -207,17 +207,19 @@ requirements ask.
    * - Completion proof
      - The requirement is proved by parts (formal/README, section
        Completion by parts). The chain, the scheduler entries, the write
-       buffer and the data path are proved by k-induction. The port front end
-       is not: its read order and data are checked only to a bounded depth
-       that ends before the port's queues can fill, and its write side (W
-       beats into the buffer, write lines, B order) has no harness. Two
-       rules that the data path assumes are not proved of a neighbour: that a
-       port writes no buffer line between its write CAS and its release, and
-       that a line keeps its region attributes. Admission
-       (``tdmc_admit``) is in no part, so that it grants only with a free
-       entry and grants each accepted request once is not proved. That every
-       accepted transaction is answered (the liveness half of the
-       requirement) is not proved, as the age cap is not.
+       buffer, the data path and the write side of the port front end (W
+       beats into the buffer, write lines in order, no write to a held
+       line) are proved by k-induction. The B order of the write side is
+       stated (``port_b_kind``, ``make formal-prove``) but its induction is
+       not closed, and exclusive, WRAP and FIXED writes are outside that
+       harness. The read order and data of the port are checked only to
+       depth 10, which ends before the port's queues can fill. That a line
+       keeps its region attributes is proved only while the region table is
+       unchanged. Admission (``tdmc_admit``) is in no part, so that it
+       grants only with a free entry and grants each accepted request once
+       is not proved. That every accepted transaction is answered (the
+       liveness half of the requirement) is not proved, as the age cap is
+       not, and no bounded response of a part is proved.
    * - Timing proof
      - ``make formal`` proves every scheduler timing rule unbounded by
        k-induction in all three two-bank layouts of the proof harness, each

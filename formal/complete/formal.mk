@@ -10,7 +10,7 @@
 # port's bounded checks.
 COMPLETE_CI_TASKS    := dpath.wbuf_kind queue.chain_kind queue.entry_kind port.port_wr_kind
 COMPLETE_PROVE_TASKS := dpath.dpath_p0_kind dpath.dpath_p1_kind dpath.dpath_p2_kind \
-                        dpath.dpath_p3_kind port.port_order_bmc port.port_data_bmc \
+                        dpath.dpath_p3_kind port.port_order_bmc port.port_data_bmc port.port_b_kind \
                         complete.complete_bmc \
                         complete.complete_directed_bmc complete.complete_cover
 
