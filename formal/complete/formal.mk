@@ -11,7 +11,7 @@
 COMPLETE_CI_TASKS    := dpath.wbuf_kind queue.chain_kind queue.entry_kind port.port_wr_kind
 COMPLETE_PROVE_TASKS := dpath.dpath_p0_kind dpath.dpath_p1_kind dpath.dpath_p2_kind \
                         dpath.dpath_p3_kind port.port_order_bmc port.port_data_bmc port.port_b_kind \
-                        complete.complete_bmc \
+                        admit.admit_kind complete.complete_bmc \
                         complete.complete_directed_bmc complete.complete_cover
 
 .PHONY: $(COMPLETE_CI_TASKS) $(COMPLETE_PROVE_TASKS)
@@ -19,6 +19,9 @@ COMPLETE_PROVE_TASKS := dpath.dpath_p0_kind dpath.dpath_p1_kind dpath.dpath_p2_k
 formal: $(COMPLETE_CI_TASKS)
 
 formal-prove: $(COMPLETE_PROVE_TASKS)
+
+$(filter admit.%,$(COMPLETE_CI_TASKS) $(COMPLETE_PROVE_TASKS)): admit.%:
+	$(call run_sby,admit,admit,$*,tdmc_admit.sby)
 
 $(filter complete.%,$(COMPLETE_CI_TASKS) $(COMPLETE_PROVE_TASKS)): complete.%:
 	$(call run_sby,complete,complete,$*,tdmc_complete.sby)
