@@ -207,7 +207,8 @@ requirements ask.
    * - Completion proof
      - The requirement is proved by parts (formal/README, section
        Completion by parts). The chain, the scheduler entries, the write
-       buffer, the data path and the write side of the port front end (W
+       buffer, the data path, admission (``admit_kind``, ``make
+       formal-prove``) and the write side of the port front end (W
        beats into the buffer, write lines in order, no write to a held
        line) are proved by k-induction. The B order of the write side is
        stated (``port_b_kind``, ``make formal-prove``) but its induction is
@@ -215,9 +216,7 @@ requirements ask.
        harness. The read order and data of the port are checked only to
        depth 10, which ends before the port's queues can fill. That a line
        keeps its region attributes is proved only while the region table is
-       unchanged. Admission (``tdmc_admit``) is in no part, so that it
-       grants only with a free entry and grants each accepted request once
-       is not proved. That every accepted transaction is answered (the
+       unchanged. That every accepted transaction is answered (the
        liveness half of the requirement) is not proved, as the age cap is
        not, and no bounded response of a part is proved.
    * - Timing proof
