@@ -149,6 +149,16 @@ module tdmc_admit_tb;
   endfunction
 
   // ==========================================================================
+  // Random draws
+  // ==========================================================================
+  // Draws go through $urandom_range. Verilator folds plain $urandom writes to
+  // neighbouring bits into one draw unless coverage counters sit between
+  // them, which gave the builds with and without coverage different stimulus.
+  function automatic int unsigned draw_bits(int unsigned width);
+    return $urandom_range((1 << width) - 1);
+  endfunction
+
+  // ==========================================================================
   // Requesters
   // ==========================================================================
   logic        [LINE_ADDR_W-1:0] pool        [   POOL];
@@ -168,9 +178,9 @@ module tdmc_admit_tb;
     l.line_addr = pool[$urandom_range(POOL-1)];
     if (rank_force[r] >= 0 && cfg.geom.map_rank < LINE_ADDR_W)
       l.line_addr[cfg.geom.map_rank] = 1'(rank_force[r]);
-    l.buf_idx   = BUF_W'($urandom);
-    l.axi_id    = AXI_ID_W'($urandom);
-    l.qos       = (qos_force[r] >= 0) ? 4'(qos_force[r]) : 4'($urandom);
+    l.buf_idx   = BUF_W'(draw_bits(BUF_W));
+    l.axi_id    = AXI_ID_W'(draw_bits(AXI_ID_W));
+    l.qos       = (qos_force[r] >= 0) ? 4'(qos_force[r]) : 4'(draw_bits(4));
     if (r < REQ_WR) l.op = OP_READ;
     else if (r < REQ_SCRUB) l.op = ($urandom_range(99) < pwrite_pct) ? OP_PWRITE : OP_WRITE;
     else if (r == REQ_SCRUB) l.op = OP_SCRUB;
@@ -182,7 +192,7 @@ module tdmc_admit_tb;
   line_req_t inject_line[NUM_REQ];
 
   task automatic drive_requesters();
-    for (int p = 0; p < NUM_PORTS; p++) req_backlog[p] = (BUF_W + 1)'($urandom);
+    for (int p = 0; p < NUM_PORTS; p++) req_backlog[p] = (BUF_W + 1)'(draw_bits(BUF_W + 1));
     for (int r = 0; r < NUM_REQ; r++) begin
       if (req_valid[r]) continue;
       if (inject[r]) begin
@@ -200,9 +210,9 @@ module tdmc_admit_tb;
         lock_left[r]--;
       end else if (generate_on && $urandom_range(99) < valid_pct[r]) begin
         req_line[r]    = new_line(r);
-        req_excl_ok[r] = 1'($urandom);
+        req_excl_ok[r] = 1'(draw_bits(1));
         if (r >= REQ_WR && r < REQ_SCRUB && $urandom_range(99) < excl_pct) begin
-          excl_ok_seq[r]   = 1'($urandom);
+          excl_ok_seq[r]   = 1'(draw_bits(1));
           req_excl_ok[r]   = excl_ok_seq[r];
           req_line[r].excl = 1'b1;
           req_line[r].op   = OP_WRITE;
@@ -545,8 +555,9 @@ module tdmc_admit_tb;
   // ==========================================================================
   // Cycle processes
   // ==========================================================================
-  longint accept_count   [NUM_REQ];
-  bit     in_reset_q = 0;
+  longint               accept_count[NUM_REQ];
+  bit                   in_reset_q = 0;
+  logic   [NUM_REQ-1:0] accept_mask = '0;
 
   always @(posedge clk) begin
     bit [ENTRIES-1:0] retiring;
@@ -570,26 +581,32 @@ module tdmc_admit_tb;
     end
     order_clock();
     in_reset_q = !rst_n;
-    for (int r = 0; r < NUM_REQ; r++) begin
-      if (req_valid[r] && req_ready[r]) begin
-        req_valid[r] = 1'b0;
-        accept_count[r]++;
-      end
-    end
+    accept_mask = req_valid & req_ready;
+    for (int r = 0; r < NUM_REQ; r++) if (accept_mask[r]) accept_count[r]++;
   end
 
+  // Inputs of the design change only at the falling edge, where this process
+  // alone draws random numbers. Phases wait for it to finish, so their
+  // settings and draws follow it in a fixed order.
+  event driven;
+
   always @(negedge clk) begin
+    req_valid   = req_valid & ~accept_mask;
+    accept_mask = '0;
     drive_requesters();
     drive_retire();
     drive_hint();
+    ->driven;
   end
 
-  // Phases change the configuration and the stimulus settings after a run,
-  // so a run ends at the falling edge, away from the edge that the design
-  // and the model sample.
+  task automatic falling_edge();
+    @(driven);
+  endtask
+
+  // Phases change the configuration and the stimulus settings after a run
   task automatic run(int cycles);
     repeat (cycles) @(posedge clk);
-    @(negedge clk);
+    falling_edge();
   endtask
 
   task automatic drain();
@@ -598,8 +615,7 @@ module tdmc_admit_tb;
     generate_on = 0;
     waited      = 0;
     do begin
-      @(posedge clk);
-      #0;
+      falling_edge();
       waited++;
       idle = exp_insert.size() == 0 && exp_drop.size() == 0 && req_valid == '0;
       for (int e = 0; e < ENTRIES; e++) if (sb_busy[e]) idle = 0;
@@ -611,11 +627,11 @@ module tdmc_admit_tb;
   endtask
 
   task automatic do_reset(int cycles);
-    @(negedge clk);
+    falling_edge();
     rst_n = 1'b0;
     reset_model();
     run(cycles);
-    @(negedge clk);
+    falling_edge();
     rst_n = 1'b1;
   endtask
 
@@ -645,7 +661,7 @@ module tdmc_admit_tb;
     for (int k = 0; k < BA_W; k++) cfg.geom.map_ba[k] = MAP_SEL_W'(sel[3+k]);
     for (int k = 0; k < LCOL_W; k++) cfg.geom.map_col[k] = MAP_SEL_W'(sel[5+k]);
     for (int k = 0; k < ROW_W; k++) cfg.geom.map_row[k] = (k < 15) ? MAP_SEL_W'(sel[12+k]) : 5'd31;
-    cfg.geom.bank_hash = 1'($urandom);
+    cfg.geom.bank_hash = 1'(draw_bits(1));
     cfg.def_pol        = cell_pol_e'($urandom_range(1));
     cfg.def_mode       = code_mode_e'($urandom_range(3));
     for (int r = 0; r < NUM_REGIONS; r++) begin
@@ -657,7 +673,7 @@ module tdmc_admit_tb;
       cfg.region[r].base   = PAGE_ADDR_W'(base);
       cfg.region[r].limit  = PAGE_ADDR_W'(base + $urandom_range(6) - 1);
     end
-    for (int q = 0; q < 16; q++) cfg.qos_map[q] = CLASS_W'($urandom);
+    for (int q = 0; q < 16; q++) cfg.qos_map[q] = CLASS_W'(draw_bits(CLASS_W));
     for (int p = 0; p < NUM_PORTS; p++) begin
       cfg.port_qos[p].rate_guar = 9'($urandom_range(16, 96));
       cfg.port_qos[p].rate_max  = 9'($urandom_range(128, 511));
@@ -666,13 +682,15 @@ module tdmc_admit_tb;
       cfg.port_qos[p].rd_max = 6'($urandom_range(2, ENTRIES / 2));
       cfg.port_qos[p].wr_res = 6'($urandom_range(0, ENTRIES / 16));
       cfg.port_qos[p].wr_max = 6'($urandom_range(2, ENTRIES / 2));
-      cfg.port_qos[p].def_class = CLASS_W'($urandom);
+      cfg.port_qos[p].def_class = CLASS_W'(draw_bits(CLASS_W));
     end
     cfg.misc.prof_quota = 6'($urandom_range(1, 4));
 
     // Line pool: pages 0 to 47, a few lines beyond the 2^27-line capacity
     for (int i = 0; i < POOL; i++) begin
-      pool[i] = LINE_ADDR_W'(($urandom_range(47) << 6) | $urandom_range(63));
+      int unsigned page;
+      page    = $urandom_range(47);
+      pool[i] = LINE_ADDR_W'((page << 6) | $urandom_range(63));
       if (i % 13 == 12)
         pool[i] = pool[i] | (LINE_ADDR_W'(1) << $urandom_range(27, LINE_ADDR_W - 1));
     end
@@ -920,10 +938,10 @@ module tdmc_admit_tb;
     valid_pct[0] = 100;
     last_grant   = -2;
     back_to_back = 0;
-    @(negedge clk);
+    falling_edge();
     count_before = accept_count[0];
     repeat (40) begin
-      @(negedge clk);
+      falling_edge();
       if (accept_count[0] != count_before) begin
         if (last_grant == cycle - 1) back_to_back++;
         last_grant   = cycle;
@@ -1156,10 +1174,10 @@ module tdmc_admit_tb;
   // New hints are drawn at random, about hint_change percent of cycles
   task automatic drive_hint();
     if (hint_change != 0 && $urandom_range(99) < hint_change) begin
-      batch_hint.cur_write  = 1'($urandom);
-      batch_hint.cur_rank   = RANK_W'($urandom);
-      batch_hint.next_write = 1'($urandom);
-      batch_hint.next_rank  = RANK_W'($urandom);
+      batch_hint.cur_write  = 1'(draw_bits(1));
+      batch_hint.cur_rank   = RANK_W'(draw_bits(RANK_W));
+      batch_hint.next_write = 1'(draw_bits(1));
+      batch_hint.next_rank  = RANK_W'(draw_bits(RANK_W));
     end
   endtask
 
@@ -1678,7 +1696,7 @@ module tdmc_admit_tb;
       last_full   = -1;
       first_other = -1;
       for (int n = 0; n < 80; n++) begin
-        @(negedge clk);
+        falling_edge();
         if (last_full < 0 && used[0][write_full] == 4) last_full = cycle;
         if (first_other < 0 && used[0][1-write_full] != 0) first_other = cycle;
       end
@@ -1722,8 +1740,7 @@ module tdmc_admit_tb;
     // Sampled after the requesters have been driven. A read first seen at
     // negedge n meets its first clock edge in cycle n + 1.
     for (int n = 0; n < 3000; n++) begin
-      @(negedge clk);
-      #0;
+      falling_edge();
       if (accept_count[2] != accepted) begin
         accepted = accept_count[2];
         count++;
@@ -1785,7 +1802,7 @@ module tdmc_admit_tb;
     end
 
     // Access in the first cycle after reset
-    @(negedge clk);
+    falling_edge();
     rst_n = 1'b1;
     req_line[REQ_WR+1] = new_line(REQ_WR + 1);
     req_line[REQ_WR+1].excl = 1'b0;
