@@ -218,7 +218,10 @@ requirements ask.
        keeps its region attributes is proved only while the region table is
        unchanged. That every accepted transaction is answered (the
        liveness half of the requirement) is not proved, as the age cap is
-       not, and no bounded response of a part is proved.
+       not. Of the bounded responses only the data path's are proved (a
+       write CAS releases its buffer line and a read burst gives its result
+       a fixed number of cycles later). No bound from a settled write line
+       to its B or from a read result to its R beats is proved.
    * - Timing proof
      - ``make formal`` proves every scheduler timing rule unbounded by
        k-induction in all three two-bank layouts of the proof harness, each
