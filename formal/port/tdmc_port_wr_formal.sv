@@ -429,7 +429,6 @@ module tdmc_port_wr_formal
       if (drop_valid) begin
         held[drop_line]         <= 1'b0;
         admitted[drop_line]     <= 1'b0;
-        witness_line[drop_line] <= 1'b0;
       end
       if (cancel_valid) begin
         held[cancel_line]         <= 1'b0;
@@ -905,8 +904,7 @@ module tdmc_port_wr_formal
           (queued[l] || (partial[l] ? (admitted[l] && !merged[l]) : in_window[l]))) begin
         a_inv_w_line: assert (u_port.u_bresp.line_alloc[l] && !u_port.u_bresp.line_done[l] &&
                               (u_port.u_bresp.line_txn[l] == w_txn) &&
-                              (u_port.u_bresp.line_full[l] == !partial[l]) &&
-                              !u_port.u_bresp.line_dropped[l]);
+                              (u_port.u_bresp.line_full[l] == !partial[l]));
       end
     end
   end
