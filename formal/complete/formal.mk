@@ -7,11 +7,11 @@
 # folder is kept for its directed round trip.
 # The four data path tasks take about ten minutes together, two solvers
 # each, which is more than CI has left, so they run outside CI with the
-# port's bounded checks.
-COMPLETE_CI_TASKS    := dpath.wbuf_kind queue.chain_kind queue.entry_kind port.port_wr_kind
+# port's tasks and admission.
+COMPLETE_CI_TASKS    := dpath.wbuf_kind queue.chain_kind queue.entry_kind
 COMPLETE_PROVE_TASKS := dpath.dpath_p0_kind dpath.dpath_p1_kind dpath.dpath_p2_kind \
                         dpath.dpath_p3_kind port.port_order_bmc port.port_data_bmc port.port_b_kind \
-                        admit.admit_kind complete.complete_bmc \
+                        port.port_wr_kind admit.admit_kind complete.complete_bmc \
                         complete.complete_directed_bmc complete.complete_cover
 
 .PHONY: $(COMPLETE_CI_TASKS) $(COMPLETE_PROVE_TASKS)
