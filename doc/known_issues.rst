@@ -207,10 +207,10 @@ requirements ask.
    * - Completion proof
      - The requirement is proved by parts (formal/README, section
        Completion by parts). The chain, the scheduler entries, the write
-       buffer, the data path, admission (``admit_kind``, ``make
-       formal-prove``) and the write side of the port front end (W
-       beats into the buffer, write lines in order, no write to a held
-       line) are proved by k-induction. The B order of the write side is
+       buffer, the data path, admission and the write side of the port
+       front end (W beats into the buffer, write lines in order, no write
+       to a held line) are proved by k-induction, the last two
+       (``admit_kind``, ``port_wr_kind``) in ``make formal-prove``. The B order of the write side is
        stated (``port_b_kind``, ``make formal-prove``) but its induction is
        not closed, and exclusive, WRAP and FIXED writes are outside that
        harness. The read order and data of the port are checked only to

@@ -2,8 +2,8 @@
 # formal.mk : completion, order and data proof tasks
 # ============================================================================
 # The proof of the requirement is split by unit: the port front end
-# (formal/port), the write buffer and the data path (formal/dpath), and the
-# chain and scheduler entries (formal/queue). The whole-path harness in this
+# (formal/port), admission (formal/admit), the write buffer and the data
+# path (formal/dpath), and the chain and scheduler entries (formal/queue). The whole-path harness in this
 # folder is kept for its directed round trip.
 # The four data path tasks take about ten minutes together, two solvers
 # each, which is more than CI has left, so they run outside CI with the
