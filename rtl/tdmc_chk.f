@@ -20,6 +20,7 @@ rtl/chk/tdmc_beat_decode_ref.sv
 rtl/chk/tdmc_wpath_data_chk.sv
 rtl/chk/tdmc_rpath_data_chk.sv
 rtl/chk/tdmc_queue_order_chk.sv
+rtl/chk/tdmc_port_hold_chk.sv
 rtl/chk/tdmc_admit_bind.sv
 rtl/chk/tdmc_csr_bind.sv
 rtl/chk/tdmc_datapath_bind.sv

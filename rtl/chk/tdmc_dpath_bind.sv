@@ -120,3 +120,24 @@ bind tdmc_sched tdmc_queue_order_chk #(
     .result_valid(rd_result.valid),
     .result_info (rd_result.info)
 );
+
+bind tdmc_port tdmc_port_hold_chk u_port_hold_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .beat_write    (beat_write),
+    .beat_line     (beat_line),
+    .line_close    (line_close),
+    .line_close_idx(line_close_idx),
+    .line_close_req(line_close_req),
+    .req_fire      (req_fire),
+    .req_fire_line (req_fire_line),
+    .req_fire_fail (req_fire_fail),
+    .drop_valid    (wr_drop),
+    .drop_line     (wr_req.resp_buf_idx),
+    .merge_en      (wdata.merge_en),
+    .merge_line    (wdata.merge_line),
+    .cancel_en     (wdata.cancel_en),
+    .cancel_line   (wdata.cancel_line),
+    .release_en    (wdata.release_en),
+    .release_line  (wdata.release_line)
+);
