@@ -16,8 +16,7 @@ smtbmc yices
 lines: read_slang -D FORMAL tdmc_pkg.sv tdmc_cfg_if.sv tdmc_line_req_if.sv tdmc_wdata_if.sv tdmc_rd_result_if.sv tdmc_ram_1r1w.sv tdmc_port_step.sv tdmc_port_burst.sv tdmc_port_rd.sv tdmc_port_rob.sv tdmc_port_wr.sv tdmc_port_wbuf.sv tdmc_port_bresp.sv tdmc_port_excl.sv tdmc_port.sv tdmc_port_wr_formal.sv --top tdmc_port_wr_formal
 bresp: read_slang -D FORMAL -D PORT_WR_B tdmc_pkg.sv tdmc_cfg_if.sv tdmc_line_req_if.sv tdmc_wdata_if.sv tdmc_rd_result_if.sv tdmc_ram_1r1w.sv tdmc_port_step.sv tdmc_port_burst.sv tdmc_port_rd.sv tdmc_port_rob.sv tdmc_port_wr.sv tdmc_port_wbuf.sv tdmc_port_bresp.sv tdmc_port_excl.sv tdmc_port.sv tdmc_port_wr_formal.sv --top tdmc_port_wr_formal
 prep -top tdmc_port_wr_formal
-# Queue memories become flops, which keeps the induction on the queue
-# invariants quick
+# The queue memories are proved as flops
 memory_map
 opt_clean
 
