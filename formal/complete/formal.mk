@@ -2,16 +2,16 @@
 # formal.mk : completion, order and data proof tasks
 # ============================================================================
 # The proof of the requirement is split by unit: the port front end
-# (formal/port), the write buffer and the data path (formal/dpath), and the
-# chain and scheduler entries (formal/queue). The whole-path harness in this
+# (formal/port), admission (formal/admit), the write buffer and the data
+# path (formal/dpath), and the chain and scheduler entries (formal/queue). The whole-path harness in this
 # folder is kept for its directed round trip.
 # The four data path tasks take about ten minutes together, two solvers
 # each, which is more than CI has left, so they run outside CI with the
-# port's bounded checks.
+# port's tasks and admission.
 COMPLETE_CI_TASKS    := dpath.wbuf_kind queue.chain_kind queue.entry_kind
 COMPLETE_PROVE_TASKS := dpath.dpath_p0_kind dpath.dpath_p1_kind dpath.dpath_p2_kind \
-                        dpath.dpath_p3_kind port.port_order_bmc port.port_data_bmc \
-                        complete.complete_bmc \
+                        dpath.dpath_p3_kind port.port_order_bmc port.port_data_bmc port.port_b_kind \
+                        port.port_wr_kind admit.admit_kind complete.complete_bmc \
                         complete.complete_directed_bmc complete.complete_cover
 
 .PHONY: $(COMPLETE_CI_TASKS) $(COMPLETE_PROVE_TASKS)
@@ -20,10 +20,18 @@ formal: $(COMPLETE_CI_TASKS)
 
 formal-prove: $(COMPLETE_PROVE_TASKS)
 
+$(filter admit.%,$(COMPLETE_CI_TASKS) $(COMPLETE_PROVE_TASKS)): admit.%:
+	$(call run_sby,admit,admit,$*,tdmc_admit.sby)
+
 $(filter complete.%,$(COMPLETE_CI_TASKS) $(COMPLETE_PROVE_TASKS)): complete.%:
 	$(call run_sby,complete,complete,$*,tdmc_complete.sby)
 
-$(filter port.%,$(COMPLETE_CI_TASKS) $(COMPLETE_PROVE_TASKS)): port.%:
+PORT_WR_TASKS := $(filter port.port_wr_% port.port_b_%,$(COMPLETE_CI_TASKS) $(COMPLETE_PROVE_TASKS))
+
+$(PORT_WR_TASKS): port.%:
+	$(call run_sby,port,port,$*,tdmc_port_wr.sby)
+
+$(filter-out $(PORT_WR_TASKS),$(filter port.%,$(COMPLETE_CI_TASKS) $(COMPLETE_PROVE_TASKS))): port.%:
 	$(call run_sby,port,port,$*,tdmc_port.sby)
 
 $(filter queue.%,$(COMPLETE_CI_TASKS) $(COMPLETE_PROVE_TASKS)): queue.%:
