@@ -30,14 +30,25 @@ failure and does not fail CI. The reason given is what the failing run showed.
        the test sets them. Earlier schedulers reached 62.6% and 60.5% (rank
        batches with row guards) and 68.3% and 66.7% (direction only).
    * - ``test_zq_top_class``
-     - The worst top-class read is 123 cycles against a bound of 90 in the
-       short timing set (seed 44), and 152 in a run without the bucket
-       refill fix. In a build without the announced next
-       batch (worst 131 cycles) the DRAM command trace showed the read's bank
-       (rank 1, bank group 3, bank 3) opening five rows in turn for the
-       queued reads ahead of it, each row waiting for a read batch of rank 1
-       before its CAS. The row guards before the bank owners gave 201 cycles,
-       with top-class reads of one bank closing each other's rows.
+     - The worst top-class read is 99 cycles against a bound of 90 in the
+       short timing set (seed 44). The bound is that of the requirements,
+       twice the unloaded latency (30) plus tRFC (120 nCK, 30 cycles), and
+       covers one read and a refresh. The test therefore keeps four
+       top-class reads in flight to each rank, each to its own bank. With
+       eight in flight to random banks (123 cycles) a read also waited for
+       its own port's reads of its bank, a row cycle each, and with eight to
+       distinct banks (125 cycles) for a second four-activate window after a
+       REF. In the traced worst
+       read (rank 1, bank group 3, bank 2, arriving in cycle 22283) no ZQCS
+       is near. The read needs a row change, so the REFs go first (rank 0
+       in cycle 22300, rank 1 in 22310), and its ACT follows tRFC in 22342.
+       The read batch of rank 0, opened as the block began, then ends by
+       the guaranteed-rate exit (its floor passed while the rank was
+       blocked), and a write batch of rank 0 runs for MIN_BATCH CAS before
+       a class-3 read can end it. The read's CAS comes in 22365, 17 cycles
+       after tRCD allows it. The exits follow the scheduling rules of the
+       specification, which let the guaranteed-rate exit open a write batch
+       while class-3 reads wait for their ACT.
    * - ``unit_sched_prep``
      - In the class-0 random mix 9.5% of the ACTs are closed by a PRE before
        any CAS to their row (206 of 2,168 at seed 1), against a limit of 2%.

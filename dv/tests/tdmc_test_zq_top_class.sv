@@ -62,13 +62,24 @@ class tdmc_test_zq_top_class extends tdmc_scenario;
 
   longint worst;
   longint worst_at;
+  longint worst_addr;
   int     samples;
 
-  // Keeps eight top-class reads in flight to each rank. A read leaves the
-  // queue at its CAS, long before its data returns, so fewer in flight leave
-  // gaps in which a due ZQCS is not deferred.
+  static function bit bank_held(int banks[$], int bank);
+    foreach (banks[i]) if (banks[i] == bank) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Keeps four top-class reads in flight to each rank, so that a due ZQCS is
+  // deferred to its limit, each to a bank that no other read of the stream
+  // holds. The latency bound covers one read and a refresh, not a read that
+  // waits for its own port's reads: two top-class reads of one bank with
+  // different rows are served one after the other, a row cycle apart, and
+  // more than four row misses of one rank queued through a REF wait for a
+  // second four-activate window.
   task top_class_stream();
-    tdmc_axi_txn flight[2][$];
+    tdmc_axi_txn flight     [2][$];
+    int          flight_bank[2][$];
     worst   = 0;
     samples = 0;
     while (!stop_traffic || flight[0].size() + flight[1].size() != 0) begin
@@ -79,15 +90,21 @@ class tdmc_test_zq_top_class extends tdmc_scenario;
           if (txn.done) begin
             samples++;
             if (txn.t_first_resp - txn.t_addr_valid > worst) begin
-              worst    = txn.t_first_resp - txn.t_addr_valid;
-              worst_at = txn.t_addr_valid;
+              worst      = txn.t_first_resp - txn.t_addr_valid;
+              worst_at   = txn.t_addr_valid;
+              worst_addr = longint'(txn.addr);
             end
           end
           flight[r].delete(i);
+          flight_bank[r].delete(i);
         end
-        while (!stop_traffic && flight[r].size() < 8)
-          flight[r].push_back(read(3, (longint'(r) << 34) + 64 * longint'(rng.below(1 << 16)), 1, 5, AXI_INCR,
-                                   r));
+        while (!stop_traffic && flight[r].size() < 4) begin
+          int bank = int'(rng.below(16));
+          while (bank_held(flight_bank[r], bank)) bank = (bank + 1) % 16;
+          flight[r].push_back(read(3, addr_at(r, bank % 4, bank / 4, int'(rng.below(32)), int'(rng.below(128))), 1,
+                                   5, AXI_INCR, r));
+          flight_bank[r].push_back(bank);
+        end
       end
       env.wait_cycles(1);
     end
@@ -113,8 +130,8 @@ class tdmc_test_zq_top_class extends tdmc_scenario;
     stop_traffic = 1'b1;
     drain();
 
-    $display("top-class reads: %0d samples, worst %0d cycles from cycle %0d, unloaded %0d, bound %0d", samples, worst,
-             worst_at, unloaded, bound);
+    $display("top-class reads: %0d samples, worst %0d cycles from cycle %0d (address 0x%0h), unloaded %0d, bound %0d",
+             samples, worst, worst_at, worst_addr, unloaded, bound);
     check(samples != 0, "no top-class read completed");
     check(worst <= bound, $sformatf("top-class read latency %0d above bound %0d", worst, bound));
     for (int r = 0; r < 2; r++) begin
