@@ -75,13 +75,6 @@ failure and does not fail CI. The reason given is what the failing run showed.
        phase (a lower group granted ahead of a candidate of a higher one,
        from cycle 78170), and the build without coverage fails seed 1 on its
        guard that every check class ran. The race has not been found.
-   * - ``test_refresh_postpone_limit``
-     - Passed before this landing and passes on the same RTL without the
-       bucket refill fix in the build without coverage (13 REFs, most owed
-       8). In the coverage build that CI runs, with the fix, rank 0 owes at
-       most 7 refreshes, so the stream does not hold the refresh to the
-       postponement limit the test needs. Whether the fuller token buckets
-       or the build changes the stream has not been traced.
    * - ``unit_sched_owner``
      - At product size the take-over, stale-owner and refresh phases never
        reach their starting state. With reads of both ranks inserted one a
