@@ -195,8 +195,11 @@ module tdmc_sched_tb
   int unsigned stale_wait      [NUM_BANKS];
   longint      act_pending_at  [NUM_BANKS];
   int unsigned act_pending_row [NUM_BANKS];
-  bit          in_cur_q        [ENTRIES];
-  bit          in_next_q       [ENTRIES];
+  localparam int unsigned BATCH_HIST = 3;
+  bit          in_cur_h        [BATCH_HIST][ENTRIES];
+  bit          in_next_h       [BATCH_HIST][ENTRIES];
+  bit          rank1_seen;
+  int unsigned pressing_takes;
   int unsigned block_run       [MAX_RANKS];
   longint      read_cas_at     [int unsigned];
 
@@ -281,15 +284,7 @@ module tdmc_sched_tb
     cfg_bus.cfg.timing.t_mrd       = 8;
     cfg_bus.cfg.timing.t_refi      = 12480;
 
-    cfg_bus.cfg.sched.wm_high      = 6'(ENTRIES * 7 / 8);
-    cfg_bus.cfg.sched.wm_low       = 6'(ENTRIES / 12);
-    cfg_bus.cfg.sched.min_batch    = 8;
-    cfg_bus.cfg.sched.wr_idle_exit = 16;
-    cfg_bus.cfg.sched.age_thresh   = 12'd400;
-    cfg_bus.cfg.sched.escal_time   = 12'd200;
-    cfg_bus.cfg.sched.page_policy  = PAGE_OPEN;
-    cfg_bus.cfg.sched.rank_batch   = 8'd32;
-    cfg_bus.cfg.sched.guar_floor   = 8'd32;
+    sched_defaults();
     for (int p = 0; p < NUM_PORTS; p++) begin
       cfg_bus.cfg.port_qos[p].rd_max = 6'(ENTRIES);
       cfg_bus.cfg.port_qos[p].wr_max = 6'(ENTRIES);
@@ -299,6 +294,18 @@ module tdmc_sched_tb
     cfg_bus.cfg.dfi.tphy_wrdata = 2;
     cfg_bus.cfg.dfi.trddata_en = 20;
     cfg_bus.cmd = '0;
+  endtask
+
+  task automatic sched_defaults();
+    cfg_bus.cfg.sched.wm_high      = 6'(ENTRIES * 7 / 8);
+    cfg_bus.cfg.sched.wm_low       = 6'(ENTRIES / 12);
+    cfg_bus.cfg.sched.min_batch    = 8;
+    cfg_bus.cfg.sched.wr_idle_exit = 16;
+    cfg_bus.cfg.sched.age_thresh   = 12'd400;
+    cfg_bus.cfg.sched.escal_time   = 12'd200;
+    cfg_bus.cfg.sched.page_policy  = PAGE_OPEN;
+    cfg_bus.cfg.sched.rank_batch   = 8'd32;
+    cfg_bus.cfg.sched.guar_floor   = 8'd32;
   endtask
 
   // ==========================================================================
@@ -625,10 +632,10 @@ module tdmc_sched_tb
 
   // Class 3, urgent, or the predecessor of a queued read. The class escalates
   // by one every ESCAL_TIME cycles of waiting.
-  function automatic bit pressing_ref(int idx);
+  function automatic bit pressing_ref(int idx, int unsigned back = 0);
     longint      age;
     int unsigned cls;
-    age = cycle - rec[idx].inserted;
+    age = cycle - longint'(back) - rec[idx].inserted;
     cls = rec[idx].req.cls;
     if (cfg_bus.cfg.sched.escal_time != 0) begin
       cls += int'(age / longint'(cfg_bus.cfg.sched.escal_time));
@@ -639,6 +646,34 @@ module tdmc_sched_tb
     for (int j = 0; j < ENTRIES; j++) begin
       if (rec[j].live && (rec[j].pred_serial == int'(rec[idx].serial)) &&
           ((rec[j].req.op == OP_READ) || (rec[j].req.op == OP_COMPARE))) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // The take-over cases of the specification. The owner follows the queue
+  // with a delay of up to two cycles, so a case that held in any of the last
+  // BATCH_HIST cycles is accepted.
+  function automatic bit take_allowed(int taker, int holder);
+    for (int unsigned k = 0; k <= BATCH_HIST; k++) begin
+      bit taker_pressing;
+      bit holder_pressing;
+      bit taker_cur;
+      bit holder_cur;
+      bit holder_next;
+      taker_pressing  = pressing_ref(taker, k);
+      holder_pressing = pressing_ref(holder, k);
+      taker_cur       = (k == 0) ? u_sched.in_cur[taker] : in_cur_h[k-1][taker];
+      holder_cur      = (k == 0) ? u_sched.in_cur[holder] : in_cur_h[k-1][holder];
+      holder_next     = (k == 0) ? u_sched.in_next[holder] : in_next_h[k-1][holder];
+      if (taker_pressing && !holder_pressing) begin
+        return 1'b1;
+      end
+      if (taker_cur && !holder_pressing && !holder_cur && !holder_next) begin
+        return 1'b1;
+      end
+      if (taker_pressing && taker_cur && !holder_cur) begin
         return 1'b1;
       end
     end
@@ -704,24 +739,32 @@ module tdmc_sched_tb
         end
       end
 
-      // A held bank changes hands only as the owner rules allow. A bank whose
-      // row a maintenance PREA closed is no longer held, so it is skipped.
-      if (own_hold_q[fb] && (idx >= 0) && (idx != own_idx_q[fb] ||
-                                           rec[idx].serial != own_serial_q[fb])) begin
-        int  o;
-        bit  gone;
+      // A held bank stays with its owner until that entry's CAS or cancel,
+      // unless a first entry may take it. A bank whose row a maintenance
+      // PREA closed is no longer held, so it is skipped.
+      if (own_hold_q[fb] && !(hold_now && (idx == own_idx_q[fb]) &&
+                              (int'(rec[idx].serial) == own_serial_q[fb]))) begin
+        int o;
+        bit gone;
         o    = own_idx_q[fb];
         gone = !(rec[o].live && (rec[o].serial == own_serial_q[fb])) ||
             (cmd.cas.valid && (int'(cmd.cas.tag.entry) == o)) ||
             cas_at.exists(own_serial_q[fb]) || read_cas_at.exists(own_serial_q[fb]) ||
             !ref_open[fb] || (ref_row[fb] != rec[o].req.row) ||
             (block_run[fb/16] != 0);
-        if (!gone) begin
-          check(rec[o].req.cls != CLASS_TOP, $sformatf(
-                "top-class entry %0d holding bank %0d lost it to entry %0d", o, fb, idx));
-          check(pressing_ref(idx) || (!in_cur_q[o] && !in_next_q[o]), $sformatf(
-                "entry %0d of the current or next batch holding bank %0d lost it to entry %0d, which is not pressing",
-                o, fb, idx));
+        if (!gone && (idx >= 0) && ((idx != o) || (int'(rec[idx].serial) != own_serial_q[fb])))
+            begin
+          check(take_allowed(idx, o), $sformatf(
+                "entry %0d (serial %0d) took bank %0d from holder %0d (serial %0d), which no take-over case allows",
+                idx, rec[idx].serial, fb, o, own_serial_q[fb]));
+          if (pressing_ref(idx) && pressing_ref(o)) begin
+            pressing_takes++;
+            $display("[%s] cycle %0d: pressing entry %0d took bank %0d from pressing holder %0d outside the current batch",
+                     phase_name, cycle, rec[idx].serial, fb, own_serial_q[fb]);
+          end
+        end else if (!gone) begin
+          check(1'b0, $sformatf("entry %0d (serial %0d) lost its hold on bank %0d before its CAS",
+                                o, own_serial_q[fb], fb));
         end
       end
 
@@ -773,9 +816,22 @@ module tdmc_sched_tb
       own_serial_q[fb] = (idx >= 0) ? int'(rec[idx].serial) : -1;
     end
 
+    // With one rank configured, rank 1 is never named
+    if (!cfg_bus.cfg.geom.two_ranks && !rank1_seen &&
+        ((u_sched.next_rank != '0) || (u_sched.cur_rank != '0))) begin
+      rank1_seen = 1'b1;
+      check(1'b0, $sformatf("one rank configured, but the batches are %s %0d and next %s %0d",
+                            u_sched.mode_write ? "write" : "read", u_sched.cur_rank,
+                            u_sched.next_write ? "write" : "read", u_sched.next_rank));
+    end
+
     for (int i = 0; i < ENTRIES; i++) begin
-      in_cur_q[i]  = u_sched.in_cur[i];
-      in_next_q[i] = u_sched.in_next[i];
+      for (int k = BATCH_HIST - 1; k > 0; k--) begin
+        in_cur_h[k][i]  = in_cur_h[k-1][i];
+        in_next_h[k][i] = in_next_h[k-1][i];
+      end
+      in_cur_h[0][i]  = u_sched.in_cur[i];
+      in_next_h[0][i] = u_sched.in_next[i];
     end
   endtask
 
@@ -1139,7 +1195,7 @@ module tdmc_sched_tb
 
   task automatic bring_up();
     int unsigned all;
-    all = (1 << RANKS) - 1;
+    all = cfg_bus.cfg.geom.two_ranks ? 3 : 1;
     push_init(MNT_CKE, all, 0, 1'b0);
     push_init(MNT_MRS, all, 3, 1'b0);
     push_init(MNT_MRS, all, 1, 1'b0);
@@ -1216,6 +1272,7 @@ module tdmc_sched_tb
 
   task automatic begin_phase(string name);
     phase_name = name;
+    rank1_seen = 1'b0;
     max_wait   = 0;
     completed  = 0;
     $display("[tb] %s", name);
@@ -1840,12 +1897,10 @@ module tdmc_sched_tb
     longint      act_a;
     longint      act_b;
     longint      bound;
-    begin_phase("owner: two top-class reads of one bank");
+    longint      both_at;
+    int unsigned n;
     fb = int'(owner_bg() * 4 + owner_ba());
-    insert_gap_pct = 0;
-    clear_trace();
-    own_log.delete();
-    watch_bank = fb;
+    owner_phase("owner: two top-class reads of one bank", fb);
     for (int i = 0; i < 6; i++) begin
       void'(push_req(make_req(OP_READ, 0, owner_bg(), owner_ba(), 5, i, 0, 0)));
       void'(push_req(stream_read(i, 0)));
@@ -1856,7 +1911,19 @@ module tdmc_sched_tb
       void'(push_req(make_req(OP_READ, 0, owner_bg(), owner_ba(), 5, 10 + i, 0, 0)));
       void'(push_req(stream_read(6 + i, 0)));
     end
-    wait_until_idle(5000);
+
+    // Both queued before A's CAS
+    both_at = -1;
+    n       = 0;
+    while (!tb_idle() && (n < 5000)) begin
+      step();
+      n++;
+      if ((both_at < 0) && (entry_of(a) >= 0) && (entry_of(b) >= 0)) begin
+        both_at = cycle;
+      end
+    end
+    check(n < 5000, "drain timed out after 5000 cycles");
+    check(both_at >= 0, "start state: A and B were never queued together");
     watch_bank = -1;
 
     // PRE of row 5, ACT A, tRC to ACT B, tRCD
@@ -1901,15 +1968,53 @@ module tdmc_sched_tb
     end
   endtask
 
-  // Reads of both ranks stream while a class-0 write W to row, col of the
-  // owner bank waits for its batch. Returns once W holds the bank, or with
-  // held_at -1 after the queue has drained when it never did.
-  task automatic held_write_under_reads(int fb, int row, int col, output int unsigned w,
-                                        output longint held_at);
+  // Common start of an owner phase: the unit defaults, no guaranteed rates,
+  // and a fresh trace of the watched bank
+  task automatic owner_phase(string name, int fb);
+    begin_phase(name);
+    sched_defaults();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg_bus.cfg.port_qos[p].rate_guar = '0;
+      cfg_bus.cfg.port_qos[p].wr_res    = '0;
+    end
     insert_gap_pct = 0;
     clear_trace();
     own_log.delete();
     watch_bank = fb;
+  endtask
+
+  task automatic owner_phase_end();
+    wait_until_idle(20000);
+    watch_bank = -1;
+  endtask
+
+  function automatic string batches_now();
+    return $sformatf("current %s %0d, next %s %0d", u_sched.mode_write ? "write" : "read",
+                     u_sched.cur_rank, u_sched.next_write ? "write" : "read", u_sched.next_rank);
+  endfunction
+
+  // Cycles from the first cycle in which the entry of serial is in the
+  // current batch until it owns the watched bank, -1 when it never did both
+  function automatic longint owned_after_cur(int unsigned serial, longint cur_from);
+    longint owned_at;
+    if (cur_from < 0) begin
+      return -1;
+    end
+    owned_at = first_owned(serial, 0);
+    return (owned_at < 0) ? -1 : owned_at - cur_from;
+  endfunction
+
+  // Reads of both ranks stream while a class-0 write W to row, col of the
+  // owner bank waits for its batch. WM_HIGH 1 announces the write batch as
+  // soon as reads are done on the other rank. Returns once W holds the bank
+  // while the current batch reads, or with held_at -1 after the queue has
+  // drained when it never did.
+  task automatic held_write_under_reads(int fb, int row, int col, output int unsigned w,
+                                        output longint held_at);
+    longint start;
+    cfg_bus.cfg.sched.wm_high = 6'd1;
+    cfg_bus.cfg.sched.wm_low  = 6'd0;
+    start = cycle;
     for (int i = 0; i < 12; i++) begin
       void'(push_req(stream_mixed(i)));
     end
@@ -1917,14 +2022,22 @@ module tdmc_sched_tb
     for (int i = 12; i < 600; i++) begin
       void'(push_req(stream_mixed(i)));
     end
-    wait_hold(fb, w, 400, held_at);
+    held_at = -1;
+    for (int n = 0; n < 400; n++) begin
+      step();
+      if (holds(fb, w) && !u_sched.mode_write) begin
+        held_at = cycle;
+        break;
+      end
+    end
     check(held_at >= 0, $sformatf(
-          "precondition: W never held its bank while reads streamed (current %s %0d, next %s %0d)",
-          u_sched.mode_write ? "write" : "read", u_sched.cur_rank,
-          u_sched.next_write ? "write" : "read", u_sched.next_rank));
+          "start state: W never held its bank in a read batch within 400 cycles (%s)",
+          batches_now()));
     if (held_at < 0) begin
-      wait_until_idle(20000);
-      watch_bank = -1;
+      owner_phase_end();
+    end else begin
+      $display("[tb]   start state after %0d cycles, W holds the bank (%s)", held_at - start,
+               batches_now());
     end
   endtask
 
@@ -1939,19 +2052,16 @@ module tdmc_sched_tb
     longint      t_owner;
     longint      act_t;
     longint      bound;
-    begin_phase("owner: top-class read takes a held bank");
     fb = int'(owner_bg() * 4 + owner_ba());
+    owner_phase("owner: top-class read takes a held bank", fb);
     held_write_under_reads(fb, 30, 3, w, held_at);
     if (held_at < 0) begin
       return;
     end
-    $display("[tb]   W holds the bank from cycle %0d, next batch %s rank %0d", held_at,
-             u_sched.next_write ? "write" : "read", u_sched.next_rank);
     t = push_now(make_req(OP_READ, 0, owner_bg(), owner_ba(), 40, 4, CLASS_TOP, 2));
     step();
-    check(holds(fb, w), "precondition: W no longer held its bank when T was inserted");
-    wait_until_idle(20000);
-    watch_bank = -1;
+    check(holds(fb, w), "start state: W no longer held its bank when T was inserted");
+    owner_phase_end();
 
     bound = 3 + cycles_of(cfg_bus.cfg.timing.t_rc) + cycles_of(cfg_bus.cfg.timing.t_rcd) + 16;
     check(cas_at.exists(t) && cas_at.exists(w), "T or W never issued");
@@ -1970,38 +2080,70 @@ module tdmc_sched_tb
     check(act_of(fb, 30, cas_at[t]) >= 0, "W's row not opened again after T's CAS");
   endtask
 
+  // Watch a read X of the watched bank after its insertion: the first cycle
+  // it is in the current batch, then the drain
+  task automatic watch_current(int unsigned x, output longint cur_at);
+    int n;
+    cur_at = -1;
+    n = 0;
+    while (!tb_idle() && (n < 20000)) begin
+      int x_idx;
+      step();
+      n++;
+      x_idx = entry_of(x);
+      if ((cur_at < 0) && (x_idx >= 0) && u_sched.in_cur[x_idx]) begin
+        cur_at = cycle;
+      end
+    end
+    check(n < 20000, "drain timed out after 20000 cycles");
+    watch_bank = -1;
+  endtask
+
   // Reads of both ranks stream. A class-0 write W on rank 1 holds the owner
   // bank for the announced write batch of rank 1 while rank 1 reads. A
   // top-class write on rank 0 then renames the announced batch, so W belongs
-  // to neither batch, and a class-0 read X of rank 1 must take the bank.
+  // to neither batch, and a class-0 read X of rank 1 must take the bank. At
+  // one rank no rename can leave a write outside both batches, so the phase
+  // runs at two ranks and the guaranteed-rate phase covers one rank.
   task automatic test_owner_stale();
     int          fb;
     int unsigned w;
     int unsigned q;
     int unsigned x;
     int          w_idx;
+    longint      start;
     longint      held_at;
     longint      stale_at;
-    longint      x_in;
+    longint      x_cur;
     longint      x_owner;
     longint      x_act;
-    begin_phase("owner: stale owner gives way to the current batch");
     if (RANKS < 2) begin
-      $display("[tb]   one rank, every entry is in the current or next batch");
       return;
     end
     fb = 16 + int'(owner_bg() * 4 + owner_ba());
-    insert_gap_pct = 0;
-    clear_trace();
-    own_log.delete();
-    watch_bank = fb;
-    for (int i = 0; i < 12; i++) begin
+    owner_phase("owner: stale owner after a rename gives way to the current batch", fb);
+    cfg_bus.cfg.sched.wm_high = 6'd1;
+    cfg_bus.cfg.sched.wm_low  = 6'd0;
+    start = cycle;
+    for (int i = 0; i < 600; i++) begin
       void'(push_req(stream_mixed(i)));
     end
-    w = push_req(make_req(OP_WRITE, 1, owner_bg(), owner_ba(), 30, 3, 0, 1));
-    for (int i = 12; i < 600; i++) begin
-      void'(push_req(stream_mixed(i)));
+
+    // W goes in while rank 0 reads with rank 1 announced, so the writes of
+    // rank 1 are announced when the rank-1 read batch starts
+    held_at = -1;
+    for (int n = 0; n < 400; n++) begin
+      step();
+      if (!u_sched.mode_write && (u_sched.cur_rank == 0) && !u_sched.next_write &&
+          (u_sched.next_rank == 1) && (cas_at.size() > 16)) begin
+        held_at = cycle;
+        break;
+      end
     end
+    check(held_at >= 0, $sformatf(
+          "start state: rank 0 never read with rank 1 announced within 400 cycles (%s)",
+          batches_now()));
+    w = push_now(make_req(OP_WRITE, 1, owner_bg(), owner_ba(), 30, 3, 0, 1));
 
     // W holds while rank 1 reads and the writes of rank 1 are announced
     held_at = -1;
@@ -2013,10 +2155,11 @@ module tdmc_sched_tb
         break;
       end
     end
-    check(held_at >= 0, "precondition: W never held its bank during a rank-1 read batch");
+    check(held_at >= 0, $sformatf(
+          "start state: W never held its bank in a rank-1 read batch within 400 cycles (%s)",
+          batches_now()));
     if (held_at < 0) begin
-      wait_until_idle(20000);
-      watch_bank = -1;
+      owner_phase_end();
       return;
     end
 
@@ -2031,33 +2174,115 @@ module tdmc_sched_tb
         break;
       end
     end
-    $display("[tb]   W holds from %0d, outside both batches from %0d (current %s %0d, next %s %0d)",
-             held_at, stale_at, u_sched.mode_write ? "write" : "read", u_sched.cur_rank,
-             u_sched.next_write ? "write" : "read", u_sched.next_rank);
-    check(stale_at >= 0,
-          "precondition: W never held its bank outside both batches while rank 1 read");
+    check(stale_at >= 0, $sformatf(
+          "start state: W never held its bank outside both batches while rank 1 read (%s)",
+          batches_now()));
     if (stale_at < 0) begin
-      wait_until_idle(20000);
-      watch_bank = -1;
+      owner_phase_end();
       return;
     end
-    x    = push_now(make_req(OP_READ, 1, owner_bg(), owner_ba(), 35, 5, 0, 2));
-    x_in = cycle + 1;
-    wait_until_idle(20000);
-    watch_bank = -1;
+    $display("[tb]   start state after %0d cycles, W holds outside both batches (%s)",
+             stale_at - start, batches_now());
+    x = push_now(make_req(OP_READ, 1, owner_bg(), owner_ba(), 35, 5, 0, 2));
+    watch_current(x, x_cur);
 
     check(cas_at.exists(x) && cas_at.exists(w) && cas_at.exists(q),
           "X, W or the rank-0 write never issued");
     if (!(cas_at.exists(x) && cas_at.exists(w))) begin
       return;
     end
-    x_owner = first_owned(x, 0);
-    x_act   = act_of(fb, 35, x_in);
-    $display("[tb]   X owned the bank %0d cycles after insertion, its row opened at %0d, W's CAS at %0d",
-             (x_owner < 0) ? -1 : x_owner - x_in, x_act, cas_at[w]);
-    check((x_owner >= 0) && (x_owner - x_in <= 8),
-          "current-batch read did not own the bank within eight cycles of insertion");
+    x_owner = owned_after_cur(x, x_cur);
+    x_act   = act_of(fb, 35, 0);
+    $display("[tb]   X owned the bank %0d cycles after it joined the current batch, its row opened at %0d, W's CAS at %0d",
+             x_owner, x_act, cas_at[w]);
+    check((x_owner >= -2) && (x_owner <= 8),
+          "current-batch read did not own the bank within eight cycles of joining the batch");
     check((x_act >= 0) && (x_act < cas_at[w]), "X's row not opened before W's CAS");
+  endtask
+
+  // Reads stream on rank 0 (on both ranks at two ranks). Port 1 is owed
+  // bandwidth: its write WA hits the stream's open row, so it is ready in
+  // the other direction and the port's deficit grows. Port 1's class-0 write
+  // W of the owner bank then owns the bank as an entry of a port below its
+  // rate, in neither batch, and opens its row. A class-0 read X of the owner
+  // bank must take the bank once it is in the current batch. GUAR_FLOOR 255
+  // keeps the guaranteed-rate exit out of the short batches.
+  task automatic test_owner_stale_guar();
+    int          fb;
+    int unsigned w;
+    int unsigned wa;
+    int unsigned x;
+    int unsigned stream_len;
+    int          w_idx;
+    longint      start;
+    longint      stale_at;
+    longint      x_cur;
+    longint      x_owner;
+    longint      x_act;
+    fb = int'(owner_bg() * 4 + owner_ba());
+    owner_phase("owner: stale owner below its guaranteed rate gives way to the current batch", fb);
+    cfg_bus.cfg.sched.rank_batch         = 8'd16;
+    cfg_bus.cfg.sched.guar_floor         = 8'd255;
+    cfg_bus.cfg.port_qos[1].rate_guar    = 9'd256;
+    stream_len = (RANKS > 1) ? 300 : 100;
+    start = cycle;
+    for (int i = 0; i < 12; i++) begin
+      void'(push_req((RANKS > 1) ? stream_mixed(i) : stream_read(i, 0)));
+    end
+    wa = push_req(make_req(OP_WRITE, 0, 0, 0, 5, 127, 0, 1));
+    w  = push_req(make_req(OP_WRITE, 0, owner_bg(), owner_ba(), 32, 3, 0, 1));
+    for (int i = 12; i < int'(stream_len); i++) begin
+      void'(push_req((RANKS > 1) ? stream_mixed(i) : stream_read(i, 0)));
+    end
+
+    stale_at = -1;
+    for (int n = 0; n < 300; n++) begin
+      step();
+      w_idx = entry_of(w);
+      if ((w_idx >= 0) && holds(fb, w) && !u_sched.in_cur[w_idx] && !u_sched.in_next[w_idx] &&
+          !u_sched.mode_write && !pressing_ref(w_idx)) begin
+        stale_at = cycle;
+        break;
+      end
+    end
+    check(stale_at >= 0, $sformatf(
+          "start state: W never held its bank outside both batches within 300 cycles (%s)",
+          batches_now()));
+    if (stale_at < 0) begin
+      owner_phase_end();
+      owner_repay_deficit();
+      return;
+    end
+    $display("[tb]   start state after %0d cycles, W holds outside both batches (%s)",
+             stale_at - start, batches_now());
+    x = push_now(make_req(OP_READ, 0, owner_bg(), owner_ba(), 37, 5, 0, 2));
+    watch_current(x, x_cur);
+
+    owner_repay_deficit();
+    check(cas_at.exists(x) && cas_at.exists(w) && cas_at.exists(wa), "X, W or WA never issued");
+    if (!(cas_at.exists(x) && cas_at.exists(w))) begin
+      return;
+    end
+    x_owner = owned_after_cur(x, x_cur);
+    x_act   = act_of(fb, 37, 0);
+    $display("[tb]   X owned the bank %0d cycles after it joined the current batch, its row opened at %0d, W's CAS at %0d",
+             x_owner, x_act, cas_at[w]);
+    check((x_owner >= -2) && (x_owner <= 8),
+          "current-batch read did not own the bank within eight cycles of joining the batch");
+    check((x_act >= 0) && (x_act < cas_at[w]), "X's row not opened before W's CAS");
+  endtask
+
+  // Port 1's deficit outlives the phase, and the guaranteed-rate exit would
+  // then cut the batches of later phases. Sixteen CAS of the port pay it back.
+  task automatic owner_repay_deficit();
+    cfg_bus.cfg.port_qos[1].rate_guar = '0;
+    for (int i = 0; i < 16; i++) begin
+      req_t r;
+      r     = stream_read(200 + i, 0);
+      r.src = 1;
+      void'(push_req(r));
+    end
+    wait_until_idle(20000);
   endtask
 
   // W holds the owner bank when a forced refresh blocks rank 0. No ACT or
@@ -2071,8 +2296,8 @@ module tdmc_sched_tb
     longint      block_at;
     longint      ref_at;
     longint      reopen;
-    begin_phase("owner: forced-refresh block on the owner's rank");
     fb = int'(owner_bg() * 4 + owner_ba());
+    owner_phase("owner: forced-refresh block on the owner's rank", fb);
     held_write_under_reads(fb, 50, 6, w, held_at);
     if (held_at < 0) begin
       return;
@@ -2095,8 +2320,7 @@ module tdmc_sched_tb
       end
     end
     check(ref_at >= 0, "REF never granted");
-    wait_until_idle(20000);
-    watch_bank = -1;
+    owner_phase_end();
 
     check(cas_at.exists(w), "W never issued");
     if (!cas_at.exists(w) || (ref_at < 0)) begin
@@ -2109,6 +2333,92 @@ module tdmc_sched_tb
     check((reopen > ref_at) && (reopen < cas_at[w]), "W's row not opened again after the REF");
     check((owned_by(reopen) == int'(w)) || (held_by(reopen + 2) == int'(w)),
           "W did not own the bank when its row opened again after the REF");
+  endtask
+
+  // A write stream runs on rank 0 with MIN_BATCH and RANK_BATCH long, so the
+  // batch stays on writes. A class-3 read H of the owner bank opens its row
+  // and holds it while the batch writes. A class-0 read U of another row then
+  // turns urgent (AGE_THRESH 32). Neither is of the write batch, and once the
+  // batch turns to reads both are, so no take-over case applies and U must
+  // not own the bank before H's CAS.
+  task automatic test_owner_class3_keep();
+    int          fb;
+    int unsigned h;
+    int unsigned u;
+    int unsigned writes;
+    longint      start;
+    longint      held_at;
+    longint      urgent_at;
+    longint      act_h;
+    fb = int'(owner_bg() * 4 + owner_ba());
+    owner_phase("owner: class-3 holder keeps its bank against urgent reads", fb);
+    writes = (BANKS > 4) ? 240 : 120;
+    cfg_bus.cfg.sched.age_thresh   = 12'd32;
+    cfg_bus.cfg.sched.escal_time   = 12'd4000;
+    cfg_bus.cfg.sched.min_batch    = 8'(writes - 20);
+    cfg_bus.cfg.sched.rank_batch   = 8'd255;
+    cfg_bus.cfg.sched.wm_low       = 6'd0;
+    cfg_bus.cfg.port_qos[0].wr_res = 6'(ENTRIES);
+    start = cycle;
+    for (int i = 0; i < int'(writes); i++) begin
+      req_t r;
+      r    = stream_read(i, 0);
+      r.op = OP_WRITE;
+      void'(push_req(r));
+    end
+
+    // H goes in once the batch writes, U once H holds
+    held_at = -1;
+    for (int n = 0; n < 200; n++) begin
+      step();
+      if (u_sched.mode_write && (cas_at.size() != 0)) begin
+        break;
+      end
+    end
+    h = push_now(make_req(OP_READ, 0, owner_bg(), owner_ba(), 70, 1, CLASS_TOP, 2));
+    wait_hold(fb, h, 100, held_at);
+    check(held_at >= 0, $sformatf("start state: H never held its bank within 100 cycles (%s)",
+                                  batches_now()));
+    if (held_at < 0) begin
+      owner_phase_end();
+      return;
+    end
+    u = push_now(make_req(OP_READ, 0, owner_bg(), owner_ba(), 80, 2, 0, 3));
+
+    urgent_at = -1;
+    for (int n = 0; n < 200; n++) begin
+      int u_idx;
+      step();
+      u_idx = entry_of(u);
+      if ((u_idx >= 0) && (cycle - rec[u_idx].inserted >= longint'(cfg_bus.cfg.sched.age_thresh) + 2)) begin
+        urgent_at = cycle;
+        break;
+      end
+      if (u_idx < 0) begin
+        break;
+      end
+    end
+    check((urgent_at >= 0) && holds(fb, h) && !cas_at.exists(h), $sformatf(
+          "start state: U not urgent while H held its bank (U urgent at %0d, %s)", urgent_at,
+          batches_now()));
+    if (urgent_at >= 0) begin
+      $display("[tb]   start state after %0d cycles, H holds and U is urgent (%s)", urgent_at - start,
+               batches_now());
+    end
+    owner_phase_end();
+
+    check(cas_at.exists(h) && cas_at.exists(u), "H or U never issued");
+    if (!(cas_at.exists(h) && cas_at.exists(u))) begin
+      return;
+    end
+    act_h = act_of(fb, 70, 0);
+    $display("[tb]   H's row opened at %0d, H's CAS at %0d, U's CAS at %0d, U owned the bank first at %0d",
+             act_h, cas_at[h], cas_at[u], first_owned(u, 0));
+    check(cas_at[h] < cas_at[u], "U issued before H");
+    check(count_act(fb, 70) == 1, $sformatf("H's row opened %0d times", count_act(fb, 70)));
+    check((act_h >= 0) && !pre_between(fb, act_h, cas_at[h]), "H's row closed before H's CAS");
+    check((first_owned(u, 0) < 0) || (first_owned(u, 0) > cas_at[h]),
+          "U owned the bank before H's CAS");
   endtask
 
   // A partial write P, a read R and a write V of one line, and a read H of
@@ -2125,12 +2435,8 @@ module tdmc_sched_tb
     bit          waiting_in_batch;
     bit          successor_owns;
     bit          result_in_batch;
-    begin_phase("owner: RMW chain of one line");
     fb = int'(owner_bg() * 4 + owner_ba());
-    insert_gap_pct = 0;
-    clear_trace();
-    own_log.delete();
-    watch_bank = fb;
+    owner_phase("owner: RMW chain of one line", fb);
     for (int i = 0; i < 12; i++) begin
       void'(push_req(stream_mixed(i)));
     end
@@ -2193,10 +2499,12 @@ module tdmc_sched_tb
     check(cas_at[r] < cas_at[v], "V before R");
   endtask
 
-  // Top-class writes own every bank but the two that a rank-1 read stream
-  // uses (every bank at the proof size) while the current batch reads.
-  // Reads of other rows in those banks cannot take them, so the read batch
-  // has to give way, and everything must drain.
+  // Top-class writes own every bank but the one that a rank-1 read stream
+  // uses (every bank at the proof size) while the current batch reads and
+  // has issued CAS. Reads of other rows in those banks cannot take them, so
+  // the read batch has to give way, and everything must drain before any
+  // entry turns urgent. The stream stays in one bank group, so its CAS come
+  // every tCCD_L and it keeps the read batch busy while the writes go in.
   task automatic test_owner_all_banks();
     int unsigned total;
     int unsigned owned;
@@ -2205,69 +2513,77 @@ module tdmc_sched_tb
     int unsigned most_held;
     int unsigned n;
     int unsigned used_banks;
-    int          stream_a;
-    int          stream_b;
-    begin_phase("owner: every bank owned, then progress");
-    insert_gap_pct = 0;
-    clear_trace();
-    own_log.delete();
-    stream_a   = -1;
-    stream_b   = -1;
-    if (RANKS > 1) begin
-      stream_a = 16;
-      stream_b = 16 + 8;
-    end
-    used_banks = 0;
+    int unsigned stream_i;
+    int          stream_bank;
+    longint      start;
+    longint      all_owned_at;
+    owner_phase("owner: every bank owned, then progress", -1);
+    cfg_bus.cfg.sched.rank_batch = 8'd255;
+    stream_bank = (RANKS > 1) ? 16 : -1;
+    used_banks  = 0;
     for (int fb = 0; fb < NUM_BANKS; fb++) begin
-      if (bank_used(fb) && (fb != stream_a) && (fb != stream_b)) begin
+      if (bank_used(fb) && (fb != stream_bank)) begin
         used_banks++;
       end
     end
+    start = cycle;
 
     if (RANKS > 1) begin
-      // A rank-1 read stream on two banks keeps the current batch on reads
-      for (int i = 0; i < 10; i++) begin
-        void'(push_req(stream_read(i, 1)));
+      stream_i = 0;
+      for (int i = 0; i < 16; i++) begin
+        void'(push_req(make_req(OP_READ, 1, 0, 0, 5, stream_i++, 0, 0)));
       end
       for (int fb = 0; fb < NUM_BANKS; fb++) begin
-        if (bank_used(fb) && (fb != stream_a) && (fb != stream_b)) begin
-          void'(push_req(stream_read(10 + fb, 1)));
-          void'(push_req(make_req(OP_WRITE, fb / 16, (fb % 16) / 4, fb % 4, 70, fb % 128, CLASS_TOP,
+        if (bank_used(fb) && (fb != stream_bank)) begin
+          void'(push_req(make_req(OP_WRITE, fb / 16, (fb % 16) / 4, fb % 4, 72, fb % 128, CLASS_TOP,
                                   1)));
+          if ((fb % 2) == 0) begin
+            void'(push_req(make_req(OP_READ, 1, 0, 0, 5, stream_i++, 0, 0)));
+          end
         end
       end
       for (int fb = 0; fb < NUM_BANKS; fb++) begin
-        if (bank_used(fb) && (fb != stream_a) && (fb != stream_b)) begin
-          void'(push_req(make_req(OP_READ, fb / 16, (fb % 16) / 4, fb % 4, 80, fb % 128, 0, 2)));
+        if (bank_used(fb) && (fb != stream_bank)) begin
+          void'(push_req(make_req(OP_READ, fb / 16, (fb % 16) / 4, fb % 4, 82, fb % 128, 0, 2)));
+          void'(push_req(make_req(OP_READ, 1, 0, 0, 5, stream_i++, 0, 0)));
         end
       end
-      for (int i = 50; i < 110; i++) begin
-        void'(push_req(stream_read(i, 1)));
+      for (int i = 0; i < 20; i++) begin
+        void'(push_req(make_req(OP_READ, 1, 0, 0, 5, stream_i++, 0, 0)));
       end
     end else begin
+      int unsigned first;
+      first = next_serial;
       for (int b = 0; b < BANKS; b++) begin
-        void'(push_req(make_req(OP_READ, 0, b / 4, b % 4, 80, b, 0, 2)));
+        void'(push_req(make_req(OP_READ, 0, b / 4, b % 4, 82, b, 0, 2)));
+      end
+      n = 0;
+      while (!(done_serial.exists(first) && done_serial.exists(first + 1)) && (n < 200)) begin
+        step();
+        n++;
+      end
+      check(n < 200, "start state: the first reads of row 82 never issued");
+      for (int b = 0; b < BANKS; b++) begin
+        void'(push_req(make_req(OP_WRITE, 0, b / 4, b % 4, 72, b, CLASS_TOP, 1)));
       end
       for (int b = 0; b < BANKS; b++) begin
-        void'(push_req(make_req(OP_WRITE, 0, b / 4, b % 4, 70, b, CLASS_TOP, 1)));
-      end
-      for (int b = 0; b < BANKS; b++) begin
-        void'(push_req(make_req(OP_READ, 0, b / 4, b % 4, 80, 8 + b, 0, 2)));
-        void'(push_req(make_req(OP_READ, 0, b / 4, b % 4, 80, 16 + b, 0, 3)));
+        void'(push_req(make_req(OP_READ, 0, b / 4, b % 4, 82, 8 + b, 0, 2)));
+        void'(push_req(make_req(OP_READ, 0, b / 4, b % 4, 82, 16 + b, 0, 3)));
       end
     end
-    total = pending_q.size();
+    total = pending_q.size() + completed;
 
-    most_owned = 0;
-    most_held  = 0;
-    n          = 0;
+    most_owned   = 0;
+    most_held    = 0;
+    all_owned_at = -1;
+    n            = 0;
     while (!tb_idle() && (n < 20000)) begin
       step();
       n++;
       owned = 0;
       held  = 0;
       for (int fb = 0; fb < NUM_BANKS; fb++) begin
-        if (bank_used(fb) && (fb != stream_a) && (fb != stream_b) && u_sched.owner_valid[fb]) begin
+        if (bank_used(fb) && (fb != stream_bank) && u_sched.owner_valid[fb]) begin
           int idx;
           owned++;
           idx = int'(u_sched.owner_idx[fb]);
@@ -2276,18 +2592,77 @@ module tdmc_sched_tb
           end
         end
       end
+      if ($test$plusargs("owner_trace")) begin
+        $display("[trace] %0d owned %0d held %0d pending %0d %s end %0d %s", cycle, owned, held,
+                 pending_q.size(), batches_now(), u_sched.batch_end_valid,
+                 u_sched.batch_end_cause.name());
+      end
+      if ((owned == used_banks) && (all_owned_at < 0)) begin
+        all_owned_at = cycle;
+      end
       most_owned = (owned > most_owned) ? owned : most_owned;
       most_held  = (held > most_held) ? held : most_held;
     end
-    $display("[tb]   %0d requests, %0d of %0d banks owned at once, %0d held by writes at once, drained in %0d cycles, longest wait %0d",
-             total, most_owned, used_banks, most_held, n, max_wait);
+    $display("[tb]   %0d requests, %0d of %0d banks owned at once (first after %0d cycles), %0d held by writes at once, drained in %0d cycles, longest wait %0d",
+             total, most_owned, used_banks, (all_owned_at < 0) ? -1 : all_owned_at - start,
+             most_held, cycle - start, max_wait);
     check(n < 20000, "queue did not drain with every bank owned");
     check(most_owned == used_banks,
-          "precondition: the banks of the top-class writes were never all owned at once");
-    check(most_held * 2 >= used_banks, "precondition: writes held fewer than half the banks at once");
+          "start state: the banks of the top-class writes were never all owned at once");
+    check(most_held * 2 >= used_banks, "start state: writes held fewer than half the banks at once");
     check(max_wait < longint'(cfg_bus.cfg.sched.age_thresh), $sformatf(
           "longest wait %0d reached AGE_THRESH %0d, so only the age cap made progress", max_wait,
           cfg_bus.cfg.sched.age_thresh));
+  endtask
+
+  // One rank configured (two_ranks low): a class-mixed stream of reads and
+  // writes on rank 0 with WM_HIGH 8, so that both directions are announced
+  // and class-3 entries rename the announced batch. Rank 1 must never be
+  // named (checked every cycle by the owner checks).
+  task automatic test_owner_one_rank();
+    int unsigned turns_to_write;
+    int unsigned turns_to_read;
+    int unsigned n;
+    bit          last_next_write;
+    owner_phase("owner: one rank configured", -1);
+    ref_period = 0;
+    cfg_bus.cfg.geom.two_ranks = 1'b0;
+    apply_reset(4);
+    bring_up();
+    repeat (cycles_of(cfg_bus.cfg.timing.t_zqinit) + 16) @(negedge clk);
+    cfg_bus.cfg.sched.wm_high = 6'd8;
+    cfg_bus.cfg.sched.wm_low  = 6'd2;
+    cfg_bus.cfg.port_qos[1].wr_res = 6'(ENTRIES);
+    for (int i = 0; i < 400; i++) begin
+      req_t r;
+      r     = random_req(8, 32, 40, 0);
+      r.rank = 0;
+      r.cls  = ((i % 16) == 5) ? CLASS_TOP : 0;
+      r.src  = (r.op == OP_WRITE) ? 1 : 0;
+      void'(push_req(r));
+    end
+    turns_to_write  = 0;
+    turns_to_read   = 0;
+    last_next_write = u_sched.next_write;
+    n = 0;
+    while (!tb_idle() && (n < 20000)) begin
+      step();
+      n++;
+      if (u_sched.next_write != last_next_write) begin
+        if (u_sched.next_write) begin
+          turns_to_write++;
+        end else begin
+          turns_to_read++;
+        end
+      end
+      last_next_write = u_sched.next_write;
+    end
+    $display("[tb]   announced writes %0d times and reads %0d times, drained in %0d cycles",
+             turns_to_write, turns_to_read, n);
+    check(n < 20000, "drain timed out after 20000 cycles");
+    check((turns_to_write > 0) && (turns_to_read > 0),
+          "start state: the announced batch never changed direction");
+    cfg_bus.cfg.geom.two_ranks = (RANKS > 1);
   endtask
 
   initial begin
@@ -2325,9 +2700,12 @@ module tdmc_sched_tb
       test_owner_top_pair();
       test_owner_top_take();
       test_owner_stale();
+      test_owner_stale_guar();
       test_owner_refresh();
       test_owner_rmw();
+      test_owner_class3_keep();
       test_owner_all_banks();
+      test_owner_one_rank();
       begin_phase("summary");
       check(u_ref.errors == 0, $sformatf("%0d reference timing violations", u_ref.errors));
       if (errors == 0) begin
