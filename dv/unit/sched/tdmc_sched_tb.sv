@@ -199,6 +199,7 @@ module tdmc_sched_tb
   bit          in_cur_h        [BATCH_HIST][ENTRIES];
   bit          in_next_h       [BATCH_HIST][ENTRIES];
   bit          rank1_seen;
+  int unsigned rank1_cycles;
   int unsigned pressing_takes;
   int unsigned block_run       [MAX_RANKS];
   longint      read_cas_at     [int unsigned];
@@ -816,13 +817,15 @@ module tdmc_sched_tb
       own_serial_q[fb] = (idx >= 0) ? int'(rec[idx].serial) : -1;
     end
 
-    // With one rank configured, rank 1 is never named
-    if (!cfg_bus.cfg.geom.two_ranks && !rank1_seen &&
-        ((u_sched.next_rank != '0) || (u_sched.cur_rank != '0))) begin
-      rank1_seen = 1'b1;
-      check(1'b0, $sformatf("one rank configured, but the batches are %s %0d and next %s %0d",
-                            u_sched.mode_write ? "write" : "read", u_sched.cur_rank,
-                            u_sched.next_write ? "write" : "read", u_sched.next_rank));
+    // With one rank configured, rank 1 is never named. Only the first cycle
+    // of a phase is reported, and the cycles are counted.
+    if (!cfg_bus.cfg.geom.two_ranks && ((u_sched.next_rank != '0) || (u_sched.cur_rank != '0)))
+        begin
+      rank1_cycles++;
+      if (!rank1_seen) begin
+        rank1_seen = 1'b1;
+        check(1'b0, $sformatf("one rank configured, but the batches are %s", batches_now()));
+      end
     end
 
     for (int i = 0; i < ENTRIES; i++) begin
@@ -2117,6 +2120,7 @@ module tdmc_sched_tb
     longint      x_cur;
     longint      x_owner;
     longint      x_act;
+    int          last_rank;
     if (RANKS < 2) begin
       return;
     end
@@ -2129,21 +2133,26 @@ module tdmc_sched_tb
       void'(push_req(stream_mixed(i)));
     end
 
-    // W goes in while rank 0 reads with rank 1 announced, so the writes of
-    // rank 1 are announced when the rank-1 read batch starts
-    held_at = -1;
+    // W goes in as a rank-0 read batch starts with rank 1 announced, so the
+    // writes of rank 1 are announced when the rank-1 read batch starts
+    held_at   = -1;
+    last_rank = 0;
     for (int n = 0; n < 400; n++) begin
       step();
-      if (!u_sched.mode_write && (u_sched.cur_rank == 0) && !u_sched.next_write &&
-          (u_sched.next_rank == 1) && (cas_at.size() > 16)) begin
+      if (!u_sched.mode_write && (u_sched.cur_rank == 0) && (last_rank == 1) &&
+          !u_sched.next_write && (u_sched.next_rank == 1) && (cas_at.size() > 16)) begin
         held_at = cycle;
         break;
       end
+      last_rank = int'(u_sched.cur_rank);
     end
     check(held_at >= 0, $sformatf(
           "start state: rank 0 never read with rank 1 announced within 400 cycles (%s)",
           batches_now()));
     w = push_now(make_req(OP_WRITE, 1, owner_bg(), owner_ba(), 30, 3, 0, 1));
+    step();
+    $display("[tb]   W (serial %0d) queued in cycle %0d (%s)", w,
+             (entry_of(w) >= 0) ? rec[entry_of(w)].inserted : -1, batches_now());
 
     // W holds while rank 1 reads and the writes of rank 1 are announced
     held_at = -1;
@@ -2643,6 +2652,7 @@ module tdmc_sched_tb
     end
     turns_to_write  = 0;
     turns_to_read   = 0;
+    rank1_cycles    = 0;
     last_next_write = u_sched.next_write;
     n = 0;
     while (!tb_idle() && (n < 20000)) begin
@@ -2657,8 +2667,8 @@ module tdmc_sched_tb
       end
       last_next_write = u_sched.next_write;
     end
-    $display("[tb]   announced writes %0d times and reads %0d times, drained in %0d cycles",
-             turns_to_write, turns_to_read, n);
+    $display("[tb]   announced writes %0d times and reads %0d times, drained in %0d cycles, rank 1 named in %0d cycles",
+             turns_to_write, turns_to_read, n, rank1_cycles);
     check(n < 20000, "drain timed out after 20000 cycles");
     check((turns_to_write > 0) && (turns_to_read > 0),
           "start state: the announced batch never changed direction");
