@@ -72,17 +72,21 @@ failure and does not fail CI. The reason given is what the failing run showed.
        postponement limit the test needs. Whether the fuller token buckets
        or the build changes the stream has not been traced.
    * - ``unit_sched_owner``
-     - At product size the take-over, stale-owner and refresh phases never
-       reach their starting state. With reads of both ranks inserted one a
-       cycle and RANK_BATCH 32, the rank-0 read batch runs for about 400
-       cycles with rank-1 reads queued, so the class-0 write is announced
-       only once it is urgent. At the proof size the scheduler announces
-       rank 1, which does not exist, or reads again on rank 0. With two
-       class-3 writes holding both banks of the proof size, the queued reads
-       of other rows wait until they are urgent (421 cycles), and the urgent
-       reads then take the banks from the class-3 writes, which the owner
-       rules forbid. The two class-3 reads of one bank and the RMW chain pass
-       at both sizes.
+     - With one rank configured the scheduler announces a read batch of rank
+       1. At the proof size (seeds 1 and 2) it does so from cycle 32, right
+       after bring-up, and in 23 and 34 cycles of the one-rank phase. At
+       product size with ``two_ranks`` low it does so right after reset and
+       in 25 and 22 cycles of that phase. At the proof size this also keeps
+       the top-class take-over and refresh phases from their starting state.
+       Because the announced rank-1 batch has no work, the rank-0 read batch
+       may fall back and turns to the class-0 write as soon as that write is
+       counted. The write is then never held while reads run. At product size
+       every other phase reaches its starting state and passes, and so does
+       every phase at the proof size that does not depend on the
+       announcement. The stale-owner phase that renames the announced batch
+       runs at two ranks only, because at one rank no rename can leave a
+       write outside both batches. At one rank the guaranteed-rate
+       stale-owner phase covers the rule.
 
 Missed targets
 ==============

@@ -758,7 +758,7 @@ module tdmc_sched_tb
           check(take_allowed(idx, o), $sformatf(
                 "entry %0d (serial %0d) took bank %0d from holder %0d (serial %0d), which no take-over case allows",
                 idx, rec[idx].serial, fb, o, own_serial_q[fb]));
-          if (pressing_ref(idx) && pressing_ref(o)) begin
+          if (take_allowed(idx, o) && pressing_ref(idx) && pressing_ref(o)) begin
             pressing_takes++;
             $display("[%s] cycle %0d: pressing entry %0d took bank %0d from pressing holder %0d outside the current batch",
                      phase_name, cycle, rec[idx].serial, fb, own_serial_q[fb]);
@@ -2399,7 +2399,8 @@ module tdmc_sched_tb
       int u_idx;
       step();
       u_idx = entry_of(u);
-      if ((u_idx >= 0) && (cycle - rec[u_idx].inserted >= longint'(cfg_bus.cfg.sched.age_thresh) + 2)) begin
+      if ((u_idx >= 0) &&
+          (cycle - rec[u_idx].inserted >= longint'(cfg_bus.cfg.sched.age_thresh) + 2)) begin
         urgent_at = cycle;
         break;
       end
@@ -2411,8 +2412,8 @@ module tdmc_sched_tb
           "start state: U not urgent while H held its bank (U urgent at %0d, %s)", urgent_at,
           batches_now()));
     if (urgent_at >= 0) begin
-      $display("[tb]   start state after %0d cycles, H holds and U is urgent (%s)", urgent_at - start,
-               batches_now());
+      $display("[tb]   start state after %0d cycles, H holds and U is urgent (%s)",
+               urgent_at - start, batches_now());
     end
     owner_phase_end();
 
@@ -2691,6 +2692,7 @@ module tdmc_sched_tb
     measure     = 1'b0;
     owner_on    = 1'b0;
     err_pct     = 0;
+    pressing_takes = 0;
     phase_name  = "setup";
     clear_models();
     config_ddr4($test$plusargs("short"));
@@ -2717,6 +2719,8 @@ module tdmc_sched_tb
       test_owner_all_banks();
       test_owner_one_rank();
       begin_phase("summary");
+      $display("[tb] banks taken by a pressing entry from a pressing holder outside the current batch: %0d",
+               pressing_takes);
       check(u_ref.errors == 0, $sformatf("%0d reference timing violations", u_ref.errors));
       if (errors == 0) begin
         $display("[tb] PASS ENTRIES=%0d RANKS=%0d BANKS=%0d seed=%0d", ENTRIES, RANKS, BANKS, seed);

@@ -83,20 +83,22 @@ run-prep: $(SCHED_BUILD)/full/sim
 	  grep -q '^\[tb\] PASS' $(SCHED_BUILD)/prep_$$s.log; \
 	done
 
-# Bank owner phases, at product size and at the proof size
+# Bank owner phases, at product size and at the proof size. Every seed runs
+# at both sizes before the target fails, so that one failing run does not
+# hide the others.
 run-owner: build
-	@set -e; for s in $(SCHED_SEEDS); do \
+	@fail=0; for s in $(SCHED_SEEDS); do \
 	  $(call cov_prepare,owner$$s); \
 	  $(SCHED_BUILD)/full/sim +seed=$$s +owner +verilator+rand+reset+2 +verilator+seed+$$s \
 	      $(call cov_file,owner$$s) > $(SCHED_BUILD)/owner_$$s.log 2>&1 || true; \
 	  grep -E '^\[tb\] (PASS|FAIL)|Error' $(SCHED_BUILD)/owner_$$s.log | head -5; \
-	  grep -q '^\[tb\] PASS' $(SCHED_BUILD)/owner_$$s.log; \
+	  grep -q '^\[tb\] PASS' $(SCHED_BUILD)/owner_$$s.log || fail=1; \
 	  $(call cov_prepare,owner_proof$$s); \
 	  $(SCHED_BUILD)/proof/sim +seed=$$s +short +owner +verilator+rand+reset+2 +verilator+seed+$$s \
 	      $(call cov_file,owner_proof$$s) > $(SCHED_BUILD)/owner_proof_$$s.log 2>&1 || true; \
 	  grep -E '^\[tb\] (PASS|FAIL)|Error' $(SCHED_BUILD)/owner_proof_$$s.log | head -5; \
-	  grep -q '^\[tb\] PASS' $(SCHED_BUILD)/owner_proof_$$s.log; \
-	done
+	  grep -q '^\[tb\] PASS' $(SCHED_BUILD)/owner_proof_$$s.log || fail=1; \
+	done; test $$fail -eq 0
 
 clean:
 	rm -rf $(SCHED_BUILD)/full $(SCHED_BUILD)/proof
