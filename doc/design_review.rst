@@ -24,8 +24,9 @@ reading, R13 to R17 from the review of rank batching, the ZQCS limit, the
 run-time DBI switch and the PHY master rules, R18 to R22 from the review of
 batch preparation, the batch exits and admission, and R23 to R27 from the
 review of the bank owners, the announced next batch and admission without
-rounds. F1 and F2 are faults found by top-level tests, in rules that no review
-row covered.
+rounds. F1 and F2 are faults found by top-level tests, and F3 and F4 faults
+found by the age cap proof and its simulation, in rules that no review row
+covered.
 
 .. list-table::
    :header-rows: 1
@@ -535,6 +536,30 @@ row covered.
        forced REF go between its steps.
      - ``test_dbi_switch_refresh`` (switches started with a rank at its
        postponement limit, across the whole forced-refresh window) passes.
+   * - F3
+     - An urgent write holds the bank of an urgent read in a read batch.
+       Pressing entries never take a bank from each other, and the write
+       waits for MIN_BATCH reads that cannot issue, so neither entry
+       moves. Letting the read take the bank instead lets it close the row
+       of a scrub one cycle before the scrub's CAS.
+     - high
+     - A pressing entry ends the current batch once its row is open, and
+       the batch that follows is its rank and direction. The MIN_BATCH
+       hold-off for pressing entries is not built.
+     - ``make -f formal/formal.mk sched.age_small_bmc``,
+       ``make -f formal/formal.mk age-short-sim`` (seeds 1 to 30),
+       ``make -f dv/unit/sched/unit.mk run-owner`` at the proof size
+   * - F4
+     - Under the closed page policy a younger urgent write that hits the row
+       held for an urgent RMW read issues its CAS with auto-precharge and
+       closes that row. The read opens it again, and the next write does the
+       same, until the read waits past the age cap.
+     - high
+     - No CAS auto-precharges a row while another entry holds the bank for
+       that row.
+     - ``make -f formal/formal.mk sched.age_small_bmc`` (the trace that
+       found it failed at step 57), ``make -f formal/formal.mk
+       age-short-sim``
 
 Same-line storm alignments
 ==========================

@@ -981,7 +981,8 @@ The scheduler issues CAS in batches. A batch is a rank and a direction, and
 every CAS comes from the current batch. ACT and PRE are not bound to the
 batch. They open rows for the next batch while the current one runs, so both
 ranks activate at once. Pages are kept open with auto-precharge chosen by
-CTRL.PAGE_POLICY.
+CTRL.PAGE_POLICY, except that no CAS precharges a row while another entry
+holds the bank for that row (section 10.5.3).
 
 Within the current batch the CAS pick prefers, in order: urgent entries oldest
 first, a higher class, the rank and direction of the last CAS with a different
@@ -1002,10 +1003,10 @@ lines waiting in its write stream, with its queued and waiting writes together
 capped at WR_MAX. Toward WM_LOW a port's queued writes count only up to
 WR_RES. Every other rule counts queued entries only.
 
-The table below gives the rules. A pressing rule ends the current batch
-(section 10.5.2). A watermark rule is applied when the next batch is
-announced (section 10.5.3), so the turn follows the batch that was already
-announced.
+The table below gives the watermark rules. They are applied when the next
+batch is announced (section 10.5.3), so the turn follows the batch that was
+already announced. A pressing entry turns the direction through the pressing
+exit (section 10.5.2) once its row is open, whatever the watermarks.
 
 .. list-table::
    :header-rows: 1
@@ -1015,18 +1016,11 @@ announced.
      - To the other direction when
    * - reads
      - the counted writes reach WM_HIGH, or no read is counted while a write
-       is (watermark rules)
-   * - reads
-     - a write is urgent or blocks a waiting read (pressing rule). While a
-       read is urgent or of class 3, this waits until MIN_BATCH CAS have
-       been issued since the direction last changed.
+       is
    * - writes
      - the writes counted toward WM_LOW fall to WM_LOW while a read is
        counted and no write is urgent or blocking, or no write has been
-       counted for WR_IDLE_EXIT cycles (watermark rules)
-   * - writes
-     - a read is urgent or of class 3 and MIN_BATCH CAS have been issued
-       since the direction last changed (pressing rule)
+       counted for WR_IDLE_EXIT cycles
 
 Through the announcement, reads turn to writes by a watermark rule only
 after they have had one batch length (RANK_BATCH CAS) on each rank that has
@@ -1054,20 +1048,15 @@ issuable entry of its direction.
    * - Cause
      - Condition
      - Next batch
-   * - WR_URGENT, WR_BLOCKING
-     - a read batch meets the pressing rule for writes
-     - writes, on the rank of a pressing write if there is one (the batch's
-       rank first), otherwise as for WM_HIGH
-   * - PRESSING
-     - a write batch meets the pressing rule for reads
-     - reads, on the rank of a pressing read if there is one (the batch's
-       rank first), otherwise as for WM_LOW
-   * - PRESSING
-     - an urgent entry of the batch's direction on the other rank is ready
-       and the batch has no ready urgent entry, or a pressing entry of the
-       batch's direction on the other rank is ready and the batch has no
-       ready pressing entry
-     - the other rank, same direction
+   * - PRESSING, WR_URGENT, WR_BLOCKING
+     - an urgent entry of another rank and direction is ready with its row
+       open and the batch has no such urgent entry, or a pressing entry of
+       another rank and direction is ready with its row open and the batch
+       has no such pressing entry
+     - the rank and direction of that entry, preferring the batch's
+       direction on the other rank, then the other direction on the batch's
+       rank. The cause is WR_URGENT or WR_BLOCKING when a read batch turns
+       to writes for an urgent or another pressing write.
    * - EMPTY
      - the batch has no work and the announced batch has work
      - the announced batch
@@ -1082,8 +1071,9 @@ issuable entry of its direction.
        preferring the batch's rank after a read batch and the other rank
        after a write batch
    * - IDLE
-     - past its settle time the batch has had no legal CAS for two cycles, and
-       another rank and direction has a ready entry
+     - past its settle time the batch has had no legal CAS for two cycles, no
+       entry of the batch holds its bank, and another rank and direction has
+       a ready entry
      - the announced batch if it has a ready entry, otherwise the rank and
        direction with the most ready entries, reads first from the rank
        written least recently
@@ -1163,13 +1153,13 @@ or when one rank is configured.
        go to the other rank if it has issuable reads or R has none,
        otherwise to R.
    * - 4
-     - D on the other rank, or with one rank configured the batch itself.
+     - D on the other rank, or with one rank configured the other direction
+       on R.
 
 Each bank has at most one owner, and an ACT opens only the owner's row. While
 the bank is not held, the owner is chosen again in every cycle as the bank's
-first entry in the order of the groups below. Within a group, entries of the
-current batch come first, then entries of the next batch, then the others,
-and the older entry first among equals. An entry that waits on a predecessor
+first entry in the order of the groups below, and within a group the older
+entry comes first. An entry that waits on a predecessor
 or a read result, or that is in none of the groups, never owns a bank.
 
 The owner groups are listed below, highest first.
@@ -1208,14 +1198,12 @@ listed below.
    * - of the current batch
      - not urgent, not of class 3, and in neither the current nor the next
        batch
-   * - urgent or of class 3, of the current batch
-     - not of the current batch
 
-Two urgent or class-3 entries of one batch therefore never take a bank from
-each other, and two class-3 reads of one bank with different rows are served
-one after the other. The last case keeps an urgent write that holds a bank
-from stopping an urgent read of that bank in a read batch, which could
-otherwise not reach MIN_BATCH CAS.
+Urgent and class-3 entries therefore never take a bank from each other, and
+two class-3 reads of one bank with different rows are served one after the
+other. An urgent write that holds the bank of an urgent read ends the read
+batch through the pressing exit once its row is open, and the read takes the
+bank after the write's CAS.
 
 A PRE closes the open row only when it is not the owner's row and either no
 entry of the current batch hits that row or the owner is urgent or of class
@@ -1240,9 +1228,9 @@ ceil(max(tXS, tXSDLL)/4) + 8`` cycles, where ``slot = ceil((max(tRAS, AL + CWL
 + 4 + tWR) + tRP + tRCD + tFAW + T_RTW + AL + CWL + 4 + tWTR_L)/4) + 4``. At
 DDR4-3200 with 8 Gb devices, 48 entries and MIN_BATCH 8 the slot is 50 cycles
 and the margin 3744 cycles. Rank batches leave the margin unchanged. An urgent
-entry is pressing, so it ends a batch of its direction on the other rank as
-soon as it is ready, ACT and PRE serve it ahead of every preparation, and a
-change of direction for it waits for MIN_BATCH CAS as before. A rank switch
+entry is pressing, so it ends the current batch as soon as it is ready with
+its row open unless the batch has a ready urgent entry of its own, and ACT
+and PRE serve it ahead of every preparation. A rank switch
 costs less than the turnaround already counted in each slot. The bound is
 derived by reasoning and checked by an assertion in simulation. It is not yet
 proved.

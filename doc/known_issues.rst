@@ -39,15 +39,17 @@ failure and does not fail CI. The reason given is what the failing run showed.
        before its CAS. The row guards before the bank owners gave 201 cycles,
        with top-class reads of one bank closing each other's rows.
    * - ``unit_sched_prep``
-     - In the class-0 random mix 9.5% of the ACTs are closed by a PRE before
-       any CAS to their row (206 of 2,168 at seed 1), against a limit of 2%.
-       In a traced run of the build without the announced next batch, 356 of
-       361 bank takeovers were by a current-batch entry from an owner that
-       had become neither current nor next, and 355 of 478 batch ends were
-       idle exits. ``test_perf_random`` counts 11.4% (8 Gb) and 10.9%
-       (16 Gb) of its ACTs closed before any CAS (1.6% with the row guards) and still meets its
-       utilization target. Letting next-batch entries also take such banks
-       was tried in the owner unit and dropped untested at the top level.
+     - In the class-0 random mix 3.6% of the ACTs are closed by a PRE before
+       any CAS to their row (74 of 2,062 at seed 1), against a limit of 2%
+       (9.5% before the idle exit waited for held rows). A traced run of the
+       build before that change counted 170 such ACTs: about 120 were rows
+       opened for the current batch whose batch then ended, mostly by the
+       idle exit while the rows waited for tRCD, and which a later batch of
+       the other direction on that rank took; about 30 were rows of owners
+       outside both batches (a port below its guaranteed rate) taken by a
+       current-batch entry, which the owner rules allow; about 15 were rows
+       opened for the next batch that stopped being announced. The first
+       kind remains after length exits, and the other two are not changed.
    * - ``test_dr26_write_only_share``
      - Port 2, guaranteed 0.199 lines a cycle and writing only, completes
        0.060 lines a cycle at 8 Gb and 0.062 at 16 Gb while ports 0, 1 and 3
@@ -72,17 +74,15 @@ failure and does not fail CI. The reason given is what the failing run showed.
        postponement limit the test needs. Whether the fuller token buckets
        or the build changes the stream has not been traced.
    * - ``unit_sched_owner``
-     - At product size the take-over, stale-owner and refresh phases never
-       reach their starting state. With reads of both ranks inserted one a
-       cycle and RANK_BATCH 32, the rank-0 read batch runs for about 400
-       cycles with rank-1 reads queued, so the class-0 write is announced
-       only once it is urgent. At the proof size the scheduler announces
-       rank 1, which does not exist, or reads again on rank 0. With two
-       class-3 writes holding both banks of the proof size, the queued reads
-       of other rows wait until they are urgent (421 cycles), and the urgent
-       reads then take the banks from the class-3 writes, which the owner
-       rules forbid. The two class-3 reads of one bank and the RMW chain pass
-       at both sizes.
+     - At product size the take-over, stale-owner, refresh and all-banks
+       phases never reach their starting state (the testbench phases are
+       being reworked). At the proof size every phase now reaches its
+       starting state and the two class-3 writes holding both banks drain
+       in 27 cycles, but in the take-over phase the write W holds its bank
+       as an entry of the current write batch, and its CAS issues before the
+       top-class read T, which owned the bank three cycles after insertion
+       and waited 10 cycles against a bound of 26. The phase checks that W
+       issues after T and opens its row again (seeds 1 and 2).
 
 Missed targets
 ==============
@@ -147,16 +147,21 @@ requirements ask.
 
    * - Item
      - Limit
-   * - Bank owners
-     - The owners follow the architecture with two additions that a proof-size
-       deadlock needed: an urgent or class-3 entry of the current batch takes
-       a held bank from an owner outside the current batch, and inside each
-       owner group current-batch entries rank above next-batch entries before
-       age. The first lets a pressing entry take a bank from another pressing
-       entry, which the specification forbids (see the age cap at short
-       timings). Removing it, with the mode letting a stalled pressing read
-       give way to pressing writes, still failed ``age_small_bmc`` at step 57
-       and was not kept.
+   * - Pressing entries and held rows
+     - Three rules differ from the architecture. A pressing entry turns the
+       direction only through the pressing exit, once its row is open, and
+       the MIN_BATCH hold-off of the direction rules is not built: with it,
+       an urgent write holding the bank of an urgent read deadlocked at the
+       proof size, and exits for pressing entries whose rows were still
+       closed turned the direction back and forth without a CAS
+       (``age-short-sim`` traces). No CAS auto-precharges a row while
+       another entry holds the bank for that row, whatever CTRL.PAGE_POLICY
+       says, because a younger write hitting the row of an urgent RMW read
+       closed it under the closed policy three times in a row
+       (``age_small_bmc`` trace at step 57). The idle exit also waits while
+       an entry of the batch holds its bank, because rows opened for a batch
+       that ended by the idle exit were taken by the other direction of
+       their rank before their CAS (see ``unit_sched_prep``).
    * - Grant after a withdrawn request
      - A rank that gives up a requested REF, SRE or power-down entry stays
        blocked for two cycles and follows a grant that the refresh arbiter
@@ -190,20 +195,18 @@ requirements ask.
        reaches about 60 cycles in ten minutes against a cap of at least 112
        cycles at the proof size.
    * - Age cap at short timings
-     - The margin does not hold when the programmed timings are short.
-       ``age_small_bmc`` (``make formal-prove``) finds a trace at ENTRIES 2,
-       every rule of the margin at 1 nCK and AGE_THRESH 1 in which an entry
-       waits 53 cycles against a cap of 52. An urgent class-3 scrub holding
-       its bank for its write loses it to an urgent class-3 read two cycles
-       after its write batch ended, one cycle short of its CAS, and the
-       read's PRE closes the row. The specification says urgent and class-3
-       entries never take a bank from each other. At ENTRIES
-       8 (cap 112) ``age-short-sim`` fails, and seeds 1 to 30 waited 127 to
-       275 cycles with bank owners and batch-length alternation. A slot
-       counted with the pick pipeline's spacing (cap at most 202) is still
-       exceeded by 13 of those seeds, so the fault lies in the scheduler's
-       row and batch rules, not in the margin formula. No DDR4 speed grade
-       has timings this short.
+     - ``age-short-sim`` (ENTRIES 8, every rule of the margin at 1 nCK,
+       AGE_THRESH 1, cap 112) passes seeds 1 to 30 with the pressing exit,
+       the held-row precharge rule and the idle-exit rule (see pressing
+       entries and held rows). Before them seeds 1 to 30 waited 127 to 275
+       cycles. ``age_small_bmc`` (``make formal-prove``, ENTRIES 2, cap 52)
+       had found a wait of 53 at step 57 and now checks step 57 without a
+       counterexample. Its run to the full depth of 60 had not finished when
+       this list was written. In a traced failure of an intermediate build,
+       chains of partial writes took about 22 cycles a link (read CAS,
+       result, write CAS, two turnarounds) against a slot of 10, and younger
+       entries were served as row hits between the links. Whether the margin
+       covers a chain of ENTRIES partial writes has not been shown.
    * - Completion proof
      - The requirement is proved by parts (formal/README, section
        Completion by parts). The chain, the scheduler entries, the write

@@ -228,22 +228,24 @@ module tdmc_sched
   // ==========================================================================
   // Bank owners
   // ==========================================================================
-  logic [  ENTRIES-1:0]                lose;
-  logic [  ENTRIES-1:0]                act_elig;
-  logic [  ENTRIES-1:0]                pre_elig;
-  logic [  ENTRIES-1:0]                cas_withheld;
-  logic [  ENTRIES-1:0]                other_hit;
-  logic [  ENTRIES-1:0][  GROUP_W-1:0] owner_group;
-  logic [  ENTRIES-1:0]                act_picked;
+  logic [  ENTRIES-1:0]              lose;
+  logic [  ENTRIES-1:0]              act_elig;
+  logic [  ENTRIES-1:0]              pre_elig;
+  logic [  ENTRIES-1:0]              cas_withheld;
+  logic [  ENTRIES-1:0]              other_hit;
+  logic [  ENTRIES-1:0]              row_held;
+  logic [  ENTRIES-1:0]              holding;
+  logic [  ENTRIES-1:0][GROUP_W-1:0] owner_group;
+  logic [  ENTRIES-1:0]              act_picked;
   // verilator lint_off UNUSEDSIGNAL
   // Read by the bound checker only
-  logic [  ENTRIES-1:0]                owns;
-  logic [  ENTRIES-1:0]                owner_pressed;
-  logic [  ENTRIES-1:0]                owner_member;
-  logic [  ENTRIES-1:0]                owner_current;
-  logic [NUM_BANKS-1:0]                owner_valid;
-  logic [NUM_BANKS-1:0][  ENTRY_W-1:0] owner_idx;
-  logic [NUM_BANKS-1:0]                owner_hold;
+  logic [  ENTRIES-1:0]              owns;
+  logic [  ENTRIES-1:0]              owner_pressed;
+  logic [  ENTRIES-1:0]              owner_member;
+  logic [  ENTRIES-1:0]              owner_current;
+  logic [NUM_BANKS-1:0]              owner_valid;
+  logic [NUM_BANKS-1:0][ENTRY_W-1:0] owner_idx;
+  logic [NUM_BANKS-1:0]              owner_hold;
   // verilator lint_on UNUSEDSIGNAL
 
   tdmc_sched_owner #(
@@ -271,6 +273,8 @@ module tdmc_sched
       .pre_elig    (pre_elig),
       .cas_withheld(cas_withheld),
       .other_hit   (other_hit),
+      .row_held    (row_held),
+      .holding     (holding),
       .group       (owner_group),
       .pressed     (owner_pressed),
       .member      (owner_member),
@@ -280,10 +284,12 @@ module tdmc_sched
       .owner_hold  (owner_hold)
   );
 
+  // A CAS to a row that another entry holds the bank for leaves the row
+  // open, because that owner has not yet issued its own CAS.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       case (csr.cfg.sched.page_policy)
-        PAGE_CLOSED:   auto_pre[i] = 1'b1;
+        PAGE_CLOSED:   auto_pre[i] = !row_held[i];
         PAGE_ADAPTIVE: auto_pre[i] = !other_hit[i] && !rmw_read[i];
         default:       auto_pre[i] = 1'b0;
       endcase
@@ -360,6 +366,7 @@ module tdmc_sched
       .urgent         (urgent),
       .top_class      (top_class),
       .blocks_read    (blocks_read),
+      .holding        (holding),
       .cur_legal      (cur_legal),
       .rank_block     (rank_block),
       .cas_issued     (cmd.cas.valid),

@@ -32,6 +32,7 @@ module tdmc_sched_mode
     input logic [  ENTRIES-1:0]             urgent,
     input logic [  ENTRIES-1:0]             top_class,
     input logic [  ENTRIES-1:0]             blocks_read,
+    input logic [  ENTRIES-1:0]             holding,
     input logic [  ENTRIES-1:0]             cur_legal,
     input logic [MAX_RANKS-1:0]             rank_block,
 
@@ -73,7 +74,6 @@ module tdmc_sched_mode
   logic [  NUM_SRC-1:0][    CNT_W-1:0] wr_count;
   logic [          1:0]                wr_urgent;
   logic [          1:0]                wr_blocking;
-  logic [          1:0]                rd_pressing;
 
   // Per rank and direction, indexed by pair()
   logic [    PAIRS-1:0]                has_work;
@@ -81,6 +81,7 @@ module tdmc_sched_mode
   logic [    PAIRS-1:0]                lead_ready;
   logic [    PAIRS-1:0]                urgent_ready;
   logic [    PAIRS-1:0]                lead_work;
+  logic [    PAIRS-1:0]                held_rows;
   logic [NUM_PORTS-1:0][MAX_RANKS-1:0] port_other_rank;
   logic                                batch_legal;
 
@@ -90,12 +91,12 @@ module tdmc_sched_mode
       wr_count        <= '0;
       wr_urgent       <= '0;
       wr_blocking     <= '0;
-      rd_pressing     <= '0;
       has_work        <= '0;
       ready_count     <= '0;
       lead_ready      <= '0;
       urgent_ready    <= '0;
       lead_work       <= '0;
+      held_rows       <= '0;
       port_other_rank <= '0;
       batch_legal     <= 1'b0;
     end else begin
@@ -113,7 +114,6 @@ module tdmc_sched_mode
       end
       wr_urgent   <= {wr_urgent[0], |(wr_issuable & urgent)};
       wr_blocking <= {wr_blocking[0], |(wr_issuable & blocks_read)};
-      rd_pressing <= {rd_pressing[0], |(rd_issuable & (urgent | top_class))};
 
       for (int p = 0; p < PAIRS; p++) begin
         logic [CNT_W-1:0] sum;
@@ -121,7 +121,9 @@ module tdmc_sched_mode
         logic             lead_hit;
         logic             lead_any;
         logic             urgent_hit;
+        logic             held_any;
         sum        = '0;
+        held_any   = 1'b0;
         any        = 1'b0;
         lead_hit   = 1'b0;
         lead_any   = 1'b0;
@@ -137,12 +139,14 @@ module tdmc_sched_mode
           lead_hit = lead_hit || (member && hit_ready[i] && lead);
           urgent_hit = urgent_hit || (member && hit_ready[i] && urgent[i]);
           lead_any = lead_any || (member && lead);
+          held_any = held_any || (member && holding[i]);
         end
         has_work[p]     <= any;
         urgent_ready[p] <= urgent_hit;
         ready_count[p]  <= sum;
         lead_ready[p]   <= lead_hit;
         lead_work[p]    <= lead_any;
+        held_rows[p]    <= held_any;
       end
 
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -194,6 +198,10 @@ module tdmc_sched_mode
     end
   end
 
+  function automatic logic [HIGH_W-1:0] capped(logic [HIGH_W-1:0] count, logic [HIGH_W-1:0] cap);
+    return (count > cap) ? cap : count;
+  endfunction
+
   logic [ CNT_W-1:0] rd_total;
   logic [ CNT_W-1:0] wr_total;
   logic [ CNT_W-1:0] wr_reserved;
@@ -219,11 +227,10 @@ module tdmc_sched_mode
       high_sum = '0;
       held     = 1'b0;
       for (int s = 0; s < NUM_SRC; s++) begin
-        rd_sum = rd_sum + ((rd_count[s] > rd_quota[s]) ? rd_quota[s] : rd_count[s]);
-        wr_sum = wr_sum + ((wr_count[s] > wr_quota[s]) ? wr_quota[s] : wr_count[s]);
-        res_sum = res_sum + ((wr_count[s] > wr_quota_res[s]) ? wr_quota_res[s] : wr_count[s]);
-        high_sum = high_sum + ((wr_pending[s] > HIGH_W'(wr_quota[s])) ?
-            HIGH_W'(wr_quota[s]) : wr_pending[s]);
+        rd_sum   = rd_sum + CNT_W'(capped(HIGH_W'(rd_count[s]), HIGH_W'(rd_quota[s])));
+        wr_sum   = wr_sum + CNT_W'(capped(HIGH_W'(wr_count[s]), HIGH_W'(wr_quota[s])));
+        res_sum  = res_sum + CNT_W'(capped(HIGH_W'(wr_count[s]), HIGH_W'(wr_quota_res[s])));
+        high_sum = high_sum + capped(wr_pending[s], HIGH_W'(wr_quota[s]));
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
         held = held || (wr_held[p] != '0);
@@ -302,7 +309,6 @@ module tdmc_sched_mode
   // Batch state
   // ==========================================================================
   logic [          7:0]      batch_cas;
-  logic [          7:0]      dir_cas;
   logic [          7:0]      batch_cycles;
   logic [          7:0]      wr_idle;
   logic [          1:0]      idle;
@@ -321,14 +327,10 @@ module tdmc_sched_mode
   logic                      next_work;
   logic                      next_ready;
 
-  // CASs of the batch and of the direction, counting the one on the DFI
-  // this cycle. The pressing rules count the direction, so that rank
-  // switches inside it cannot hold off a turn for an urgent entry.
+  // CASs of the batch, counting the one on the DFI this cycle
   logic [          8:0]      batch_count;
-  logic [          8:0]      dir_count;
 
   assign batch_count = 9'(batch_cas) + 9'(cas_issued);
-  assign dir_count   = 9'(dir_cas) + 9'(cas_issued);
 
   always_comb begin
     other_rank = ~cur_rank;
@@ -345,20 +347,11 @@ module tdmc_sched_mode
   // ==========================================================================
   // Direction rules
   // ==========================================================================
-  // A read that is urgent or of the top class holds off a pressing write
-  // until the direction has issued min_batch CAS, so two pressing
-  // directions alternate in batches instead of starving each other.
-  logic batch_done;
-  logic wr_press;
-  logic rd_press;
   logic mark_ok;
   logic rule_write;
   logic rule_read;
 
   always_comb begin
-    batch_done = (dir_count >= 9'(min_batch));
-    wr_press = wr_any && (wr_urgent[1] || wr_blocking[1]) && (batch_done || !rd_pressing[1]);
-    rd_press = batch_done && rd_pressing[1];
     mark_ok = by_rule || (batch_count >= 9'(min_batch)) || !has_work[cur_pair];
     rule_write = wr_any && (!rd_any || high_mark);
     rule_read = (rd_any && low_mark && !wr_urgent[1] && !wr_blocking[1]) ||
@@ -375,7 +368,8 @@ module tdmc_sched_mode
   // Reads cannot be seen before admission, so they are assumed to wait:
   // otherwise both batches can stay writes while the ports offer only write
   // heads. The low watermark turns writes at once, because it means the
-  // batch drains what is left.
+  // batch drains what is left. With one rank the other direction is
+  // announced, so that its rows open while the batch runs.
   function automatic logic [PAIR_W-1:0] plan(logic write, logic [RANK_W-1:0] r);
     logic              rank_done;
     logic              turn;
@@ -400,7 +394,7 @@ module tdmc_sched_mode
     end else if (turn) begin
       return pair(turn_rank, !write);
     end
-    return pair(two_ranks ? ~r : r, write);
+    return two_ranks ? pair(~r, write) : pair(r, !write);
   endfunction
 
   logic [PAIRS-1:0][PAIR_W-1:0] plans;
@@ -481,13 +475,40 @@ module tdmc_sched_mode
     end
   end
 
+  // A legal pressing entry of another pair, urgent entries first, then the
+  // direction on the other rank, then the other direction on this rank
+  logic              press_valid;
+  logic              press_urgent;
+  logic [PAIR_W-1:0] press_pair;
+
   always_comb begin
-    logic              length_done;
-    logic              rule_turn;
-    logic              next_allowed;
-    logic              lead_other_dir;
-    logic [RANK_W-1:0] lead_rank;
-    logic              guar_exit;
+    logic [PAIR_W-1:0] order[3];
+    order[0]     = pair(other_rank, mode_write);
+    order[1]     = pair(cur_rank, !mode_write);
+    order[2]     = pair(other_rank, !mode_write);
+    press_valid  = 1'b0;
+    press_urgent = 1'b0;
+    press_pair   = cur_pair;
+    for (int k = 2; k >= 0; k--) begin
+      if ((two_ranks || (k == 1)) && !lead_ready[cur_pair] && lead_ready[order[k]]) begin
+        press_valid = 1'b1;
+        press_pair  = order[k];
+      end
+    end
+    for (int k = 2; k >= 0; k--) begin
+      if ((two_ranks || (k == 1)) && !urgent_ready[cur_pair] && urgent_ready[order[k]]) begin
+        press_valid  = 1'b1;
+        press_urgent = 1'b1;
+        press_pair   = order[k];
+      end
+    end
+  end
+
+  always_comb begin
+    logic length_done;
+    logic rule_turn;
+    logic next_allowed;
+    logic guar_exit;
 
     end_valid = 1'b0;
     end_cause = BATCH_END_NONE;
@@ -499,34 +520,20 @@ module tdmc_sched_mode
     rule_turn = (next_write != mode_write);
     next_allowed = first_cas || !by_rule || !rule_turn;
 
-    lead_other_dir = lead_work[pair(1'b0, !mode_write)] || lead_work[pair(1'b1, !mode_write)];
-    lead_rank = lead_work[pair(cur_rank, !mode_write)] ? cur_rank : other_rank;
 
     guar_exit = settled && (batch_cycles >= guar_floor) && (guar_ranks != '0);
 
-    // Pressing entries of the other direction
-    if (!mode_write && wr_press) begin
+    // Legal pressing entries of another pair
+    if (press_valid) begin
       end_valid = 1'b1;
-      end_write = 1'b1;
-      end_rule  = 1'b1;
-      end_rank  = lead_other_dir ? lead_rank : wr_rank;
-      end_cause = wr_urgent[1] ? BATCH_END_WR_URGENT : BATCH_END_WR_BLOCKING;
-    end else if (mode_write && rd_press) begin
-      end_valid = 1'b1;
-      end_write = 1'b0;
-      end_rule  = 1'b1;
-      end_rank  = lead_other_dir ? lead_rank : rd_rank;
-      end_cause = BATCH_END_PRESSING;
-
-      // Pressing entries of the direction on the other rank
-    end else if (two_ranks && ((urgent_ready[pair(
-            other_rank, mode_write
-        )] && !urgent_ready[cur_pair]) || (lead_ready[pair(
-            other_rank, mode_write
-        )] && !lead_ready[cur_pair]))) begin
-      end_valid = 1'b1;
-      end_rank  = other_rank;
-      end_cause = BATCH_END_PRESSING;
+      end_write = press_pair[0];
+      end_rank  = press_pair[PAIR_W-1:1];
+      end_rule  = (press_pair[0] != mode_write);
+      if (press_pair[0] && !mode_write) begin
+        end_cause = press_urgent ? BATCH_END_WR_URGENT : BATCH_END_WR_BLOCKING;
+      end else begin
+        end_cause = BATCH_END_PRESSING;
+      end
 
       // Hand-over to the announced batch
     end else if (!has_work[cur_pair] && next_work) begin
@@ -592,16 +599,19 @@ module tdmc_sched_mode
   // A batch that starts by an exit other than into the announced batch
   // leaves the announcement in place while it has work, so the rows opened
   // for it stay in use. Only a pressing entry renames it, preferring the
-  // direction of the batch on the other rank.
+  // direction of the batch on the other rank. An announcement equal to the
+  // current batch, as after reset, is replaced at once.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       next_write <= 1'b0;
-      next_rank  <= RANK_W'(1);
+      next_rank  <= '0;
     end else if (end_valid) begin
       if ((pair(end_rank, end_write) == next_pair) || !next_work) begin
         {next_rank, next_write} <= plans[pair(end_rank, end_write)];
       end
-    end else if (!lead_work[next_pair] || (next_pair == cur_pair)) begin
+    end else if (next_pair == cur_pair) begin
+      {next_rank, next_write} <= plans[cur_pair];
+    end else if (!lead_work[next_pair]) begin
       if (two_ranks && lead_work[pair(other_rank, mode_write)]) begin
         next_write <= mode_write;
         next_rank  <= other_rank;
@@ -619,7 +629,9 @@ module tdmc_sched_mode
   // Batch counters
   // ==========================================================================
   // The idle exit waits for the batch's own turnaround or rank switch, the
-  // longest of which is write to read on one rank.
+  // longest of which is write to read on one rank. It also waits while an
+  // entry of the batch holds a row opened for it, because that row would
+  // otherwise be closed by a later batch of the rank before its CAS.
   logic [SETTLE_W-1:0] settle_load;
 
   always_comb begin
@@ -639,7 +651,6 @@ module tdmc_sched_mode
       mode_write   <= 1'b0;
       cur_rank     <= '0;
       batch_cas    <= '0;
-      dir_cas      <= '0;
       batch_cycles <= '0;
       wr_idle      <= '0;
       idle         <= '0;
@@ -657,13 +668,9 @@ module tdmc_sched_mode
         batch_cycles <= '0;
         idle         <= '0;
         if (end_write != mode_write) begin
-          dir_cas   <= '0;
           run_ranks <= MAX_RANKS'(1) << end_rank;
           run_cas   <= '0;
         end else begin
-          if (cas_issued && (dir_cas != '1)) begin
-            dir_cas <= dir_cas + 8'd1;
-          end
           run_ranks <= run_ranks | (MAX_RANKS'(1) << end_rank);
         end
         settle    <= settle_load;
@@ -672,9 +679,6 @@ module tdmc_sched_mode
       end else begin
         if (cas_issued && (batch_cas != '1)) begin
           batch_cas <= batch_cas + 8'd1;
-        end
-        if (cas_issued && (dir_cas != '1)) begin
-          dir_cas <= dir_cas + 8'd1;
         end
         if (batch_cycles != '1) begin
           batch_cycles <= batch_cycles + 8'd1;
@@ -685,7 +689,7 @@ module tdmc_sched_mode
         if (settle != '0) begin
           settle <= settle - SETTLE_W'(1);
         end
-        if (batch_legal || cas_issued || !settled) begin
+        if (batch_legal || cas_issued || !settled || held_rows[cur_pair]) begin
           idle <= '0;
         end else if (idle != 2'd2) begin
           idle <= idle + 2'd1;

@@ -34,6 +34,8 @@ module tdmc_sched_owner
     output logic [ENTRIES-1:0]              pre_elig,
     output logic [ENTRIES-1:0]              cas_withheld,
     output logic [ENTRIES-1:0]              other_hit,
+    output logic [ENTRIES-1:0]              row_held,
+    output logic [ENTRIES-1:0]              holding,
     output logic [ENTRIES-1:0][GROUP_W-1:0] group,
     output logic [ENTRIES-1:0]              pressed,
     output logic [ENTRIES-1:0]              member,
@@ -53,14 +55,10 @@ module tdmc_sched_owner
   localparam logic [GROUP_W-1:0] GROUP_OWED = GROUP_W'(5);
   localparam logic [GROUP_W-1:0] GROUP_NONE = '1;
 
-  // Group, then current batch, then next batch
-  localparam int unsigned ORDER_W = GROUP_W + 2;
-
   // ==========================================================================
   // Stage A: owner group per entry
   // ==========================================================================
   logic [ENTRIES-1:0][GROUP_W-1:0] group_d;
-  logic [ENTRIES-1:0][ORDER_W-1:0] order;
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -87,15 +85,11 @@ module tdmc_sched_owner
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       group   <= {ENTRIES{GROUP_NONE}};
-      order   <= '1;
       pressed <= '0;
       member  <= '0;
       current <= '0;
     end else begin
-      group <= group_d;
-      for (int i = 0; i < ENTRIES; i++) begin
-        order[i] <= {group_d[i], !in_cur[i], !in_next[i]};
-      end
+      group   <= group_d;
       pressed <= ready & pressing;
       member  <= ready & (in_cur | in_next);
       current <= ready & in_cur;
@@ -114,7 +108,6 @@ module tdmc_sched_owner
   logic [ENTRIES-1:0]              held_other;
   logic [ENTRIES-1:0]              held_pressed;
   logic [ENTRIES-1:0]              held_member;
-  logic [ENTRIES-1:0]              held_current;
   logic [ENTRIES-1:0]              takes;
   logic [ENTRIES-1:0]              displaced;
   logic [ENTRIES-1:0]              cur_hit_other;
@@ -138,7 +131,7 @@ module tdmc_sched_owner
       end else begin : g_other
         logic above;
         assign same_bank[i][j] = (entry_bank[i] == entry_bank[j]);
-        assign above = (order[i] < order[j]) || ((order[i] == order[j]) && older[i][j]);
+        assign above = (group[i] < group[j]) || ((group[i] == group[j]) && older[i][j]);
         assign not_below[i][j] = !cand[j] || !same_bank[i][j] || above;
       end
     end
@@ -147,23 +140,17 @@ module tdmc_sched_owner
     assign held_other[i]    = |(same_bank[i] & held);
     assign held_pressed[i]  = |(same_bank[i] & held & pressed);
     assign held_member[i]   = |(same_bank[i] & held & member);
-    assign held_current[i]  = |(same_bank[i] & held & current);
     assign cur_hit_other[i] = |(same_bank[i] & in_cur & row_hit);
     assign other_hit[i]     = |(same_bank[i] & row_hit);
+    assign row_held[i]      = |(same_bank[i] & held & row_hit);
     assign cas_withheld[i]  = |(same_bank[i] & owns & pressing & pre_need);
   end
 
-  // A held bank passes only to an urgent or top-class entry over an owner
-  // that is neither, to a current-batch entry over an owner that is neither
-  // pressing nor in the current or next batch, and to a pressing entry of
-  // the current batch over an owner outside it. Without the last rule an
-  // urgent write holding the bank of an urgent read in a read batch stops
-  // both, because the write waits for MIN_BATCH reads.
+  // Takeover rules
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       takes[i] = best[i] && (!held_other[i] || (pressed[i] && !held_pressed[i]) ||
-                             (current[i] && !held_pressed[i] && !held_member[i]) ||
-                             (pressed[i] && current[i] && !held_current[i]));
+                             (current[i] && !held_pressed[i] && !held_member[i]));
     end
   end
 
@@ -173,6 +160,7 @@ module tdmc_sched_owner
     assign hold_d[i]    = own_d[i] && (held[i] || act_picked[i]);
   end
 
+  assign holding  = held;
   assign lose     = owns & ~own_d;
   assign act_elig = own_d & act_need;
   assign pre_elig = own_d & pre_need & (pressing | ~cur_hit_other);

@@ -443,8 +443,7 @@ module tdmc_sched_chk
   // The takeover rules, with the flags of the cycle the choice was made in
   function automatic logic may_take(logic [ENTRY_W-1:0] taker, logic [ENTRY_W-1:0] holder);
     return (bit_at(strong_q, taker) && !bit_at(strong_q, holder)) ||
-        (bit_at(current_q, taker) && !bit_at(strong_q, holder) && !bit_at(member_q, holder)) ||
-        (bit_at(strong_q, taker) && bit_at(current_q, taker) && !bit_at(current_q, holder));
+        (bit_at(current_q, taker) && !bit_at(strong_q, holder) && !bit_at(member_q, holder));
   endfunction
 
   for (genvar i = 0; i < ENTRIES; i++) begin : g_owner_entry
