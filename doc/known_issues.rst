@@ -74,21 +74,18 @@ failure and does not fail CI. The reason given is what the failing run showed.
        postponement limit the test needs. Whether the fuller token buckets
        or the build changes the stream has not been traced.
    * - ``unit_sched_owner``
-     - With one rank configured the scheduler announces a read batch of rank
-       1. At the proof size (seeds 1 and 2) it does so from cycle 32, right
-       after bring-up, and in 23 and 34 cycles of the one-rank phase. At
-       product size with ``two_ranks`` low it does so right after reset and
-       in 25 and 22 cycles of that phase. At the proof size this also keeps
-       the top-class take-over and refresh phases from their starting state.
-       Because the announced rank-1 batch has no work, the rank-0 read batch
-       may fall back and turns to the class-0 write as soon as that write is
-       counted. The write is then never held while reads run. At product size
-       every other phase reaches its starting state and passes, and so does
-       every phase at the proof size that does not depend on the
-       announcement. The stale-owner phase that renames the announced batch
-       runs at two ranks only, because at one rank no rename can leave a
-       write outside both batches. At one rank the guaranteed-rate
-       stale-owner phase covers the rule.
+     - Passes at the proof size (seeds 1 and 2) and fails at product size in
+       two phases. In the all-banks phase the class-3 writes never own every
+       bank at once (24 of 31, seed 1). The first write whose row opens ends
+       the read batch through the pressing exit, so the writes issue while
+       later ones are still being queued. The phase needs writes of the
+       announced batch that hold the banks while the current batch reads,
+       and has not been rebuilt that way. In the one-rank phase, with
+       ``two_ranks`` low after a reset, the scheduler names a rank-1 read
+       batch as the next batch in the first cycles after reset. It names
+       rank 1 in no cycle once traffic runs. The stale-owner phases do not
+       run at one rank, because the other direction is always announced
+       there and every entry is in the current or next batch.
 
 Missed targets
 ==============

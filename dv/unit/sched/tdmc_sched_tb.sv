@@ -200,7 +200,6 @@ module tdmc_sched_tb
   bit          in_next_h       [BATCH_HIST][ENTRIES];
   bit          rank1_seen;
   int unsigned rank1_cycles;
-  int unsigned pressing_takes;
   int unsigned block_run       [MAX_RANKS];
   longint      read_cas_at     [int unsigned];
 
@@ -674,9 +673,6 @@ module tdmc_sched_tb
       if (taker_cur && !holder_pressing && !holder_cur && !holder_next) begin
         return 1'b1;
       end
-      if (taker_pressing && taker_cur && !holder_cur) begin
-        return 1'b1;
-      end
     end
     return 1'b0;
   endfunction
@@ -758,11 +754,6 @@ module tdmc_sched_tb
           check(take_allowed(idx, o), $sformatf(
                 "entry %0d (serial %0d) took bank %0d from holder %0d (serial %0d), which no take-over case allows",
                 idx, rec[idx].serial, fb, o, own_serial_q[fb]));
-          if (take_allowed(idx, o) && pressing_ref(idx) && pressing_ref(o)) begin
-            pressing_takes++;
-            $display("[%s] cycle %0d: pressing entry %0d took bank %0d from pressing holder %0d outside the current batch",
-                     phase_name, cycle, rec[idx].serial, fb, own_serial_q[fb]);
-          end
         end else if (!gone) begin
           check(1'b0, $sformatf("entry %0d (serial %0d) lost its hold on bank %0d before its CAS",
                                 o, own_serial_q[fb], fb));
@@ -2018,12 +2009,35 @@ module tdmc_sched_tb
     cfg_bus.cfg.sched.wm_high = 6'd1;
     cfg_bus.cfg.sched.wm_low  = 6'd0;
     start = cycle;
-    for (int i = 0; i < 12; i++) begin
-      void'(push_req(stream_mixed(i)));
-    end
-    w = push_req(make_req(OP_WRITE, 0, owner_bg(), owner_ba(), row, col, 0, 1));
-    for (int i = 12; i < 600; i++) begin
-      void'(push_req(stream_mixed(i)));
+    if (cfg_bus.cfg.geom.two_ranks) begin
+      for (int i = 0; i < 12; i++) begin
+        void'(push_req(stream_mixed(i)));
+      end
+      w = push_req(make_req(OP_WRITE, 0, owner_bg(), owner_ba(), row, col, 0, 1));
+      for (int i = 12; i < 600; i++) begin
+        void'(push_req(stream_mixed(i)));
+      end
+    end else begin
+      // At one rank the write batch is always the announced one, and a read
+      // batch left from the last phase is past its length, so it would turn
+      // to W at once. A write of another bank first ends that batch, and W
+      // goes in after the fresh read batch has issued four CAS.
+      void'(push_req(make_req(OP_WRITE, 0, 0, 0, 5, 126, 0, 0)));
+      wait_until_idle(2000);
+      for (int i = 0; i < 600; i++) begin
+        void'(push_req(stream_mixed(i)));
+      end
+      held_at = -1;
+      for (int n = 0; n < 200; n++) begin
+        step();
+        if (!u_sched.mode_write && (cas_at.size() >= 5)) begin
+          held_at = cycle;
+          break;
+        end
+      end
+      check(held_at >= 0, $sformatf("start state: no read batch within 200 cycles (%s)",
+                                    batches_now()));
+      w = push_now(make_req(OP_WRITE, 0, owner_bg(), owner_ba(), row, col, 0, 1));
     end
     held_at = -1;
     for (int n = 0; n < 400; n++) begin
@@ -2230,6 +2244,10 @@ module tdmc_sched_tb
     longint      x_act;
     fb = int'(owner_bg() * 4 + owner_ba());
     owner_phase("owner: stale owner below its guaranteed rate gives way to the current batch", fb);
+    if (!cfg_bus.cfg.geom.two_ranks) begin
+      $display("[tb]   not run: at one rank the other direction is always announced, so every entry is in the current or next batch");
+      return;
+    end
     cfg_bus.cfg.sched.rank_batch         = 8'd16;
     cfg_bus.cfg.sched.guar_floor         = 8'd255;
     cfg_bus.cfg.port_qos[1].rate_guar    = 9'd256;
@@ -2344,12 +2362,13 @@ module tdmc_sched_tb
           "W did not own the bank when its row opened again after the REF");
   endtask
 
-  // A write stream runs on rank 0 with MIN_BATCH and RANK_BATCH long, so the
-  // batch stays on writes. A class-3 read H of the owner bank opens its row
-  // and holds it while the batch writes. A class-0 read U of another row then
-  // turns urgent (AGE_THRESH 32). Neither is of the write batch, and once the
-  // batch turns to reads both are, so no take-over case applies and U must
-  // not own the bank before H's CAS.
+  // A write stream runs on rank 0 with MIN_BATCH and RANK_BATCH long. A
+  // class-3 read H of the owner bank opens its row and holds it. A class-0
+  // read U of another row then turns urgent (AGE_THRESH 16) while H waits for
+  // its CAS. The phase programs tRCD at 160 nCK to make that wait 40 cycles,
+  // because a pressing read otherwise issues a few cycles after its ACT. Both
+  // are pressing, so no take-over case applies and U must not own the bank
+  // before H's CAS.
   task automatic test_owner_class3_keep();
     int          fb;
     int unsigned h;
@@ -2359,10 +2378,13 @@ module tdmc_sched_tb
     longint      held_at;
     longint      urgent_at;
     longint      act_h;
+    logic [7:0]  t_rcd_saved;
     fb = int'(owner_bg() * 4 + owner_ba());
     owner_phase("owner: class-3 holder keeps its bank against urgent reads", fb);
     writes = (BANKS > 4) ? 240 : 120;
-    cfg_bus.cfg.sched.age_thresh   = 12'd32;
+    t_rcd_saved = cfg_bus.cfg.timing.t_rcd;
+    cfg_bus.cfg.timing.t_rcd       = 8'd160;
+    cfg_bus.cfg.sched.age_thresh   = 12'd16;
     cfg_bus.cfg.sched.escal_time   = 12'd4000;
     cfg_bus.cfg.sched.min_batch    = 8'(writes - 20);
     cfg_bus.cfg.sched.rank_batch   = 8'd255;
@@ -2390,6 +2412,7 @@ module tdmc_sched_tb
                                   batches_now()));
     if (held_at < 0) begin
       owner_phase_end();
+      cfg_bus.cfg.timing.t_rcd = t_rcd_saved;
       return;
     end
     u = push_now(make_req(OP_READ, 0, owner_bg(), owner_ba(), 80, 2, 0, 3));
@@ -2416,6 +2439,7 @@ module tdmc_sched_tb
                urgent_at - start, batches_now());
     end
     owner_phase_end();
+    cfg_bus.cfg.timing.t_rcd = t_rcd_saved;
 
     check(cas_at.exists(h) && cas_at.exists(u), "H or U never issued");
     if (!(cas_at.exists(h) && cas_at.exists(u))) begin
@@ -2692,7 +2716,6 @@ module tdmc_sched_tb
     measure     = 1'b0;
     owner_on    = 1'b0;
     err_pct     = 0;
-    pressing_takes = 0;
     phase_name  = "setup";
     clear_models();
     config_ddr4($test$plusargs("short"));
@@ -2719,8 +2742,6 @@ module tdmc_sched_tb
       test_owner_all_banks();
       test_owner_one_rank();
       begin_phase("summary");
-      $display("[tb] banks taken by a pressing entry from a pressing holder outside the current batch: %0d",
-               pressing_takes);
       check(u_ref.errors == 0, $sformatf("%0d reference timing violations", u_ref.errors));
       if (errors == 0) begin
         $display("[tb] PASS ENTRIES=%0d RANKS=%0d BANKS=%0d seed=%0d", ENTRIES, RANKS, BANKS, seed);
