@@ -55,15 +55,6 @@ failure and does not fail CI. The reason given is what the failing run showed.
        3,204 batches end by the guaranteed-rate exit and 2,945 by the idle
        exit, and the 417 write batches hold about 4.7 CAS each. The cause
        has not been traced to admission or to the scheduler.
-   * - ``unit_admit``
-     - Passed before admission without rounds. The rewritten testbench gives
-       different results in the builds with and without coverage, which
-       points to a race between the testbench and the clock. With phases
-       changing the configuration at the falling edge, the coverage build
-       passes seed 1 and fails seed 2 with order errors in the batch order
-       phase (a lower group granted ahead of a candidate of a higher one,
-       from cycle 78170), and the build without coverage fails seed 1 on its
-       guard that every check class ran. The race has not been found.
    * - ``test_refresh_postpone_limit``
      - Passed before this landing and passes on the same RTL without the
        bucket refill fix in the build without coverage (13 REFs, most owed

@@ -1112,8 +1112,11 @@ module tdmc_admit_tb;
     total_hi = total_lo + freed;
     unused   = unused_reservations(s, dir);
     if (own_lo >= quota_max_of(s, dir) || total_lo >= int'(ENTRIES)) return T_NO;
+    // The maximum also binds a stream below its reservation, which the
+    // random configurations can set above the maximum
+    if (own_hi >= quota_max_of(s, dir)) return T_MAYBE;
     if (s < NUM_PORTS && own_hi < quota_res_of(s, dir) && total_hi < int'(ENTRIES)) return T_YES;
-    if (own_hi < quota_max_of(s, dir) && int'(ENTRIES) - total_hi > unused + freed) return T_YES;
+    if (int'(ENTRIES) - total_hi > unused + freed) return T_YES;
     return T_MAYBE;
   endfunction
 
@@ -1821,6 +1824,11 @@ module tdmc_admit_tb;
       retire_pct[0] = $urandom_range(30, 90);
       retire_pct[1] = $urandom_range(0, 40);
       generate_on   = 1;
+      // The profiler ranks below every port unless its line matches a batch.
+      // In the offline round its lines go to the offline rank and the hints
+      // change, so that some of them are granted.
+      hint_change          = (round == 1) ? 5 : 0;
+      rank_force[REQ_PROF] = (round == 1) ? 1 : -1;
       run(3000);
       if (round == 2) begin
         // Core reset in mid-traffic, then traffic from the first cycle
@@ -1828,6 +1836,9 @@ module tdmc_admit_tb;
         run(2000);
       end
       drain();
+      hint_change          = 0;
+      batch_hint           = '0;
+      rank_force[REQ_PROF] = -1;
     end
 
     chain_timing_phase();
