@@ -53,8 +53,18 @@ failure and does not fail CI. The reason given is what the failing run showed.
        0.060 lines a cycle at 8 Gb and 0.062 at 16 Gb while ports 0, 1 and 3
        stream 2 KB reads (seed 56), against 95% of its share. Only 3 of
        3,204 batches end by the guaranteed-rate exit and 2,945 by the idle
-       exit, and the 417 write batches hold about 4.7 CAS each. The cause
-       has not been traced to admission or to the scheduler.
+       exit, and the 417 write batches hold about 4.7 CAS each. Reading the
+       scheduler shows a loop that keeps the exit from starting. A port's
+       deficit grows only in cycles in which it has a ready entry in the
+       other direction, its entries outside the current and next batch may
+       own a bank only once the deficit makes it below its rate, and a row
+       opened for its writes in a write batch passes to a current-batch read
+       after the batch. Port 2 writes random rows, so its writes are rarely
+       ready during a read batch. Its 16 counted writes never reach WM_HIGH
+       (40) alone. Admission grants port 2 ahead of every batch head whenever
+       its guaranteed bucket is full and its write quota (16) has room, so
+       it is held by the quota while its queued writes wait. None of this
+       has been confirmed by a signal trace.
    * - ``test_refresh_postpone_limit``
      - Passed before this landing and passes on the same RTL without the
        bucket refill fix in the build without coverage (13 REFs, most owed
