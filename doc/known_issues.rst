@@ -66,8 +66,18 @@ failure and does not fail CI. The reason given is what the failing run showed.
        0.060 lines a cycle at 8 Gb and 0.062 at 16 Gb while ports 0, 1 and 3
        stream 2 KB reads (seed 56), against 95% of its share. Only 3 of
        3,204 batches end by the guaranteed-rate exit and 2,945 by the idle
-       exit, and the 417 write batches hold about 4.7 CAS each. The cause
-       has not been traced to admission or to the scheduler.
+       exit, and the 417 write batches hold about 4.7 CAS each. Reading the
+       scheduler shows a loop that keeps the exit from starting. A port's
+       deficit grows only in cycles in which it has a ready entry in the
+       other direction, its entries outside the current and next batch may
+       own a bank only once the deficit makes it below its rate, and a row
+       opened for its writes in a write batch passes to a current-batch read
+       after the batch. Port 2 writes random rows, so its writes are rarely
+       ready during a read batch. Its 16 counted writes never reach WM_HIGH
+       (40) alone. Admission grants port 2 ahead of every batch head whenever
+       its guaranteed bucket is full and its write quota (16) has room, so
+       it is held by the quota while its queued writes wait. None of this
+       has been confirmed by a signal trace.
    * - ``test_owner_stress``
      - Top-class reads miss the latency-class bound, twice the unloaded
        latency plus one tRFC, which is 94 cycles in the short timing set.
@@ -92,15 +102,6 @@ failure and does not fail CI. The reason given is what the failing run showed.
        as an inheriting entry ahead of a younger class-3 read, whatever the
        class of that read, which would explain the trace. This has not been
        confirmed inside the scheduler.
-   * - ``unit_admit``
-     - Passed before admission without rounds. The rewritten testbench gives
-       different results in the builds with and without coverage, which
-       points to a race between the testbench and the clock. With phases
-       changing the configuration at the falling edge, the coverage build
-       passes seed 1 and fails seed 2 with order errors in the batch order
-       phase (a lower group granted ahead of a candidate of a higher one,
-       from cycle 78170), and the build without coverage fails seed 1 on its
-       guard that every check class ran. The race has not been found.
    * - ``unit_sched_owner``
      - Passes at the proof size (seeds 1 and 2) and fails at product size in
        two phases. In the all-banks phase the class-3 writes never own every
