@@ -100,16 +100,16 @@ module tdmc_admit
     assign backlog[p] = port_wr[p].backlog;
   end
 
+  function automatic logic [BUF_W:0] capped(logic [BUF_W:0] count, logic [BUF_W:0] cap);
+    return (count > cap) ? cap : count;
+  endfunction
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wr_held <= '0;
     end else begin
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        if (backlog[p] > (BUF_W + 1)'(csr.cfg.port_qos[p].wr_max)) begin
-          wr_held[p] <= (BUF_W + 1)'(csr.cfg.port_qos[p].wr_max);
-        end else begin
-          wr_held[p] <= backlog[p];
-        end
+        wr_held[p] <= capped(backlog[p], (BUF_W + 1)'(csr.cfg.port_qos[p].wr_max));
       end
     end
   end
