@@ -511,7 +511,8 @@ covered.
      - A watermark turn takes effect at the batch after the announced one,
        and only a pressing entry renames the announced batch.
      - ``unit_sched_prep``, ``test_perf_random`` (ACTs closed before any
-       CAS, 11.1% at 8 Gb with the bank owners against 1.9% before them),
+       CAS, 11.3% at 8 Gb with the bank owners against 1.9% before them, see
+       the known issues for their causes),
        scheduler monitor figures of ``test_perf_random`` (batches started on
        the announced pair and renamed ones)
    * - F1
@@ -546,9 +547,11 @@ covered.
      - A pressing entry ends the current batch once its row is open, and
        the batch that follows is its rank and direction. The MIN_BATCH
        hold-off for pressing entries is not built.
-     - ``make -f formal/formal.mk sched.age_small_bmc``,
-       ``make -f formal/formal.mk age-short-sim`` (seeds 1 to 30),
-       ``make -f dv/unit/sched/unit.mk run-owner`` at the proof size
+     - ``make -f formal/formal.mk age-short-sim`` passes, as do seeds 1 to
+       30 of its harness. ``make -f dv/unit/sched/unit.mk run-owner`` at
+       the proof size drains the two class-3 writes holding both banks.
+       ``sched.age_small_bmc`` has not reached its full depth (see the
+       known issues).
    * - F4
      - Under the closed page policy a younger urgent write that hits the row
        held for an urgent RMW read issues its CAS with auto-precharge and
@@ -557,9 +560,9 @@ covered.
      - high
      - No CAS auto-precharges a row while another entry holds the bank for
        that row.
-     - ``make -f formal/formal.mk sched.age_small_bmc`` (the trace that
-       found it failed at step 57), ``make -f formal/formal.mk
-       age-short-sim``
+     - ``make -f formal/formal.mk age-short-sim`` passes.
+       ``sched.age_small_bmc``, whose trace found the fault at step 57, has
+       not reached its full depth (see the known issues).
 
 Same-line storm alignments
 ==========================

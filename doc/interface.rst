@@ -1071,9 +1071,8 @@ issuable entry of its direction.
        preferring the batch's rank after a read batch and the other rank
        after a write batch
    * - IDLE
-     - past its settle time the batch has had no legal CAS for two cycles, no
-       entry of the batch holds its bank, and another rank and direction has
-       a ready entry
+     - past its settle time the batch has had no legal CAS for two cycles, and
+       another rank and direction has a ready entry
      - the announced batch if it has a ready entry, otherwise the rank and
        direction with the most ready entries, reads first from the rank
        written least recently

@@ -39,17 +39,22 @@ failure and does not fail CI. The reason given is what the failing run showed.
        before its CAS. The row guards before the bank owners gave 201 cycles,
        with top-class reads of one bank closing each other's rows.
    * - ``unit_sched_prep``
-     - In the class-0 random mix 3.6% of the ACTs are closed by a PRE before
-       any CAS to their row (74 of 2,062 at seed 1), against a limit of 2%
-       (9.5% before the idle exit waited for held rows). A traced run of the
-       build before that change counted 170 such ACTs: about 120 were rows
-       opened for the current batch whose batch then ended, mostly by the
-       idle exit while the rows waited for tRCD, and which a later batch of
-       the other direction on that rank took; about 30 were rows of owners
-       outside both batches (a port below its guaranteed rate) taken by a
-       current-batch entry, which the owner rules allow; about 15 were rows
-       opened for the next batch that stopped being announced. The first
-       kind remains after length exits, and the other two are not changed.
+     - In the class-0 random mix 8.0% of the ACTs are closed by a PRE before
+       any CAS to their row (170 of 2,122 at seed 1, 9.5% before the owner
+       and pressing-exit changes), against a limit of 2%. The figure is from
+       a build without the rule that keeps rows held for another entry open,
+       and the committed build has not been run. A traced run counted the
+       170: about 120 were rows opened for the current batch whose batch
+       then ended, mostly by the idle exit while the rows waited for tRCD,
+       and which a later batch of the other direction on that rank took
+       before their CAS; about 30 were rows of owners outside both batches
+       (a port below its guaranteed rate) taken by a current-batch entry,
+       which the owner rules allow; about 15 were rows opened for the next
+       batch that stopped being announced. Letting the idle exit wait while
+       an entry of the batch held its bank brought the figure to 3.6%, but
+       ``test_perf_random`` fell to 47.9% (8 Gb) and 47.3% (16 Gb) with
+       11.8% and 12.1% of its ACTs still closed before any CAS, so that rule
+       was removed.
    * - ``test_dr26_write_only_share``
      - Port 2, guaranteed 0.199 lines a cycle and writing only, completes
        0.060 lines a cycle at 8 Gb and 0.062 at 16 Gb while ports 0, 1 and 3
@@ -103,8 +108,8 @@ measured it.
        figures of any scheduler are 68.3% and 66.7% (direction only) and
        73.5% (an earlier attempt not kept).
    * - Random utilization 55%
-     - Met: 63.1% (8 Gb) and 62.2% (16 Gb), ``test_perf_random``, with
-       11.4% and 10.9% of the ACTs closed before any CAS (see
+     - Met: 63.0% (8 Gb) and 61.7% (16 Gb), ``test_perf_random``, with
+       11.3% and 11.0% of the ACTs closed before any CAS (see
        ``unit_sched_prep``).
    * - 95% of the guaranteed share under a port-0 flood
      - Met: 101.4% (8 Gb) and 102.9% (16 Gb) for full lines,
@@ -158,10 +163,7 @@ requirements ask.
        another entry holds the bank for that row, whatever CTRL.PAGE_POLICY
        says, because a younger write hitting the row of an urgent RMW read
        closed it under the closed policy three times in a row
-       (``age_small_bmc`` trace at step 57). The idle exit also waits while
-       an entry of the batch holds its bank, because rows opened for a batch
-       that ended by the idle exit were taken by the other direction of
-       their rank before their CAS (see ``unit_sched_prep``).
+       (``age_small_bmc`` trace at step 57).
    * - Grant after a withdrawn request
      - A rank that gives up a requested REF, SRE or power-down entry stays
        blocked for two cycles and follows a grant that the refresh arbiter
@@ -196,17 +198,19 @@ requirements ask.
        cycles at the proof size.
    * - Age cap at short timings
      - ``age-short-sim`` (ENTRIES 8, every rule of the margin at 1 nCK,
-       AGE_THRESH 1, cap 112) passes seeds 1 to 30 with the pressing exit,
-       the held-row precharge rule and the idle-exit rule (see pressing
-       entries and held rows). Before them seeds 1 to 30 waited 127 to 275
-       cycles. ``age_small_bmc`` (``make formal-prove``, ENTRIES 2, cap 52)
-       had found a wait of 53 at step 57 and now checks step 57 without a
-       counterexample. Its run to the full depth of 60 had not finished when
-       this list was written. In a traced failure of an intermediate build,
-       chains of partial writes took about 22 cycles a link (read CAS,
-       result, write CAS, two turnarounds) against a slot of 10, and younger
-       entries were served as row hits between the links. Whether the margin
-       covers a chain of ENTRIES partial writes has not been shown.
+       AGE_THRESH 1, cap 112) passes, and seeds 1 to 30 of the same harness
+       pass with longest waits of 73 to 106 cycles, after the pressing exit
+       and the held-row precharge rule (see pressing entries and held rows).
+       Before them seeds 1 to 30 waited 127 to 275 cycles. ``age_small_bmc``
+       (``make formal-prove``, ENTRIES 2, cap 52) had found a wait of 53 at
+       step 57. With both changes it checks step 57 without a
+       counterexample (about 10 minutes), and the run had not reached the
+       full depth of 60 when this list was written, so the task is not
+       passed. In a traced failure of an
+       intermediate build, chains of partial writes took about 22 cycles a
+       link (read CAS, result, write CAS, two turnarounds) against a slot of
+       10. Whether the margin covers a chain of ENTRIES partial writes has
+       not been shown.
    * - Completion proof
      - The requirement is proved by parts (formal/README, section
        Completion by parts). The chain, the scheduler entries, the write

@@ -234,7 +234,6 @@ module tdmc_sched
   logic [  ENTRIES-1:0]              cas_withheld;
   logic [  ENTRIES-1:0]              other_hit;
   logic [  ENTRIES-1:0]              row_held;
-  logic [  ENTRIES-1:0]              holding;
   logic [  ENTRIES-1:0][GROUP_W-1:0] owner_group;
   logic [  ENTRIES-1:0]              act_picked;
   // verilator lint_off UNUSEDSIGNAL
@@ -274,7 +273,6 @@ module tdmc_sched
       .cas_withheld(cas_withheld),
       .other_hit   (other_hit),
       .row_held    (row_held),
-      .holding     (holding),
       .group       (owner_group),
       .pressed     (owner_pressed),
       .member      (owner_member),
@@ -366,7 +364,6 @@ module tdmc_sched
       .urgent         (urgent),
       .top_class      (top_class),
       .blocks_read    (blocks_read),
-      .holding        (holding),
       .cur_legal      (cur_legal),
       .rank_block     (rank_block),
       .cas_issued     (cmd.cas.valid),

@@ -32,7 +32,6 @@ module tdmc_sched_mode
     input logic [  ENTRIES-1:0]             urgent,
     input logic [  ENTRIES-1:0]             top_class,
     input logic [  ENTRIES-1:0]             blocks_read,
-    input logic [  ENTRIES-1:0]             holding,
     input logic [  ENTRIES-1:0]             cur_legal,
     input logic [MAX_RANKS-1:0]             rank_block,
 
@@ -81,7 +80,6 @@ module tdmc_sched_mode
   logic [    PAIRS-1:0]                lead_ready;
   logic [    PAIRS-1:0]                urgent_ready;
   logic [    PAIRS-1:0]                lead_work;
-  logic [    PAIRS-1:0]                held_rows;
   logic [NUM_PORTS-1:0][MAX_RANKS-1:0] port_other_rank;
   logic                                batch_legal;
 
@@ -96,7 +94,6 @@ module tdmc_sched_mode
       lead_ready      <= '0;
       urgent_ready    <= '0;
       lead_work       <= '0;
-      held_rows       <= '0;
       port_other_rank <= '0;
       batch_legal     <= 1'b0;
     end else begin
@@ -121,9 +118,7 @@ module tdmc_sched_mode
         logic             lead_hit;
         logic             lead_any;
         logic             urgent_hit;
-        logic             held_any;
         sum        = '0;
-        held_any   = 1'b0;
         any        = 1'b0;
         lead_hit   = 1'b0;
         lead_any   = 1'b0;
@@ -139,14 +134,12 @@ module tdmc_sched_mode
           lead_hit = lead_hit || (member && hit_ready[i] && lead);
           urgent_hit = urgent_hit || (member && hit_ready[i] && urgent[i]);
           lead_any = lead_any || (member && lead);
-          held_any = held_any || (member && holding[i]);
         end
         has_work[p]     <= any;
         urgent_ready[p] <= urgent_hit;
         ready_count[p]  <= sum;
         lead_ready[p]   <= lead_hit;
         lead_work[p]    <= lead_any;
-        held_rows[p]    <= held_any;
       end
 
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -629,9 +622,7 @@ module tdmc_sched_mode
   // Batch counters
   // ==========================================================================
   // The idle exit waits for the batch's own turnaround or rank switch, the
-  // longest of which is write to read on one rank. It also waits while an
-  // entry of the batch holds a row opened for it, because that row would
-  // otherwise be closed by a later batch of the rank before its CAS.
+  // longest of which is write to read on one rank.
   logic [SETTLE_W-1:0] settle_load;
 
   always_comb begin
@@ -689,7 +680,7 @@ module tdmc_sched_mode
         if (settle != '0) begin
           settle <= settle - SETTLE_W'(1);
         end
-        if (batch_legal || cas_issued || !settled || held_rows[cur_pair]) begin
+        if (batch_legal || cas_issued || !settled) begin
           idle <= '0;
         end else if (idle != 2'd2) begin
           idle <= idle + 2'd1;

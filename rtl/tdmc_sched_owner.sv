@@ -35,7 +35,6 @@ module tdmc_sched_owner
     output logic [ENTRIES-1:0]              cas_withheld,
     output logic [ENTRIES-1:0]              other_hit,
     output logic [ENTRIES-1:0]              row_held,
-    output logic [ENTRIES-1:0]              holding,
     output logic [ENTRIES-1:0][GROUP_W-1:0] group,
     output logic [ENTRIES-1:0]              pressed,
     output logic [ENTRIES-1:0]              member,
@@ -160,7 +159,6 @@ module tdmc_sched_owner
     assign hold_d[i]    = own_d[i] && (held[i] || act_picked[i]);
   end
 
-  assign holding  = held;
   assign lose     = owns & ~own_d;
   assign act_elig = own_d & act_need;
   assign pre_elig = own_d & pre_need & (pressing | ~cur_hit_other);
