@@ -30,8 +30,9 @@ failure and does not fail CI. The reason given is what the failing run showed.
        the test sets them. Earlier schedulers reached 62.6% and 60.5% (rank
        batches with row guards) and 68.3% and 66.7% (direction only).
    * - ``test_zq_top_class``
-     - The worst top-class read is 123 cycles against a bound of 90 in the
-       short timing set (seed 44), and 152 in a run without the bucket
+     - The worst top-class read is 134 cycles against a bound of 90 in the
+       short timing set (seed 44) with the pressing exit and the owner
+       changes, 123 before them, and 152 in a run without the bucket
        refill fix. In a build without the announced next
        batch (worst 131 cycles) the DRAM command trace showed the read's bank
        (rank 1, bank group 3, bank 3) opening five rows in turn for the
@@ -118,15 +119,15 @@ measured it.
        0.119 for partial writes, ``test_dr11_partial_share``. A port that
        only writes is held to 30% of its share, ``test_dr26_write_only_share``.
    * - Latency-class bound
-     - Met: worst 173 cycles against 204 (8 Gb) and 250 against 284 (16 Gb)
-       under the flood, 171 and 254 for a read of a line just written on
+     - Met: worst 181 cycles against 204 (8 Gb) and 239 against 284 (16 Gb)
+       under the flood, 172 and 238 for a read of a line just written on
        rank 0, ``test_perf_latency``. With a row conflict on the read's bank
-       timed against a forced refresh, 193 against 204 (8 Gb) and 277
+       timed against a forced refresh, 195 against 204 (8 Gb) and 275
        against 284 (16 Gb), ``test_refresh_row_conflict``. The bound moved
        from 202 and 282 because the unloaded latency rose by one cycle (an
        ACT now follows its entry's insertion by four cycles). With the
        latency port's reads on a rank and direction that are neither
-       current nor next, 266 against 284, ``test_dr25_top_class_other_batch``.
+       current nor next, 260 against 284, ``test_dr25_top_class_other_batch``.
        ``test_zq_top_class`` misses it in the short timing set, see above.
    * - Coverage: 90% of lines and branches, every cover point
      - Met, ``make coverage`` (figures in the README). Eight cover point bins
