@@ -19,7 +19,9 @@ failure and does not fail CI. The reason given is what the failing run showed.
    * - ``test_perf_stream``
      - Utilization 65.6% at 8 Gb and 63.8% at 16 Gb against the 85% target
        (seed 25, 64,000-cycle windows, ``make test COVERAGE=1``) with bank
-       owners, the announced next batch and admission without rounds. In an
+       owners, the announced next batch and admission without rounds, and
+       65.6% and 63.4% in the build without coverage after the pressing exit
+       and the owner changes. In an
        earlier run of the same scheduler the monitor showed CAS batches of
        8.0 on average, 4,518 of 5,275 of them ending by the idle
        exit and 19 by their length, and the current batch holding 8.9 of the
