@@ -550,8 +550,8 @@ covered.
      - ``make -f formal/formal.mk age-short-sim`` passes, as do seeds 1 to
        30 of its harness. ``make -f dv/unit/sched/unit.mk run-owner`` at
        the proof size drains the two class-3 writes holding both banks.
-       ``sched.age_small_bmc`` has not reached its full depth (see the
-       known issues).
+       ``sched.age_small_bmc`` still fails, at step 58 (see the known
+       issues).
    * - F4
      - Under the closed page policy a younger urgent write that hits the row
        held for an urgent RMW read issues its CAS with auto-precharge and
@@ -561,8 +561,8 @@ covered.
      - No CAS auto-precharges a row while another entry holds the bank for
        that row.
      - ``make -f formal/formal.mk age-short-sim`` passes.
-       ``sched.age_small_bmc``, whose trace found the fault at step 57, has
-       not reached its full depth (see the known issues).
+       ``sched.age_small_bmc``, whose trace found the fault at step 57, now
+       fails at step 58 (see the known issues).
 
 Same-line storm alignments
 ==========================

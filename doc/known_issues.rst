@@ -206,10 +206,9 @@ requirements ask.
        and the held-row precharge rule (see pressing entries and held rows).
        Before them seeds 1 to 30 waited 127 to 275 cycles. ``age_small_bmc``
        (``make formal-prove``, ENTRIES 2, cap 52) had found a wait of 53 at
-       step 57. With both changes it checks step 57 without a
-       counterexample (about 10 minutes), and the run had not reached the
-       full depth of 60 when this list was written, so the task is not
-       passed. In a traced failure of an
+       step 57. With both changes step 57 has no counterexample, but the task
+       still fails: entry 0 waits past the cap at step 58 (31 minutes of
+       abc bmc3). That trace has not been analysed. In a traced failure of an
        intermediate build, chains of partial writes took about 22 cycles a
        link (read CAS, result, write CAS, two turnarounds) against a slot of
        10. Whether the margin covers a chain of ENTRIES partial writes has
