@@ -290,19 +290,16 @@ requirements ask.
        ``test_same_line_storm`` the scrubber passes only the row-0 storm lines
        within a run.
    * - Layout
-     - No ``make pnr`` run has finished, so no unit is shown to route without
-       DRC violations or to meet 2,500 ps at the slow and fast corners. The
-       timing engine, read path and write path runs were started from the
-       RTL before the scheduler and admission changes (none of the three
-       units changed since, except one constant output). After global
-       routing the timing engine had +44.3 ps and the read path +590.0 ps of
-       setup slack at the slow corner, with no hold violation. The timing
-       engine run was then ended by the machine's memory limit at 70% of the
-       first detailed-route iteration (8.8 GB, with test builds beside it),
-       and the read path run was still in its first iteration when this list
-       was written. The write path run was stopped in detailed placement. The scheduler
-       run is at 16 of 48 entries, and its cell count at that size has not
-       been measured.
+     - One ``make pnr`` run of nine has finished. The timing engine routes
+       with no DRC violation and meets 2,500 ps at the slow and fast corners
+       (+86.6 ps setup and +58.2 ps hold at the slow corner, ``make pnr
+       RUN=timing``). The read path reached global routing (+590.0 ps setup
+       at the slow corner, no hold violation) and its detailed routing was
+       stopped in the first iteration, the write path run stopped after
+       detailed placement, and the other six runs were not started, so
+       eight units are not shown to route or to meet timing after layout.
+       The scheduler run is at 16 of 48 entries, and its cell count at that
+       size has not been measured.
    * - Gate-level simulation
      - ``make gate`` runs at ENTRIES=16, not 48. There ``test_smoke`` and the
        reset check from X in all three reset orders pass. The full-size

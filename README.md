@@ -60,8 +60,8 @@ The specification is `doc/interface.rst`. Known issues are listed in
 
 ## Release
 
-Release 1.0 is not yet made. Layout has no finished run, the completion proof
-is done only in part, the age cap is not proved and fails at the shortest
+Release 1.0 is not yet made. Layout has one finished run of nine, the
+completion proof is done only in part, the age cap is not proved and fails at the shortest
 timings, and the streaming target is missed (see `doc/known_issues.rst`).
 
 ## Build and test
@@ -249,7 +249,7 @@ interfaces of the write path set its utilization to 4%.
 
 | Run | Units | Size | Cells | Area um2 | WNS/WHS WC | WNS/WHS BC | DRC | Routed nets | Hours | Peak GB |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `timing` | `tdmc_timing` | full | not finished | | | | | | | |
+| `timing` | `tdmc_timing` | full | 36,458 | 4,230.8 | +86.6 / +58.2 | +547.3 / +34.5 | 0 | 36,610 of 36,610 | 5.0 | 10.4 |
 | `rpath` | `tdmc_rpath` | full | not finished | | | | | | | |
 | `profiler` | `tdmc_profiler` | full | not finished | | | | | | | |
 | `regs` | `tdmc_csr`, `tdmc_errmgr`, `tdmc_scrub` | full | not finished | | | | | | | |
@@ -259,19 +259,23 @@ interfaces of the write path set its utilization to 4%.
 | `maint` | `tdmc_refresh`, `tdmc_init`, `tdmc_dfi` | full | not finished | | | | | | | |
 | `sched` | `tdmc_sched` | 16 entries | not finished | | | | | | | |
 
-No run has finished. The timing engine, read path and write path runs were
-started side by side from the RTL before the scheduler and admission changes,
-which leave these three units unchanged, on a build machine shared with the
-tests. After global routing (about 1 h 20 min) the timing engine had
-+44.3 ps and the read path +590.0 ps of setup slack at the slow corner, with
-no hold violation (the flow's global-route report of `make pnr RUN=timing`
-and `RUN=rpath`). In detailed routing the timing engine run was ended by the
-machine's memory limit at 70% of the first iteration, after 54 minutes and
-8.8 GB, while test builds ran beside it, and the read path run was still in
-its first iteration when this was written. The write path run was stopped in
-detailed placement to free the machine, and the other six runs were not
-started. One layout run of about 30,000 cells needs the machine to itself for
-several hours.
+The timing engine run is the only one finished. It was made in two parts
+on one copy of the tree: synthesis to global routing, then, in a later
+sitting, detailed routing to the end from the saved global route (the flow
+resumes from its stage results), 2 h 50 min of wall time for the second
+part. Its logic is unchanged since that copy was taken, and the configuration
+input has since gained the ports' write quota fields, which the timing
+engine does not read. It routes every net
+with no DRC violation and meets 2,500 ps at both corners, and the reset is
+timed with +1,059.1 ps recovery and +97.4 ps removal slack at the slow
+corner. Hours and peak memory are summed and taken over all of its steps.
+
+The read path reached global routing with +590.0 ps of setup slack at the
+slow corner and no hold violation, and its detailed routing, which needs
+about 11 GB, was stopped in its first iteration to free the machine. The
+write path run stopped after detailed placement. The other six runs have not
+been started. One layout run of about 30,000 cells needs the machine to
+itself for several hours.
 
 ### Gate-level simulation
 
