@@ -20,46 +20,23 @@ failure and does not fail CI. The reason given is what the failing run showed.
      - Utilization 65.6% at 8 Gb and 63.8% at 16 Gb against the 85% target
        (seed 25, 64,000-cycle windows, ``make test COVERAGE=1``) with bank
        owners, the announced next batch and admission without rounds, and
-       65.6% and 63.4% in the build without coverage after the pressing exit
-       and the owner changes. In an
-       earlier run of the same scheduler the monitor showed CAS batches of
-       8.0 on average, 4,518 of 5,275 of them ending by the idle
-       exit and 19 by their length, and the current batch holding 8.9 of the
-       queued entries against 10.6 for the next and 19.3 for the other pairs.
+       65.6% and 63.4% after the pressing exit and the owner changes (same
+       test and build). The monitor then showed CAS batches of 7.9 on
+       average at 8 Gb, 4,642 of 5,340 of them ending by the idle exit and
+       19 by their length, and the current batch holding 8.9 of the queued
+       entries against 10.5 for the next and 19.9 for the other pairs.
        Guaranteed rates of 0 or 32 in place of the reset 64 gave 67.8% and
        68.2% at 8 Gb, but 32 took the 16 Gb top-class read under the flood in
        ``test_perf_latency`` to 410 cycles against 284, so the rates stay as
        the test sets them. Earlier schedulers reached 62.6% and 60.5% (rank
        batches with row guards) and 68.3% and 66.7% (direction only).
-   * - ``test_zq_top_class``
-     - The worst top-class read is 99 cycles against a bound of 90 in the
-       short timing set (seed 44). The bound is that of the requirements,
-       twice the unloaded latency (30) plus tRFC (120 nCK, 30 cycles), and
-       covers one read and a refresh. The test therefore keeps four
-       top-class reads in flight to each rank, each to its own bank. With
-       eight in flight to random banks (123 cycles) a read also waited for
-       its own port's reads of its bank, a row cycle each, and with eight to
-       distinct banks (125 cycles) for a second four-activate window after a
-       REF. In the traced worst
-       read (rank 1, bank group 3, bank 2, arriving in cycle 22283) no ZQCS
-       is near. The read needs a row change, so the REFs go first (rank 0
-       in cycle 22300, rank 1 in 22310), and its ACT follows tRFC in 22342.
-       The read batch of rank 0, opened as the block began, then ends by
-       the guaranteed-rate exit (its floor passed while the rank was
-       blocked), and a write batch of rank 0 runs for MIN_BATCH CAS before
-       a class-3 read can end it. The read's CAS comes in 22365, 17 cycles
-       after tRCD allows it. The exits follow the scheduling rules of the
-       specification, which let the guaranteed-rate exit open a write batch
-       while class-3 reads wait for their ACT. These figures are from the
-       scheduler before the pressing exit and the owner changes. With the
-       earlier stimulus of eight reads in flight to random banks those
-       changes took the worst read from 123 to 134 cycles.
    * - ``unit_sched_prep``
      - In the class-0 random mix 8.0% of the ACTs are closed by a PRE before
        any CAS to their row (170 of 2,122 at seed 1, 9.5% before the owner
        and pressing-exit changes), against a limit of 2%. The figure is from
        a build without the rule that keeps rows held for another entry open,
-       and the committed build has not been run. A traced run counted the
+       and the same figure was measured with it (``make test COVERAGE=1``,
+       seed 1). A traced run counted the
        170: about 120 were rows opened for the current batch whose batch
        then ended, mostly by the idle exit while the rows waited for tRCD,
        and which a later batch of the other direction on that rank took
@@ -91,11 +68,14 @@ failure and does not fail CI. The reason given is what the failing run showed.
    * - ``test_owner_stress``
      - Top-class reads miss the latency-class bound, twice the unloaded
        latency plus one tRFC, which is 94 cycles in the short timing set.
-       At seed 57 the first is a read of 0x508480 at cycle 30025 that took
+       With the pressing exit and the owner changes, 6 of 775 reads with at
+       most one write of their line ahead miss it at seed 57 (``make test
+       COVERAGE=1``), the worst at 114 cycles and the first at cycle 12716.
+       The figures below are from the scheduler before those changes. There
+       the first at seed 57 was a read of 0x508480 at cycle 30025 that took
        100 cycles with no write of its line queued and no REF or ZQCS of its
-       rank during the wait, and 7 of 746 reads with at most one write of
-       their line ahead miss the bound, the worst at 121 cycles. Seeds 1 to
-       10 fail the same way, with 7 to 21 such reads a seed and the worst at
+       rank during the wait, and 7 of 746 such reads missed the bound, the
+       worst at 121 cycles. Seeds 1 to 10 failed the same way, with 7 to 21 such reads a seed and the worst at
        117 to 166 cycles. At seed 5 a read of a shared row on rank 1 took
        141 cycles with no write ahead and no maintenance of its rank. Reads
        behind two or more queued writes of their line are counted apart and
@@ -140,7 +120,7 @@ measured it.
      - Status
    * - Streaming utilization 85%
      - Missed after two attempts with bank owners, the announced next batch
-       and admission without rounds: 65.6% (8 Gb) and 63.8% (16 Gb),
+       and admission without rounds: 65.6% (8 Gb) and 63.4% (16 Gb),
        ``test_perf_stream``, with CAS batches of 7.9 and 7.7 on average. The best
        figures of any scheduler are 68.3% and 66.7% (direction only) and
        73.5% (an earlier attempt not kept).
@@ -149,8 +129,8 @@ measured it.
        11.3% and 11.0% of the ACTs closed before any CAS (see
        ``unit_sched_prep``).
    * - 95% of the guaranteed share under a port-0 flood
-     - Met: 101.4% (8 Gb) and 102.9% (16 Gb) for full lines,
-       ``test_perf_share``, 111.4% and 110.2% while port 0 floods write row
+     - Met: 104.2% (8 Gb) and 99.6% (16 Gb) for full lines,
+       ``test_perf_share``, 111.8% and 111.0% while port 0 floods write row
        misses, ``test_perf_share_write``, and 0.186 lines a cycle against
        0.119 for partial writes, ``test_dr11_partial_share``. A port that
        only writes is held to 30% of its share, ``test_dr26_write_only_share``.
@@ -164,8 +144,9 @@ measured it.
        ACT now follows its entry's insertion by four cycles). With the
        latency port's reads on a rank and direction that are neither
        current nor next, 260 against 284, ``test_dr25_top_class_other_batch``.
-       ``test_zq_top_class`` and ``test_owner_stress`` miss it in the short
-       timing set, see above.
+       With forced ZQCS under a constant top-class read stream in the short
+       timing set, 87 against 90, ``test_zq_top_class``. ``test_owner_stress`` misses it in the
+       short timing set, see above.
    * - Coverage: 90% of lines and branches, every cover point
      - Met, ``make coverage`` (figures in the README). Eight cover point bins
        are reached by no passing test and are listed with their reasons in
@@ -173,10 +154,9 @@ measured it.
        read DBI on, an exclusive failure on a read, which cannot exist, and
        the DFI init handshake with a command pending.
    * - CI time: 30 minutes on eight cores
-     - Missed: a fresh clone took 44.6 minutes of wall time on a machine
-       loaded by other work (load average 13 to 17), with 120 minutes of CPU
-       time, which meets the 180-minute aim. ``make test COVERAGE=1`` took
-       25 minutes of it and ``make formal`` 11.
+     - Met: a fresh clone took 25.9 minutes of wall time and 134 minutes of
+       CPU time, with ``make formal`` running beside ``make test
+       COVERAGE=1`` (a layout run and a synthesis shared the machine).
 
 Features not built or limited
 =============================
