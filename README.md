@@ -91,30 +91,30 @@ M failed`, where M counts unexpected failures. Failing tests listed in
 `doc/known_issues.rst` are counted on the line above it.
 
 `.ci/run` runs one job a core (`nproc`), and `CI_JOBS` sets another count.
-It prints the wall, user and system time of each step and the compiler cache
-hits. The units and the top-level testbench are compiled once, with coverage,
-and the mutant copies reuse those builds from the cache.
+`make formal` runs on three cores beside `make test COVERAGE=1`, because its
+longest bounded tasks leave most cores idle in their last minutes, and a
+failing proof still fails the run. It prints the wall, user and system time
+of each step and the compiler cache hits. The units and the top-level
+testbench are compiled once, with coverage, and the mutant copies reuse those
+builds from the cache.
 
-A fresh clone ran `.ci/run` with an empty HOME on eight cores in 32.0 minutes
-of wall time and 132 minutes of CPU time (user and system), against the aims
-of 30 minutes and about 180 minutes, with layout runs beside it. That run, on
-the commit before the two failures below were listed, ended with two
-unexpected failures (`unit_admit` and `test_refresh_postpone_limit`, both now
-in `doc/known_issues.rst`), a coverage report that failed on their missing
-data, and an admission mutant baseline that failed. The steps are listed
-below.
+A fresh clone ran `.ci/run` with an empty HOME on eight cores in 25.9 minutes
+of wall time and 134 minutes of CPU time (user and system), against the aims
+of 30 minutes and about 180 minutes, with a layout run and a synthesis beside
+it. The tests gave 68 passed, 0 unexpected failures and 5 known failures. The
+coverage report of that run failed on two stale exemptions (the ZQ test now
+passes and writes data, the new owner stress test fails before writing any),
+which were corrected in the next commit and the report rerun on the same data
+(passed). The steps are listed below.
 
 | Step | Wall s | CPU s (user and system) |
 | --- | --- | --- |
-| `make lint` | 66 | 199 |
-| `make elab` | 72 | 84 |
-| `make formal` | 550 | 1,849 |
-| `make test COVERAGE=1` | 883 | 4,225 |
-| `make coverage-report` | 6 | 5 |
-| `make mutants-ci` | 336 | 1,562 |
-
-The wall time of `make formal` is set by the bounded timing task `timing_bmc`
-(549 s).
+| `make lint` | 60 | 195 |
+| `make elab` | 71 | 83 |
+| `make formal` (beside the tests) | 1,024 | 1,752 |
+| `make test COVERAGE=1` | 1,175 | 6,331 |
+| `make coverage-report` | 5 | 5 |
+| `make mutants-ci` | 236 | 1,419 |
 
 ## Measured results
 
@@ -124,27 +124,27 @@ refresh running. The requirement's target is given beside each.
 
 | Figure | Measured | Target | Test |
 | --- | --- | --- | --- |
-| Utilization, four ports streaming 2 KB bursts | 65.6% (8 Gb), 63.8% (16 Gb), CAS batches of 7.9 and 7.7 on average | 85% | `test_perf_stream` |
-| Utilization, random 64-byte accesses, 70% reads | 63.1% (8 Gb), 62.2% (16 Gb) | 55% | `test_perf_random` |
-| Worst share of ports 1 to 3 under a port-0 read row-miss flood | 101.4% (8 Gb), 102.9% (16 Gb) of guaranteed | 95% | `test_perf_share` |
-| Worst share of ports 1 to 3 under a port-0 write row-miss flood | 111.4% (8 Gb), 110.2% (16 Gb) of guaranteed | 95% | `test_perf_share_write` |
+| Utilization, four ports streaming 2 KB bursts | 65.6% (8 Gb), 63.4% (16 Gb), CAS batches of 7.9 and 7.7 on average | 85% | `test_perf_stream` |
+| Utilization, random 64-byte accesses, 70% reads | 63.0% (8 Gb), 61.7% (16 Gb) | 55% | `test_perf_random` |
+| Worst share of ports 1 to 3 under a port-0 read row-miss flood | 104.2% (8 Gb), 99.6% (16 Gb) of guaranteed | 95% | `test_perf_share` |
+| Worst share of ports 1 to 3 under a port-0 write row-miss flood | 111.8% (8 Gb), 111.0% (16 Gb) of guaranteed | 95% | `test_perf_share_write` |
 | Partial-write share of port 1 under a port-0 flood | 0.186 lines a cycle | 0.119 | `test_dr11_partial_share` |
-| Worst top-class read under the flood | 173 cycles (8 Gb), 250 (16 Gb) | 204, 284 | `test_perf_latency` |
-| Worst top-class read of a line just written on rank 0 | 171 cycles (8 Gb), 254 (16 Gb) | 204, 284 | `test_perf_latency` |
+| Worst top-class read under the flood | 181 cycles (8 Gb), 239 (16 Gb) | 204, 284 | `test_perf_latency` |
+| Worst top-class read of a line just written on rank 0 | 172 cycles (8 Gb), 238 (16 Gb) | 204, 284 | `test_perf_latency` |
 | Unloaded top-class read, AR to last R beat, refresh off | 32.0 cycles mean | | `test_perf_latency` |
 
 The streaming target is missed. `doc/known_issues.rst` lists it with every
 other failing test and every limit.
 
 `test_perf_random` also counts the ACTs whose row is closed before any CAS
-uses it: 5,200 of 45,570 (11.4%) at 8 Gb and 4,861 of 44,688 (10.9%) at
+uses it: 5,140 of 45,475 (11.3%) at 8 Gb and 4,863 of 44,386 (11.0%) at
 16 Gb, against 1.8% before the bank owners. The scheduler monitor of every
 performance test prints batch lengths, batch end causes, queue composition
 and the reason for each cycle without a CAS as `SCHEDMON` lines (defined in
 `dv/README.rst`). In `test_perf_stream` at 8 Gb the CAS batches hold 7.9 CAS
-on average and end mostly by the idle exit, in `test_perf_random` 7.3, in
-`test_perf_share` 3.9, in `test_perf_share_write` 4.0, in
-`test_dr11_partial_share` 4.0 and in `test_perf_latency` 2.7 under the flood.
+on average and 4,642 of 5,340 end by the idle exit, in `test_perf_random`
+7.2, in `test_perf_share` 4.2, in `test_perf_share_write` 3.9, in
+`test_dr11_partial_share` 4.1 and in `test_perf_latency` 2.6 under the flood.
 
 The CAS slots lost in the measurement windows, by cause, are listed below as a
 share of all slots in percent. The causes are derived in the testbench from the
@@ -152,17 +152,17 @@ DRAM command trace and the programmed timings.
 
 | Cause | stream 8 Gb | stream 16 Gb | random 8 Gb | random 16 Gb | share 8 Gb | share 16 Gb | share write 8 Gb | share write 16 Gb |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| Read-to-write turnaround | 3.0 | 3.1 | 0.8 | 1.0 | 2.3 | 2.0 | 2.4 | 2.3 |
-| Write-to-read turnaround | 1.2 | 1.3 | 0.4 | 0.9 | 2.1 | 1.7 | 2.3 | 2.0 |
-| Rank switch | 5.4 | 5.2 | 7.8 | 7.5 | 9.6 | 9.6 | 9.6 | 9.5 |
-| Same bank group (tCCD_L) | 0.7 | 0.8 | 3.2 | 3.2 | 5.2 | 5.1 | 5.0 | 5.1 |
-| Row miss, no other CAS | 6.7 | 6.7 | 4.9 | 4.5 | 13.7 | 13.0 | 13.8 | 13.6 |
-| tFAW and tRRD | 1.4 | 1.3 | 5.5 | 5.2 | 4.5 | 4.3 | 4.2 | 4.4 |
-| Refresh and ZQ | 3.4 | 5.6 | 3.3 | 4.8 | 3.2 | 5.1 | 2.9 | 4.5 |
+| Read-to-write turnaround | 3.0 | 3.0 | 0.9 | 1.0 | 2.2 | 2.2 | 2.6 | 2.2 |
+| Write-to-read turnaround | 1.2 | 1.1 | 0.4 | 0.8 | 1.8 | 2.0 | 2.5 | 1.8 |
+| Rank switch | 5.4 | 5.2 | 7.8 | 7.5 | 9.6 | 9.4 | 9.6 | 9.8 |
+| Same bank group (tCCD_L) | 0.7 | 0.7 | 3.2 | 3.1 | 5.2 | 5.1 | 5.1 | 5.0 |
+| Row miss, no other CAS | 6.7 | 6.8 | 5.0 | 4.5 | 12.5 | 13.4 | 14.1 | 14.5 |
+| tFAW and tRRD | 1.4 | 1.3 | 5.4 | 5.6 | 4.8 | 4.5 | 4.4 | 4.1 |
+| Refresh and ZQ | 3.4 | 6.3 | 3.2 | 5.6 | 3.1 | 5.0 | 1.8 | 3.6 |
 | No queued work | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 |
-| Mode-switch wait | 5.6 | 5.7 | 1.1 | 1.2 | 3.0 | 2.6 | 2.7 | 2.5 |
-| Other | 6.9 | 6.6 | 9.9 | 9.5 | 9.8 | 9.6 | 10.2 | 9.8 |
-| Used | 65.6 | 63.8 | 63.1 | 62.2 | 46.6 | 47.0 | 46.9 | 46.2 |
+| Mode-switch wait | 5.6 | 5.6 | 1.2 | 1.1 | 2.7 | 2.6 | 2.9 | 2.7 |
+| Other | 6.9 | 6.6 | 9.9 | 9.2 | 9.9 | 9.4 | 10.1 | 9.8 |
+| Used | 65.6 | 63.4 | 63.0 | 61.7 | 48.2 | 46.3 | 47.0 | 46.5 |
 
 `make coverage` measured 99.3% of the design's lines and 98.8% of its branch
 arms against the 90% target. Of the 151 cover point bins, 143 are hit, every
@@ -181,10 +181,10 @@ gives each harness, its abstractions and every task.
 | Property | Status | Command |
 | --- | --- | --- |
 | Every command meets every programmed timing | Proved unbounded by k-induction in three two-bank layouts (21 scheduler rules), and to depth 32 and 20. The maintenance and power rules (tRFC, tXS, tXSDLL, tXP, tXPR, tCKE, tCKESR, tMOD, tMRD, the ZQ times) are proved by k-induction at one and two ranks, with free maintenance sources and with the refresh and initialization units | `make formal`, two-rank unit sources in `make formal-prove` |
-| Completion and order of AXI transactions with their data | Proved in part. The same-line chain, a tagged scheduler entry from insert to retire and the write buffer are proved by k-induction, and the data path behind a one-line memory model in four latency sets. The port front end is checked only to depth 10 on its read side, admission is in no part, and that every transaction is answered is not proved | `make formal` (chain, entry, buffer), `make formal-prove` (data path, port) |
+| Completion and order of AXI transactions with their data | Proved in part. The same-line chain (with region attributes), a tagged scheduler entry from insert to retire and the write buffer are proved by k-induction, the data path behind a one-line memory model in four latency sets, the port's write side (W beats into the buffer, each line admitted once and in order, the buffer hold rule) and admission (a grant only with a free entry, each request granted once). The port's B order per ID is undecided (induction step open after 11 minutes), its read side is checked only to depth 10, and that every transaction is answered is not proved | `make formal` (chain, entry, buffer), `make formal-prove` (data path, port, admission) |
 | Decode of encode is the identity | Proved for every mode, polarity and read DBI setting | `make formal` |
 | No stored byte holds a majority of weak values in the inversion modes | Proved | `make formal` |
-| No entry waits past the age cap | Not proved, and false at the shortest timings: bounded checking at two entries (cap 52 cycles) finds a wait of 53 at step 57, where one pressing entry takes a bank from another. The queue invariants are proved | `make formal-prove` |
+| No entry waits past the age cap | Not proved, and false at the shortest timings: bounded checking at two entries (cap 52 cycles) finds a wait of 53 at step 58 (step 57 before the pressing exit and the held-row rule). At eight entries and the shortest timings (cap 112) the simulation `age-short-sim` passes, seeds 1 to 30 waiting 73 to 106 cycles. The queue invariants are proved | `make formal-prove` |
 
 ### Synthesis
 
