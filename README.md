@@ -43,7 +43,8 @@ BL8 burst.
 - Scheduler with two-stage pipelined selection, row-hit-first with an age cap,
   bank-group alternation, write-drain watermarks, CAS batches of one rank and
   direction with a length and an announced next batch, a guaranteed-rate
-  exit, and one owner per bank for ACT and PRE.
+  exit, an exit for urgent and top-class entries once their row is open, and
+  one owner per bank for ACT and PRE.
 - Timing engine for every DDR4 constraint, programmed in DRAM clocks.
 - Per-rank refresh with postponement and pull-in, ZQCS with a deferral limit,
   power-down and self-refresh with DRAM clock stop, initialization with a
