@@ -154,9 +154,9 @@ measured it.
        read DBI on, an exclusive failure on a read, which cannot exist, and
        the DFI init handshake with a command pending.
    * - CI time: 30 minutes on eight cores
-     - Met: a fresh clone took 25.9 minutes of wall time and 134 minutes of
+     - Met: a fresh clone took 23.0 minutes of wall time and 139 minutes of
        CPU time, with ``make formal`` running beside ``make test
-       COVERAGE=1`` (a layout run and a synthesis shared the machine).
+       COVERAGE=1`` (a synthesis shared the machine).
 
 Features not built or limited
 =============================

@@ -99,23 +99,21 @@ of each step and the compiler cache hits. The units and the top-level
 testbench are compiled once, with coverage, and the mutant copies reuse those
 builds from the cache.
 
-A fresh clone ran `.ci/run` with an empty HOME on eight cores in 25.9 minutes
-of wall time and 134 minutes of CPU time (user and system), against the aims
-of 30 minutes and about 180 minutes, with a layout run and a synthesis beside
-it. The tests gave 68 passed, 0 unexpected failures and 5 known failures. The
-coverage report of that run failed on two stale exemptions (the ZQ test now
-passes and writes data, the new owner stress test fails before writing any),
-which were corrected in the next commit and the report rerun on the same data
-(passed). The steps are listed below.
+A fresh clone ran `.ci/run` with an empty HOME on eight cores in 23.0 minutes
+of wall time and 139 minutes of CPU time (user and system), against the aims
+of 30 minutes and about 180 minutes, with a full-size synthesis beside it. It
+passed: 68 tests passed, 0 unexpected failures and 5 known failures, coverage
+passed and 29 of the 30 mutants were killed (m04 survives, as listed). The
+commits after it change only the README. The steps are listed below.
 
 | Step | Wall s | CPU s (user and system) |
 | --- | --- | --- |
-| `make lint` | 60 | 195 |
-| `make elab` | 71 | 83 |
-| `make formal` (beside the tests) | 1,024 | 1,752 |
-| `make test COVERAGE=1` | 1,175 | 6,331 |
-| `make coverage-report` | 5 | 5 |
-| `make mutants-ci` | 236 | 1,419 |
+| `make lint` | 55 | 190 |
+| `make elab` | 78 | 92 |
+| `make formal` (beside the tests) | 853 | 1,807 |
+| `make test COVERAGE=1` | 977 | 6,506 |
+| `make coverage-report` | 5 | 4 |
+| `make mutants-ci` | 260 | 1,527 |
 
 ## Measured results
 
