@@ -94,7 +94,7 @@ M failed`, where M counts unexpected failures. Failing tests listed in
 `.ci/run` runs one job a core (`nproc`), and `CI_JOBS` sets another count.
 `make formal` runs on three cores beside `make test COVERAGE=1`, because its
 longest bounded tasks leave most cores idle in their last minutes, and a
-failing proof still fails the run. It prints the wall, user and system time
+failing proof still fails the run. The script prints the wall, user and system time
 of each step and the compiler cache hits. The units and the top-level
 testbench are compiled once, with coverage, and the mutant copies reuse those
 builds from the cache.
@@ -104,7 +104,8 @@ of wall time and 139 minutes of CPU time (user and system), against the aims
 of 30 minutes and about 180 minutes, with a full-size synthesis beside it. It
 passed: 68 tests passed, 0 unexpected failures and 5 known failures, coverage
 passed and 29 of the 30 mutants were killed (m04 survives, as listed). The
-commits after it change only the README. The steps are listed below.
+commits after it change only the README and the known-issues list. The steps
+are listed below.
 
 | Step | Wall s | CPU s (user and system) |
 | --- | --- | --- |
