@@ -258,10 +258,11 @@ requirements ask.
    * - Clock target
      - The last finished ``make synth`` (+3.0 ps before placement, with ideal
        clocks and no wire load) predates the bank owners, the announced next
-       batch, admission without rounds and five earlier changes. The
-       synthesis of the present RTL was started but had not finished when
-       this list was written, so the timing of the owner choice and of the
-       new admission order is not known.
+       batch, admission without rounds, the pressing exit and five earlier
+       changes. A full-size synthesis of the RTL before the pressing exit
+       was still in technology mapping of the scheduler after three and a
+       half hours on a shared machine, so the timing of the owner choice,
+       the pressing exit and the new admission order is not known.
    * - Review rows without a full top-level run
      - The 16 Gb runs of rows R10 and S5 are not written. In
        ``test_excl_at_admission`` every trial saw the read admitted before the
