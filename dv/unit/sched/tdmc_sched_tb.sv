@@ -2132,8 +2132,6 @@ module tdmc_sched_tb
     longint      held_at;
     longint      stale_at;
     longint      x_cur;
-    longint      x_owner;
-    longint      x_act;
     int          last_rank;
     if (RANKS < 2) begin
       return;
@@ -2211,11 +2209,21 @@ module tdmc_sched_tb
 
     check(cas_at.exists(x) && cas_at.exists(w) && cas_at.exists(q),
           "X, W or the rank-0 write never issued");
+    check_stale_taken(x, w, x_cur, fb, 35);
+  endtask
+
+  // The current-batch read X owns the stale owner W's bank within eight
+  // cycles of joining the batch, and opens its row before W's CAS
+  task automatic check_stale_taken(int unsigned x, int unsigned w, longint x_cur, int fb,
+                                   int unsigned row);
+    longint x_owner;
+    longint x_act;
+
     if (!(cas_at.exists(x) && cas_at.exists(w))) begin
       return;
     end
     x_owner = owned_after_cur(x, x_cur);
-    x_act   = act_of(fb, 35, 0);
+    x_act   = act_of(fb, row, 0);
     $display("[tb]   X owned the bank %0d cycles after it joined the current batch, its row opened at %0d, W's CAS at %0d",
              x_owner, x_act, cas_at[w]);
     check((x_owner >= -2) && (x_owner <= 8),
@@ -2240,8 +2248,6 @@ module tdmc_sched_tb
     longint      start;
     longint      stale_at;
     longint      x_cur;
-    longint      x_owner;
-    longint      x_act;
     fb = int'(owner_bg() * 4 + owner_ba());
     owner_phase("owner: stale owner below its guaranteed rate gives way to the current batch", fb);
     if (!cfg_bus.cfg.geom.two_ranks) begin
@@ -2287,16 +2293,7 @@ module tdmc_sched_tb
 
     owner_repay_deficit();
     check(cas_at.exists(x) && cas_at.exists(w) && cas_at.exists(wa), "X, W or WA never issued");
-    if (!(cas_at.exists(x) && cas_at.exists(w))) begin
-      return;
-    end
-    x_owner = owned_after_cur(x, x_cur);
-    x_act   = act_of(fb, 37, 0);
-    $display("[tb]   X owned the bank %0d cycles after it joined the current batch, its row opened at %0d, W's CAS at %0d",
-             x_owner, x_act, cas_at[w]);
-    check((x_owner >= -2) && (x_owner <= 8),
-          "current-batch read did not own the bank within eight cycles of joining the batch");
-    check((x_act >= 0) && (x_act < cas_at[w]), "X's row not opened before W's CAS");
+    check_stale_taken(x, w, x_cur, fb, 37);
   endtask
 
   // Port 1's deficit outlives the phase, and the guaranteed-rate exit would
