@@ -2531,11 +2531,16 @@ module tdmc_sched_tb
   endtask
 
   // Top-class writes own every bank but the one that a rank-1 read stream
-  // uses (every bank at the proof size) while the current batch reads and
-  // has issued CAS. Reads of other rows in those banks cannot take them, so
-  // the read batch has to give way, and everything must drain before any
-  // entry turns urgent. The stream stays in one bank group, so its CAS come
-  // every tCCD_L and it keeps the read batch busy while the writes go in.
+  // uses (every bank at the proof size), and reads of other rows in those
+  // banks cannot take them. Everything must drain before any entry turns
+  // urgent. The stream stays in one bank group, so its CAS come every tCCD_L.
+  //
+  // At two ranks the first write whose row opens ends the read batch through
+  // the pressing exit, and at the DDR4 tRCD that write issues before the
+  // last of the 31 writes is queued. The phase therefore programs tRCD at
+  // 255 nCK (64 cycles), longer than queueing and activating the 31 writes
+  // takes at the tFAW rate of both ranks, and queues them back to back once
+  // the stream has issued, alternating ranks and bank groups.
   task automatic test_owner_all_banks();
     int unsigned total;
     int unsigned owned;
@@ -2548,6 +2553,10 @@ module tdmc_sched_tb
     int          stream_bank;
     longint      start;
     longint      all_owned_at;
+    longint      all_held_at;
+    longint      first_write_cas;
+    string       batches_at_all;
+    logic [7:0]  t_rcd_saved;
     owner_phase("owner: every bank owned, then progress", -1);
     cfg_bus.cfg.sched.rank_batch = 8'd255;
     stream_bank = (RANKS > 1) ? 16 : -1;
@@ -2557,19 +2566,30 @@ module tdmc_sched_tb
         used_banks++;
       end
     end
-    start = cycle;
+    t_rcd_saved = cfg_bus.cfg.timing.t_rcd;
+    start       = cycle;
 
     if (RANKS > 1) begin
+      cfg_bus.cfg.timing.t_rcd = 8'd255;
       stream_i = 0;
-      for (int i = 0; i < 16; i++) begin
+      for (int i = 0; i < 8; i++) begin
         void'(push_req(make_req(OP_READ, 1, 0, 0, 5, stream_i++, 0, 0)));
       end
-      for (int fb = 0; fb < NUM_BANKS; fb++) begin
-        if (bank_used(fb) && (fb != stream_bank)) begin
-          void'(push_req(make_req(OP_WRITE, fb / 16, (fb % 16) / 4, fb % 4, 72, fb % 128, CLASS_TOP,
-                                  1)));
-          if ((fb % 2) == 0) begin
-            void'(push_req(make_req(OP_READ, 1, 0, 0, 5, stream_i++, 0, 0)));
+      n = 0;
+      while ((cas_at.size() == 0) && (n < 200)) begin
+        step();
+        n++;
+      end
+      check(n < 200, "start state: the rank-1 stream never issued");
+
+      // Writes: bank groups 0 to 3 of one bank, then the next bank
+      for (int k = 0; k < 16; k++) begin
+        for (int r = 0; r < 2; r++) begin
+          int fb;
+          fb = r * 16 + (k % 4) * 4 + k / 4;
+          if (bank_used(fb) && (fb != stream_bank)) begin
+            void'(push_req(make_req(OP_WRITE, fb / 16, (fb % 16) / 4, fb % 4, 72, fb % 128,
+                                    CLASS_TOP, 1)));
           end
         end
       end
@@ -2604,13 +2624,19 @@ module tdmc_sched_tb
     end
     total = pending_q.size() + completed;
 
-    most_owned   = 0;
-    most_held    = 0;
-    all_owned_at = -1;
-    n            = 0;
+    most_owned      = 0;
+    most_held       = 0;
+    all_owned_at    = -1;
+    all_held_at     = -1;
+    first_write_cas = -1;
+    batches_at_all  = "";
+    n               = 0;
     while (!tb_idle() && (n < 20000)) begin
       step();
       n++;
+      if (cmd.cas.valid && cmd.cas.write && (first_write_cas < 0)) begin
+        first_write_cas = cycle;
+      end
       owned = 0;
       held  = 0;
       for (int fb = 0; fb < NUM_BANKS; fb++) begin
@@ -2629,14 +2655,22 @@ module tdmc_sched_tb
                  u_sched.batch_end_cause.name());
       end
       if ((owned == used_banks) && (all_owned_at < 0)) begin
-        all_owned_at = cycle;
+        all_owned_at   = cycle;
+        batches_at_all = batches_now();
+      end
+      if ((held == used_banks) && (all_held_at < 0)) begin
+        all_held_at = cycle;
       end
       most_owned = (owned > most_owned) ? owned : most_owned;
       most_held  = (held > most_held) ? held : most_held;
     end
-    $display("[tb]   %0d requests, %0d of %0d banks owned at once (first after %0d cycles), %0d held by writes at once, drained in %0d cycles, longest wait %0d",
+    cfg_bus.cfg.timing.t_rcd = t_rcd_saved;
+    $display("[tb]   %0d requests, %0d of %0d banks owned at once (first after %0d cycles, %s), %0d held by writes at once, drained in %0d cycles, longest wait %0d",
              total, most_owned, used_banks, (all_owned_at < 0) ? -1 : all_owned_at - start,
-             most_held, cycle - start, max_wait);
+             batches_at_all, most_held, cycle - start, max_wait);
+    $display("[tb]   every bank held by its write from %0d, first write CAS at %0d",
+             (all_held_at < 0) ? -1 : all_held_at - start,
+             (first_write_cas < 0) ? -1 : first_write_cas - start);
     check(n < 20000, "queue did not drain with every bank owned");
     check(most_owned == used_banks,
           "start state: the banks of the top-class writes were never all owned at once");
@@ -2657,6 +2691,11 @@ module tdmc_sched_tb
     bit          last_next_write;
     owner_phase("owner: one rank configured", -1);
     ref_period = 0;
+
+    // GEOM.TWO_RANKS is written only while the scheduler is in reset, as the
+    // register allows no write while traffic runs
+    @(negedge clk);
+    rst_n = 1'b0;
     cfg_bus.cfg.geom.two_ranks = 1'b0;
     apply_reset(4);
     bring_up();
