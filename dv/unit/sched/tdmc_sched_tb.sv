@@ -1208,6 +1208,15 @@ module tdmc_sched_tb
     check(n < limit, $sformatf("drain timed out after %0d cycles", limit));
   endtask
 
+  function automatic int unsigned live_count();
+    int unsigned n;
+    n = 0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      n += rec[i].live;
+    end
+    return n;
+  endfunction
+
   function automatic bit any_live();
     for (int i = 0; i < ENTRIES; i++) begin
       if (rec[i].live) begin
@@ -2680,6 +2689,172 @@ module tdmc_sched_tb
           cfg_bus.cfg.sched.age_thresh));
   endtask
 
+  // Class-0 writes of the announced write batch of rank 0 own and hold every
+  // bank of rank 0 that the read stream leaves free while the current batch
+  // reads. At two ranks the reads are those of rank 1. At one rank the
+  // current batch reads rank 0, and reads of row 82 in the held banks then
+  // join the current batch. A current-batch entry may not take a bank held
+  // for the next batch, so they wait for the write batch, and every entry
+  // must drain before any entry turns urgent.
+  task automatic test_owner_next_hold();
+    int          bank_fb [$];
+    int unsigned write_of[int];
+    int unsigned read_of [int];
+    int unsigned kept_from_cur;
+    int unsigned serial;
+    int unsigned held;
+    int unsigned most_held;
+    int unsigned taken_early;
+    int unsigned n;
+    bit          one_rank;
+    longint      start;
+    longint      held_at;
+    longint      first_write_cas;
+    string       end_cause;
+    int unsigned live_goal;
+    one_rank  = !cfg_bus.cfg.geom.two_ranks;
+    end_cause = "no batch end";
+    if (one_rank) begin
+      owner_phase("owner: announced writes hold every free bank of rank 0, one rank", -1);
+    end else begin
+      owner_phase("owner: announced writes hold every free bank of rank 0, two ranks", -1);
+    end
+    start = cycle;
+
+    // Banks of rank 0 that no stream read uses, the owner bank first
+    bank_fb.push_back(int'(owner_bg() * 4 + owner_ba()));
+    for (int b = 0; b < int'(BANKS); b++) begin
+      if ((b != bank_fb[0]) && (!one_rank || (b != 0))) begin
+        bank_fb.push_back(b);
+      end
+    end
+
+    // Start state: a read batch with writes of rank 0 announced
+    if (!one_rank) begin
+      held_write_under_reads(bank_fb[0], 72, bank_fb[0], serial, held_at);
+      if (held_at < 0) begin
+        return;
+      end
+      write_of[bank_fb[0]] = serial;
+      cfg_bus.cfg.sched.rank_batch = 8'd96;
+      for (int k = 1; k < bank_fb.size(); k++) begin
+        write_of[bank_fb[k]] = push_now(make_req(OP_WRITE, 0, bank_fb[k] / 4, bank_fb[k] % 4, 72,
+                                                 bank_fb[k], 0, 1));
+        step();
+      end
+    end else begin
+      // A read batch left from the last phase may be past its length, so a
+      // write of the stream bank ends it first. The stream reads bank 0
+      // alone, one CAS every tCCD_L, so the queue fills with its reads, and
+      // the writes go in once half the queue holds them and the batch reads.
+      // The short timing set has tCCD_L at one cycle, so at the proof size
+      // the queue does not fill and one write needs no wait.
+      void'(push_req(make_req(OP_WRITE, 0, 0, 0, 5, 126, 0, 0)));
+      wait_until_idle(2000);
+      clear_trace();
+      cfg_bus.cfg.sched.rank_batch = 8'd96;
+      live_goal = (BANKS > 4) ? ENTRIES / 2 : 0;
+      for (int i = 0; i < 300; i++) begin
+        void'(push_req(make_req(OP_READ, 0, 0, 0, 5, i % 128, 0, 0)));
+      end
+      n = 0;
+      while (!((live_count() >= live_goal) && (cas_at.size() >= 4) && !u_sched.mode_write &&
+               u_sched.next_write) && (n < 400)) begin
+        step();
+        n++;
+      end
+      check(n < 400, $sformatf(
+            "start state: no read batch with writes announced within 400 cycles (%s)",
+            batches_now()));
+      foreach (bank_fb[k]) begin
+        write_of[bank_fb[k]] = push_now(make_req(OP_WRITE, 0, bank_fb[k] / 4, bank_fb[k] % 4, 72,
+                                                 bank_fb[k], 0, 1));
+        step();
+      end
+    end
+
+    held_at = -1;
+    most_held = 0;
+    for (n = 0; n < 300; n++) begin
+      step();
+      held = 0;
+      foreach (bank_fb[k]) begin
+        held += holds(bank_fb[k], write_of[bank_fb[k]]);
+      end
+      most_held = (held > most_held) ? held : most_held;
+      if ((held == bank_fb.size()) && !u_sched.mode_write) begin
+        held_at = cycle;
+        break;
+      end
+      if (u_sched.batch_end_valid) begin
+        end_cause = u_sched.batch_end_cause.name();
+      end
+      if (u_sched.mode_write) begin
+        break;
+      end
+    end
+    check(held_at >= 0, $sformatf(
+          "start state: at most %0d of %0d banks held by their writes while the batch read (%s after %s)",
+          most_held, bank_fb.size(), batches_now(), end_cause));
+    if (held_at >= 0) begin
+      $display("[tb]   start state after %0d cycles, %0d banks held by announced writes (%s)",
+               held_at - start, bank_fb.size(), batches_now());
+    end
+
+    // Current-batch reads of another row in the held banks
+    if (one_rank) begin
+      foreach (bank_fb[k]) begin
+        read_of[bank_fb[k]] = push_now(make_req(OP_READ, 0, bank_fb[k] / 4, bank_fb[k] % 4, 82,
+                                                64 + bank_fb[k], 0, 2));
+      end
+    end
+
+    kept_from_cur   = 0;
+    taken_early     = 0;
+    first_write_cas = -1;
+    n               = 0;
+    while (!tb_idle() && (n < 20000)) begin
+      step();
+      n++;
+      if (cmd.cas.valid && cmd.cas.write && (first_write_cas < 0)) begin
+        first_write_cas = cycle;
+      end
+      foreach (bank_fb[k]) begin
+        int fb;
+        fb = bank_fb[k];
+        if ((held_at >= 0) && u_sched.owner_valid[fb] && !cas_at.exists(write_of[fb]) &&
+            (entry_of(write_of[fb]) >= 0) &&
+            (int'(u_sched.owner_idx[fb]) != entry_of(write_of[fb]))) begin
+          taken_early++;
+        end
+        if (read_of.exists(fb) && (entry_of(read_of[fb]) >= 0) &&
+            u_sched.in_cur[entry_of(read_of[fb])] && holds(fb, write_of[fb])) begin
+          kept_from_cur++;
+        end
+      end
+    end
+    $display("[tb]   first write CAS %0d cycles after the start state, drained in %0d cycles, longest wait %0d",
+             ((first_write_cas < 0) || (held_at < 0)) ? -1 : first_write_cas - held_at,
+             cycle - start, max_wait);
+    if (one_rank) begin
+      $display("[tb]   reads of row 82 in the current batch waited %0d bank-cycles on held banks",
+               kept_from_cur);
+      check((held_at < 0) || (kept_from_cur != 0),
+            "start state: no read of row 82 was in the current batch while its bank was held");
+    end
+    check(n < 20000, "drain timed out after 20000 cycles");
+    check(taken_early == 0, $sformatf(
+          "a bank held by its announced write was owned by another entry before the write's CAS (%0d bank-cycles)",
+          taken_early));
+    foreach (bank_fb[k]) begin
+      check(cas_at.exists(write_of[bank_fb[k]]), $sformatf("the write of bank %0d never issued",
+                                                          bank_fb[k]));
+    end
+    check(max_wait < longint'(cfg_bus.cfg.sched.age_thresh), $sformatf(
+          "longest wait %0d reached AGE_THRESH %0d, so only the age cap made progress", max_wait,
+          cfg_bus.cfg.sched.age_thresh));
+  endtask
+
   // One rank configured (two_ranks low): a class-mixed stream of reads and
   // writes on rank 0 with WM_HIGH 8, so that both directions are announced
   // and class-3 entries rename the announced batch. Rank 1 must never be
@@ -2733,7 +2908,6 @@ module tdmc_sched_tb
     check(n < 20000, "drain timed out after 20000 cycles");
     check((turns_to_write > 0) && (turns_to_read > 0),
           "start state: the announced batch never changed direction");
-    cfg_bus.cfg.geom.two_ranks = (RANKS > 1);
   endtask
 
   initial begin
@@ -2776,7 +2950,11 @@ module tdmc_sched_tb
       test_owner_rmw();
       test_owner_class3_keep();
       test_owner_all_banks();
+      test_owner_next_hold();
       test_owner_one_rank();
+      if (RANKS > 1) begin
+        test_owner_next_hold();
+      end
       begin_phase("summary");
       check(u_ref.errors == 0, $sformatf("%0d reference timing violations", u_ref.errors));
       if (errors == 0) begin
