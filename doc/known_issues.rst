@@ -92,19 +92,6 @@ failure and does not fail CI. The reason given is what the failing run showed.
        as an inheriting entry ahead of a younger class-3 read, whatever the
        class of that read, which would explain the trace. This has not been
        confirmed inside the scheduler.
-   * - ``unit_sched_owner``
-     - Passes at the proof size (seeds 1 and 2) and fails at product size in
-       two phases. In the all-banks phase the class-3 writes never own every
-       bank at once (24 of 31, seed 1). The first write whose row opens ends
-       the read batch through the pressing exit, so the writes issue while
-       later ones are still being queued. The phase needs writes of the
-       announced batch that hold the banks while the current batch reads,
-       and has not been rebuilt that way. In the one-rank phase, with
-       ``two_ranks`` low after a reset, the scheduler names a rank-1 read
-       batch as the next batch in the first cycles after reset. It names
-       rank 1 in no cycle once traffic runs. The stale-owner phases do not
-       run at one rank, because the other direction is always announced
-       there and every entry is in the current or next batch.
 
 Missed targets
 ==============
@@ -170,6 +157,15 @@ requirements ask.
 
    * - Item
      - Limit
+   * - Stale bank owners at one rank
+     - The two stale-owner phases of ``unit_sched_owner`` run at two ranks
+       only. With one rank configured the scheduler announced the other
+       direction as the next batch in every cycle of the owner trace at the
+       proof size, so every ready entry is in the current or the next batch
+       and a holder that is not pressing never loses both. An entry that
+       waits on a predecessor or on its read result is in neither batch,
+       but no stimulus was found that makes such an entry hold a bank, so
+       neither phase runs at one rank.
    * - Pressing entries and held rows
      - Three rules differ from the architecture. A pressing entry turns the
        direction only through the pressing exit, once its row is open, and

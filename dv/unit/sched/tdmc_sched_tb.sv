@@ -2690,12 +2690,12 @@ module tdmc_sched_tb
   endtask
 
   // Class-0 writes of the announced write batch of rank 0 own and hold every
-  // bank of rank 0 that the read stream leaves free while the current batch
-  // reads. At two ranks the reads are those of rank 1. At one rank the
-  // current batch reads rank 0, and reads of row 82 in the held banks then
-  // join the current batch. A current-batch entry may not take a bank held
-  // for the next batch, so they wait for the write batch, and every entry
-  // must drain before any entry turns urgent.
+  // bank of rank 0 (all but the stream's bank at one rank) while the current
+  // batch reads, which at two ranks is a read batch of rank 1. At one rank
+  // reads of row 82 in the held banks then join the current batch. A
+  // current-batch entry may not take a bank held for the next batch, so they
+  // wait for the write batch, and every entry must drain before any entry
+  // turns urgent.
   task automatic test_owner_next_hold();
     int          bank_fb [$];
     int unsigned write_of[int];
