@@ -8,11 +8,17 @@ import tdmc_scenario_pkg::*;
 
 class tdmc_test_rc5_refresh_latency_bound extends tdmc_scenario;
 
+  bit gb16;
+
   function new(tdmc_tb_env env);
+    int density;
     super.new(env);
+    // +DENSITY=16 selects the 16 Gb timing set
+    gb16 = $value$plusargs("DENSITY=%d", density) && density == 16;
   endfunction
 
   virtual function void configure();
+    cfg.set_ddr4_3200(gb16);
     cfg.def_class[3] = 3;
     cfg.postpone_max = 1;
     cfg.ref_en       = 1'b0;
@@ -44,8 +50,8 @@ class tdmc_test_rc5_refresh_latency_bound extends tdmc_scenario;
       env.wait_cycles(int'(rng.range(40, 160)));
     end
     stop_traffic = 1'b1;
-    $display("top-class reads under forced refresh: %0d samples, worst %0d cycles, unloaded %0.1f, bound %0.1f",
-             samples, worst, unloaded, bound);
+    $display("top-class reads under forced refresh at %0s: %0d samples, worst %0d cycles, unloaded %0.1f, bound %0.1f",
+             gb16 ? "16 Gb" : "8 Gb", samples, worst, unloaded, bound);
     check(real'(worst) <= bound, $sformatf("top-class read latency %0d above bound %0.1f", worst, bound));
     drain();
   endtask
