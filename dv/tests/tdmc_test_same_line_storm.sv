@@ -6,22 +6,38 @@ import tdmc_ref_codec_pkg::*;
 import tdmc_ref_pkg::*;
 import tdmc_scenario_pkg::*;
 
+// Line address of a DRAM location under the programmed map, without hashing
+function automatic longint storm_line_of(tdmc_fw_config cfg, int rank, int bg, int ba, int row,
+                                         int column);
+  longint line = 0;
+  if (cfg.map_rank < 30) line |= (longint'(rank) & 1) << cfg.map_rank;
+  for (int k = 0; k < 2; k++) begin
+    if (cfg.map_bg[k] < 30) line |= (longint'(bg) >> k & 1) << cfg.map_bg[k];
+    if (cfg.map_ba[k] < 30) line |= (longint'(ba) >> k & 1) << cfg.map_ba[k];
+  end
+  for (int k = 0; k < 17; k++) if (cfg.map_row[k] < 30) line |= (longint'(row) >> k & 1) << cfg.map_row[k];
+  for (int k = 0; k < 7; k++) if (cfg.map_col[k] < 30) line |= (longint'(column) >> k & 1) << cfg.map_col[k];
+  return line;
+endfunction
+
 // Column commands to the storm lines, by controller cycle
 class tdmc_storm_cas extends tdmc_dram_observer;
 
-  tdmc_tb_env env;
-  longint     write_cas[longint][$];
-  longint     read_cas[longint][$];
+  tdmc_tb_env    env;
+  tdmc_fw_config cfg;
+  longint        write_cas[longint][$];
+  longint        read_cas[longint][$];
 
-  function new(tdmc_tb_env env);
+  function new(tdmc_tb_env env, tdmc_fw_config cfg);
     super.new();
     this.env = env;
+    this.cfg = cfg;
   endfunction
 
   virtual function void command(tdmc_dram_cmd cmd);
     longint line;
     if (!(cmd.kind inside {DRAM_WR, DRAM_WRA, DRAM_RD, DRAM_RDA})) return;
-    line = tdmc_scenario::line_at(cmd.rank, cmd.bg, cmd.ba, cmd.row, cmd.col / 8);
+    line = storm_line_of(cfg, cmd.rank, cmd.bg, cmd.ba, cmd.row, cmd.col / 8);
     if (cmd.kind inside {DRAM_WR, DRAM_WRA}) write_cas[line].push_back(env.cycle());
     else read_cas[line].push_back(env.cycle());
   endfunction
@@ -61,15 +77,24 @@ class tdmc_test_same_line_storm extends tdmc_scenario;
   localparam int OPS_PER_WAVE    = 48;
   localparam longint NEAR        = 4;
 
-  // Row 0, 1 and 2 of bank 0 in bank groups 0 to 3, so the lines also meet
-  // on banks with other rows open. The scrubber, slowed by the storm to about
-  // one line in 30 cycles, passes the row 0 lines a few thousand cycles into
-  // the run and the others only in a long one.
-  localparam longint ALL_LINES[8] = '{132, 2180, 133, 4228, 134, 2181, 135, 4229};
+  // Column 33 of rows 0, 1 and 2 of bank 0 in bank groups 0 to 3, so the
+  // lines also meet on banks with other rows open. Under the reset map they
+  // are lines 132, 2180, 133, 4228, 134, 2181, 135 and 4229. The scrubber,
+  // slowed by the storm to one line in about 50 cycles, walks only a few
+  // hundred lines in a run, so it passes the row 0 lines and never the
+  // others. +LOW_ROW_MAP=1 puts row bits 0 and 1 on line-address bits 2 and
+  // 3, so every storm line lies between 144 and 155 and the scrubber passes
+  // all of them within the run. No register narrows the walk, and the
+  // smallest capacity is 2^25 lines, so no run sees a second pass.
+  localparam int STORM_BG[8]  = '{0, 0, 1, 0, 2, 1, 3, 1};
+  localparam int STORM_ROW[8] = '{0, 1, 0, 2, 0, 1, 0, 2};
+  localparam int STORM_COLUMN = 33;
 
   tdmc_storm_cas      cas;
   tdmc_storm_requests requests;
   longint             storm_lines[$];
+  bit                 low_row_map;
+  int                 scrubbed_in_wave[longint];
   int                 pairs_active;
   int                 pairs_held;
   int                 pairs_broken;
@@ -77,16 +102,25 @@ class tdmc_test_same_line_storm extends tdmc_scenario;
   int                 doubles_injected;
 
   function new(tdmc_tb_env env);
+    int value;
     super.new(env);
-    cas      = new(env);
+    cas      = new(env, cfg);
     requests = new();
+    low_row_map = $value$plusargs("LOW_ROW_MAP=%d", value) && value != 0;
     env.dram.observers.push_back(cas);
     for (int p = 0; p < PORTS; p++) env.axi[p].callbacks.push_back(requests);
   endfunction
 
   virtual function void configure();
     int count = 4 + int'(env.seed % 5);
-    for (int n = 0; n < count; n++) storm_lines.push_back(ALL_LINES[n]);
+    if (low_row_map) begin
+      cfg.map_row[0] = 2;
+      cfg.map_row[1] = 3;
+      cfg.map_col    = '{4, 11, 12, 5, 6, 7, 8};
+      for (int k = 2; k < 17; k++) cfg.map_row[k] = 11 + k;
+    end
+    for (int n = 0; n < count; n++)
+      storm_lines.push_back(storm_line_of(cfg, 0, STORM_BG[n], 0, STORM_ROW[n], STORM_COLUMN));
     cfg.scrub_en       = 1'b1;
     cfg.scrub_interval = 2;
     backpressure(70, 20);
@@ -264,11 +298,24 @@ class tdmc_test_same_line_storm extends tdmc_scenario;
     $display("  request after read CAS                    :%s", histogram_text(any_vs_read_cas));
   endfunction
 
+  // Storm lines the scrubber has passed by the time of the read, noted with
+  // the wave, or with -1 - w for the settle before wave w
+  task note_scrub_position(int wave_index);
+    bit [31:0] position;
+    read_reg(REG_SCRUB_POS, position);
+    foreach (storm_lines[n])
+      if (!scrubbed_in_wave.exists(storm_lines[n]) && storm_lines[n] < longint'(position[29:0]))
+        scrubbed_in_wave[storm_lines[n]] = wave_index;
+  endtask
+
   virtual task body();
     bit [31:0] position;
+    int        passed = 0;
     settle_and_flip();
     for (int w = 0; w < WAVES; w++) begin
+      note_scrub_position(-1 - w);
       wave();
+      note_scrub_position(w);
       settle_and_flip();
     end
     read_reg(REG_SCRUB_POS, position);
@@ -276,8 +323,23 @@ class tdmc_test_same_line_storm extends tdmc_scenario;
              storm_lines.size(), WAVES, pairs_held, pairs_broken, position[29:0]);
     $display("storm: %0d lines flipped, %0d of them twice, %0d writes and %0d reads with SLVERR",
              flips_injected, doubles_injected, requests.write_slverr, requests.read_slverr);
+    foreach (storm_lines[n]) begin
+      string when = "not passed by the scrubber";
+      if (scrubbed_in_wave.exists(storm_lines[n])) begin
+        int wave_index = scrubbed_in_wave[storm_lines[n]];
+        when = wave_index >= 0 ? $sformatf("passed by the scrubber during wave %0d", wave_index) :
+            $sformatf("passed by the scrubber in the settle before wave %0d", -1 - wave_index);
+      end
+      if (storm_lines[n] < longint'(position[29:0])) passed++;
+      $display("storm line 0x%0h (bank group %0d, row %0d): %s", storm_lines[n], STORM_BG[n], STORM_ROW[n],
+               when);
+    end
+    $display("storm: the scrubber passed %0d of %0d storm lines", passed, storm_lines.size());
     report_alignments();
     check(pairs_held != 0 && pairs_broken != 0, "exclusive pairs did not both hold and break");
+    if (low_row_map)
+      check(passed == storm_lines.size(), $sformatf("the scrubber passed %0d of %0d storm lines under the low row map",
+                                                    passed, storm_lines.size()));
   endtask
 
 endclass
