@@ -105,6 +105,30 @@ failure and does not fail CI. The reason given is what the failing run showed.
        rank 1 in no cycle once traffic runs. The stale-owner phases do not
        run at one rank, because the other direction is always announced
        there and every entry is in the current or next batch.
+   * - ``test_rc5_refresh_zq_limit``
+     - Top-class reads miss the latency-class bound when rank 0 may postpone
+       eight refreshes and ZQCS falls due every 1,024 cycles (POSTPONE_MAX 8,
+       ZQ_INTERVAL 1, 8 Gb, seed 59, ``make -f dv/tb.mk sim``). Port 0 keeps 32 requests on rank 0, 80%
+       of them writes, port 1 loads rank 1, port 2 streams top-class reads of
+       rank 0 at one line in eight cycles, and port 3 (class 3) issues 400
+       single reads of rank 0, 40 to 160 cycles apart. Each port 3 read must
+       end within twice its unloaded mean plus one tRFC, 202.1 cycles. Two
+       of the 400 took longer. The worst, a read of 0x2f00dc0, had its AR at
+       cycle 38397 and its last R beat at cycle 38651 (254 cycles), with a
+       REF of rank 0 at cycle 38422 and no ZQCS of rank 0 in between. The
+       testbench's count of refresh ticks less REFs gave rank 0 nine owed
+       refreshes at the read's issue, one more than POSTPONE_MAX. Whether
+       that REF came after the refresh deadline or the count is a few cycles
+       off the controller's tick has not been checked. Port 2's top-class
+       reads reached 247 cycles, which the test does not check. The wait
+       has not been traced inside the controller.
+   * - ``test_rc5_refresh_zq_limit_16gb``
+     - The same stimulus at 16 Gb (seed 60) against a bound of 283.1 cycles.
+       Two of 400 reads took longer. The worst, a read of 0x2a84a80, had its
+       AR at cycle 50967 and its last R beat at cycle 51352 (385 cycles),
+       with a REF of rank 0 at cycle 50978, no ZQCS of rank 0 in between and
+       nine refreshes owed by the same count. Port 2's top-class reads
+       reached 383 cycles.
 
 Missed targets
 ==============
@@ -264,12 +288,25 @@ requirements ask.
        half hours on a shared machine, so the timing of the owner choice,
        the pressing exit and the new admission order is not known.
    * - Review rows without a full top-level run
-     - The 16 Gb runs of rows R10 and S5 are not written. In
-       ``test_excl_at_admission`` every trial saw the read admitted before the
-       other write, so its EXOKAY branch never ran (``test_exclusive`` and
-       ``test_excl_replace`` cover that outcome). In
-       ``test_same_line_storm`` the scrubber passes only the row-0 storm lines
-       within a run.
+     - ``test_rc5_refresh_latency_bound``, the test of rows R10 and S5, runs
+       at 8 Gb and at 16 Gb (``test_rc5_refresh_latency_bound_16gb``), worst
+       177 cycles against 202.0 and 236 against 282.0 (seeds 24 and 58,
+       ``make -f dv/tb.mk sim``). It programs
+       POSTPONE_MAX 1 and the reset ZQ interval, so rank 0 owes at most one
+       refresh and no ZQCS is issued in the run. Its reads arrive at random
+       times and are not placed against the start of the forced-refresh
+       block, so the S5 case (the read's ACT due one cycle after the block
+       starts, behind a write of its row) is reached only by chance. The
+       R10 conditions, eight postponed refreshes and a due ZQCS, are run by
+       ``test_rc5_refresh_zq_limit`` and its 16 Gb run, which fail (see
+       above). ``test_same_line_storm`` at seeds 35, 37 and 39 keeps the
+       reset map, and the scrubber, which walks 428 to 479 lines in those
+       runs, passes only the row-0 storm lines. ``test_same_line_storm_low_map``
+       puts row bits 0 and 1 on line-address bits 2 and 3, so the storm
+       lines are lines 144 to 155, and at seed 44 the scrubber passes all
+       eight, six of them during wave 8 and two in the settle after it. No
+       register narrows the walk, SCRUB_POS is read only and the smallest
+       capacity is 2^25 lines, so no run scrubs a storm line twice.
    * - Layout
      - One ``make pnr`` run of nine has finished. The timing engine routes
        with no DRC violation and meets 2,500 ps at the slow and fast corners
