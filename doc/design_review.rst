@@ -139,7 +139,11 @@ covered.
      - The rank is blocked ahead of the refresh deadline, ZQCS is deferred
        while a top-class request targets the rank, and top-class requests go
        first after REF.
-     - ``test_rc5_refresh_latency_bound`` at 8 Gb, 16 Gb not yet written
+     - ``test_rc5_refresh_latency_bound`` at 8 Gb and
+       ``test_rc5_refresh_latency_bound_16gb`` pass with one postponed
+       refresh and no ZQCS. ``test_rc5_refresh_zq_limit`` and
+       ``test_rc5_refresh_zq_limit_16gb``, with eight postponed refreshes and
+       ZQCS due, fail (see the known issues)
    * - R11
      - Port 0's row-miss partial writes hold six of eight shared RMW slots
        through a whole write batch, and the other ports' partial writes
@@ -181,7 +185,8 @@ covered.
        clears nothing, and the exclusive write then succeeds over it.
      - high
      - The reservation is set at the exclusive read's admission handshake.
-     - ``make model``, ``test_excl_at_admission``
+     - ``make model``, ``test_excl_at_admission`` (the other write on either
+       side of the exclusive read, both outcomes required)
    * - M4
      - A partial write from another port does not clear reservations
        because it completes later, and an exclusive write after it
@@ -324,7 +329,9 @@ covered.
      - The forced-refresh window opens one tREFI before the limit, the block
        starts when no top-class read waits for the rank, and REF is issued
        as soon as the rank's banks are precharged.
-     - ``test_rc5_refresh_latency_bound`` at 8 Gb, 16 Gb not yet written
+     - ``test_rc5_refresh_latency_bound`` at 8 Gb and
+       ``test_rc5_refresh_latency_bound_16gb``, with reads at random times
+       that are not placed against the start of the block
    * - R13
      - A top-class read is chained behind a write on rank 0. The write batch
        ends at the minimum batch, the next batch reads rank 1 for about 25
