@@ -61,6 +61,23 @@ module tdmc_sched_mode
   localparam int unsigned PAIR_W = RANK_W + 1;
   localparam int unsigned PAIRS = 2 * MAX_RANKS;
 
+  // ==========================================================================
+  // Configured ranks
+  // ==========================================================================
+  // The rank registers are read through this mask, because GEOM.TWO_RANKS
+  // can fall while they still name rank 1 and an unconfigured rank must
+  // never be current or announced.
+  logic [RANK_W-1:0] cur_rank_q;
+  logic [RANK_W-1:0] next_rank_q;
+  logic [RANK_W-1:0] last_wr_rank_q;
+  logic [RANK_W-1:0] last_wr_rank;
+  logic [RANK_W-1:0] rank_mask;
+
+  assign rank_mask    = two_ranks ? '1 : '0;
+  assign cur_rank     = cur_rank_q & rank_mask;
+  assign next_rank    = next_rank_q & rank_mask;
+  assign last_wr_rank = last_wr_rank_q & rank_mask;
+
   // Index of a rank and direction pair
   function automatic logic [PAIR_W-1:0] pair(logic [RANK_W-1:0] r, logic write);
     return {r, write};
@@ -308,7 +325,6 @@ module tdmc_sched_mode
   logic [ SETTLE_W-1:0]      settle;
   logic                      first_cas;
   logic                      by_rule;
-  logic [   RANK_W-1:0]      last_wr_rank;
   logic [MAX_RANKS-1:0]      run_ranks;
   logic [MAX_RANKS-1:0][7:0] run_cas;
   logic [MAX_RANKS-1:0]      run_full;
@@ -404,6 +420,7 @@ module tdmc_sched_mode
   logic                       end_valid;
   batch_end_e                 end_cause;
   logic                       end_rule;
+  logic       [   RANK_W-1:0] pick_rank;
   logic       [   RANK_W-1:0] rd_rank;
   logic       [   RANK_W-1:0] wr_rank;
   logic                       idle_pick_valid;
@@ -506,7 +523,7 @@ module tdmc_sched_mode
     end_valid = 1'b0;
     end_cause = BATCH_END_NONE;
     end_write = mode_write;
-    end_rank = cur_rank;
+    pick_rank = cur_rank;
     end_rule = 1'b0;
 
     length_done = (rank_batch != '0) && (batch_count >= 9'(rank_batch));
@@ -520,7 +537,7 @@ module tdmc_sched_mode
     if (press_valid) begin
       end_valid = 1'b1;
       end_write = press_pair[0];
-      end_rank  = press_pair[PAIR_W-1:1];
+      pick_rank = press_pair[PAIR_W-1:1];
       end_rule  = (press_pair[0] != mode_write);
       if (press_pair[0] && !mode_write) begin
         end_cause = press_urgent ? BATCH_END_WR_URGENT : BATCH_END_WR_BLOCKING;
@@ -532,30 +549,30 @@ module tdmc_sched_mode
     end else if (!has_work[cur_pair] && next_work) begin
       end_valid = 1'b1;
       end_write = next_write;
-      end_rank  = next_rank;
+      pick_rank = next_rank;
       end_rule  = rule_turn;
       end_cause = BATCH_END_EMPTY;
     end else if (length_done && next_work) begin
       end_valid = 1'b1;
       end_write = next_write;
-      end_rank  = next_rank;
+      pick_rank = next_rank;
       end_rule  = rule_turn;
       end_cause = BATCH_END_LENGTH;
     end else if (guar_exit) begin
       end_valid = 1'b1;
       end_write = !mode_write;
-      end_rank  = guar_rank;
+      pick_rank = guar_rank;
       end_cause = BATCH_END_GUAR;
     end else if (settled && (idle == 2'd2) && next_allowed && next_ready) begin
       end_valid = 1'b1;
       end_write = next_write;
-      end_rank  = next_rank;
+      pick_rank = next_rank;
       end_rule  = rule_turn;
       end_cause = BATCH_END_IDLE;
     end else if (settled && (idle == 2'd2) && idle_pick_valid) begin
       end_valid = 1'b1;
       end_write = idle_pick[0];
-      end_rank  = idle_pick[PAIR_W-1:1];
+      pick_rank = idle_pick[PAIR_W-1:1];
       end_cause = BATCH_END_IDLE;
 
       // Direction rules, when the announced batch has no work. Without a
@@ -564,26 +581,27 @@ module tdmc_sched_mode
       if (!mode_write && rule_write) begin
         end_valid = 1'b1;
         end_write = 1'b1;
-        end_rank  = wr_rank;
+        pick_rank = wr_rank;
         end_rule  = 1'b1;
         end_cause = rd_any ? BATCH_END_WM_HIGH : BATCH_END_NO_READ;
       end else if (mode_write && rule_read) begin
         end_valid = 1'b1;
         end_write = 1'b0;
-        end_rank  = rd_rank;
+        pick_rank = rd_rank;
         end_rule  = 1'b1;
         end_cause = wr_any ? BATCH_END_WM_LOW : BATCH_END_WR_IDLE;
       end else if (two_ranks && has_work[pair(
               other_rank, mode_write
           )] && (!has_work[cur_pair] || length_done)) begin
         end_valid = 1'b1;
-        end_rank  = other_rank;
+        pick_rank = other_rank;
         end_cause = has_work[cur_pair] ? BATCH_END_LENGTH : BATCH_END_EMPTY;
       end
     end
   end
 
   assign batch_end_valid = end_valid;
+  assign end_rank        = pick_rank & rank_mask;
   assign batch_end_cause = end_cause;
 
   // ==========================================================================
@@ -596,24 +614,24 @@ module tdmc_sched_mode
   // current batch, as after reset, is replaced at once.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      next_write <= 1'b0;
-      next_rank  <= '0;
+      next_write  <= 1'b0;
+      next_rank_q <= '0;
     end else if (end_valid) begin
       if ((pair(end_rank, end_write) == next_pair) || !next_work) begin
-        {next_rank, next_write} <= plans[pair(end_rank, end_write)];
+        {next_rank_q, next_write} <= plans[pair(end_rank, end_write)];
       end
     end else if (next_pair == cur_pair) begin
-      {next_rank, next_write} <= plans[cur_pair];
+      {next_rank_q, next_write} <= plans[cur_pair];
     end else if (!lead_work[next_pair]) begin
       if (two_ranks && lead_work[pair(other_rank, mode_write)]) begin
-        next_write <= mode_write;
-        next_rank  <= other_rank;
+        next_write  <= mode_write;
+        next_rank_q <= other_rank;
       end else if (lead_work[pair(cur_rank, !mode_write)]) begin
-        next_write <= !mode_write;
-        next_rank  <= cur_rank;
+        next_write  <= !mode_write;
+        next_rank_q <= cur_rank;
       end else if (two_ranks && lead_work[pair(other_rank, !mode_write)]) begin
-        next_write <= !mode_write;
-        next_rank  <= other_rank;
+        next_write  <= !mode_write;
+        next_rank_q <= other_rank;
       end
     end
   end
@@ -639,22 +657,22 @@ module tdmc_sched_mode
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mode_write   <= 1'b0;
-      cur_rank     <= '0;
-      batch_cas    <= '0;
-      batch_cycles <= '0;
-      wr_idle      <= '0;
-      idle         <= '0;
-      settle       <= '0;
-      first_cas    <= 1'b0;
-      by_rule      <= 1'b1;
-      last_wr_rank <= '0;
-      run_ranks    <= MAX_RANKS'(1);
-      run_cas      <= '0;
+      mode_write     <= 1'b0;
+      cur_rank_q     <= '0;
+      batch_cas      <= '0;
+      batch_cycles   <= '0;
+      wr_idle        <= '0;
+      idle           <= '0;
+      settle         <= '0;
+      first_cas      <= 1'b0;
+      by_rule        <= 1'b1;
+      last_wr_rank_q <= '0;
+      run_ranks      <= MAX_RANKS'(1);
+      run_cas        <= '0;
     end else begin
       if (end_valid) begin
         mode_write   <= end_write;
-        cur_rank     <= end_rank;
+        cur_rank_q   <= end_rank;
         batch_cas    <= '0;
         batch_cycles <= '0;
         idle         <= '0;
@@ -688,7 +706,7 @@ module tdmc_sched_mode
       end
 
       if (cas_issued && cas_write) begin
-        last_wr_rank <= cas_rank;
+        last_wr_rank_q <= cas_rank;
       end
 
       if (cas_issued && (cas_write == mode_write) && (run_cas[cas_rank] != '1) &&
