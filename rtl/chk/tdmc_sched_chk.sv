@@ -535,4 +535,9 @@ module tdmc_sched_chk
       (batch_end_valid && (batch_end_cause == BATCH_END_GUAR)) |-> (below_rate != '0))
   else $error("guaranteed-rate exit with no port below its rate");
 
+  a_one_rank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cfg.geom.two_ranks |-> ((batch_rank == '0) && (!batch_end_valid || (end_rank == '0))))
+  else $error("rank 1 named as a batch with one rank configured");
+
 endmodule
