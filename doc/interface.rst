@@ -1111,6 +1111,11 @@ current batch, falls by one line with each CAS of the port, and is held
 between 0 and 16 lines. The port is below its rate while the deficit is at
 least one line.
 
+A port owes writes on a rank while it is below its rate and has more than
+WM_LOW ready writes (row open, no predecessor) on that rank. A port whose
+writes queue behind its own row misses in one bank group has at most four
+writes ready on a rank, so with WM_LOW at 4 or more it never owes writes.
+
 Next batch and row preparation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1144,6 +1149,10 @@ or when one rank is configured.
        while a write is. The writes go to R if R has issuable writes or the
        other rank has none, otherwise to the other rank.
    * - 3
+     - Writes, when D is reads and a port owes writes on either rank,
+       whether or not reads are done on the other rank. The writes go to R
+       if a port owes writes on R, otherwise to the other rank.
+   * - 4
      - Reads, when D is writes and writes are done on the other rank, no
        write is counted, or the writes counted toward WM_LOW, less the ready
        writes of R, are at WM_LOW or below while a read is counted and no
@@ -1151,7 +1160,7 @@ or when one rank is configured.
        seen, so the first case does not wait for a counted read. The reads
        go to the other rank if it has issuable reads or R has none,
        otherwise to R.
-   * - 4
+   * - 5
      - D on the other rank, or with one rank configured the other direction
        on R.
 

@@ -86,19 +86,22 @@ module tdmc_sched_mode
   // ==========================================================================
   // Stage 1: sums over the entries
   // ==========================================================================
-  logic [  NUM_SRC-1:0][    CNT_W-1:0] rd_count;
-  logic [  NUM_SRC-1:0][    CNT_W-1:0] wr_count;
-  logic [          1:0]                wr_urgent;
-  logic [          1:0]                wr_blocking;
+  logic [  NUM_SRC-1:0][    CNT_W-1:0]            rd_count;
+  logic [  NUM_SRC-1:0][    CNT_W-1:0]            wr_count;
+  logic [          1:0]                           wr_urgent;
+  logic [          1:0]                           wr_blocking;
 
   // Per rank and direction, indexed by pair()
-  logic [    PAIRS-1:0]                has_work;
-  logic [    PAIRS-1:0][    CNT_W-1:0] ready_count;
-  logic [    PAIRS-1:0]                lead_ready;
-  logic [    PAIRS-1:0]                urgent_ready;
-  logic [    PAIRS-1:0]                lead_work;
-  logic [NUM_PORTS-1:0][MAX_RANKS-1:0] port_other_rank;
-  logic                                batch_legal;
+  logic [    PAIRS-1:0]                           has_work;
+  logic [    PAIRS-1:0][    CNT_W-1:0]            ready_count;
+  logic [    PAIRS-1:0]                           lead_ready;
+  logic [    PAIRS-1:0]                           urgent_ready;
+  logic [    PAIRS-1:0]                           lead_work;
+  logic [NUM_PORTS-1:0][MAX_RANKS-1:0]            port_other_rank;
+  logic                                           batch_legal;
+
+  // Ready writes per port and rank
+  logic [NUM_PORTS-1:0][MAX_RANKS-1:0][CNT_W-1:0] port_wr_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -112,6 +115,7 @@ module tdmc_sched_mode
       urgent_ready    <= '0;
       lead_work       <= '0;
       port_other_rank <= '0;
+      port_wr_ready   <= '0;
       batch_legal     <= 1'b0;
     end else begin
       for (int s = 0; s < NUM_SRC; s++) begin
@@ -169,6 +173,18 @@ module tdmc_sched_mode
           end
         end
         port_other_rank[p] <= any;
+      end
+
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int r = 0; r < MAX_RANKS; r++) begin
+          logic [CNT_W-1:0] sum;
+          sum = '0;
+          for (int i = 0; i < ENTRIES; i++) begin
+            sum = sum + CNT_W'(hit_ready[i] && wr_issuable[i] && (src[i] == SRC_W'(p)) &&
+                               (rank[i] == RANK_W'(r)) && !rank_block[r]);
+          end
+          port_wr_ready[p][r] <= sum;
+        end
       end
 
       batch_legal <= |cur_legal;
@@ -315,6 +331,26 @@ module tdmc_sched_mode
     end
   end
 
+  // Ranks where a port below its rate has more ready writes than WM_LOW. A
+  // port whose writes wait on its own row misses in a few banks has few
+  // ready at once, so it never turns the direction this way.
+  logic [MAX_RANKS-1:0] owed_ranks;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed_ranks <= '0;
+    end else begin
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        logic any;
+        any = 1'b0;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          any = any || (below_rate[p] && (port_wr_ready[p][r] > CNT_W'(wm_low)));
+        end
+        owed_ranks[r] <= any && ((r == 0) || two_ranks);
+      end
+    end
+  end
+
   // ==========================================================================
   // Batch state
   // ==========================================================================
@@ -378,7 +414,9 @@ module tdmc_sched_mode
   // otherwise both batches can stay writes while the ports offer only write
   // heads. The low watermark turns writes at once, because it means the
   // batch drains what is left. With one rank the other direction is
-  // announced, so that its rows open while the batch runs.
+  // announced, so that its rows open while the batch runs. Reads also turn
+  // at once for a port below its guaranteed rate with enough ready writes,
+  // because one port's writes, capped at WR_MAX, never reach WM_HIGH.
   function automatic logic [PAIR_W-1:0] plan(logic write, logic [RANK_W-1:0] r);
     logic              rank_done;
     logic              turn;
@@ -389,9 +427,12 @@ module tdmc_sched_mode
     if (write) begin
       turn = rank_done || !wr_any || (rd_any && low_soon[r] && !wr_urgent[1] && !wr_blocking[1]);
       turn_rank = (two_ranks && (has_work[pair(~r, 1'b0)] || !has_work[pair(r, 1'b0)])) ? ~r : r;
-    end else begin
-      turn = rank_done && ((high_mark && (wr_any || held_any)) || (!rd_any && wr_any));
+    end else if (rank_done && ((high_mark && (wr_any || held_any)) || (!rd_any && wr_any))) begin
+      turn = 1'b1;
       turn_rank = (two_ranks && !has_work[pair(r, 1'b1)] && has_work[pair(~r, 1'b1)]) ? ~r : r;
+    end else begin
+      turn = (owed_ranks != '0);
+      turn_rank = owed_ranks[r] ? r : ~r;
     end
 
     if (two_ranks && lead_work[pair(~r, write)]) begin
