@@ -50,21 +50,29 @@ failure and does not fail CI. The reason given is what the failing run showed.
        was removed.
    * - ``test_dr26_write_only_share``
      - Port 2, guaranteed 0.199 lines a cycle and writing only, completes
-       0.060 lines a cycle at 8 Gb and 0.062 at 16 Gb while ports 0, 1 and 3
-       stream 2 KB reads (seed 56), against 95% of its share. Only 3 of
-       3,204 batches end by the guaranteed-rate exit and 2,945 by the idle
-       exit, and the 417 write batches hold about 4.7 CAS each. Reading the
-       scheduler shows a loop that keeps the exit from starting. A port's
-       deficit grows only in cycles in which it has a ready entry in the
-       other direction, its entries outside the current and next batch may
-       own a bank only once the deficit makes it below its rate, and a row
-       opened for its writes in a write batch passes to a current-batch read
-       after the batch. Port 2 writes random rows, so its writes are rarely
-       ready during a read batch. Its 16 counted writes never reach WM_HIGH
-       (40) alone. Admission grants port 2 ahead of every batch head whenever
-       its guaranteed bucket is full and its write quota (16) has room, so
-       it is held by the quota while its queued writes wait. None of this
-       has been confirmed by a signal trace.
+       0.098 lines a cycle at 8 Gb and 0.086 at 16 Gb (49.3% and 43.0% of
+       its share) while ports 0, 1 and 3 stream 2 KB reads (seed 56),
+       against 95%. Before the turn for owed writes (see features below) it
+       completed 0.062 and 0.060. A signal trace of that build at 8 Gb showed
+       port 2 below its rate in almost every cycle, with about 15 queued
+       writes, 6 of them with their rows open, about 7 banks owned through
+       the last owner group, and a ready write in at least 97% of the read
+       cycles after the first 8,000, so the deficit and the owner groups
+       worked. No write batch was
+       announced, because one port's writes count only up to WR_MAX (16)
+       toward WM_HIGH (40), and the guaranteed-rate exit fired in 3 of
+       3,307 batches, because read batches end by the idle exit after about
+       10 cycles and rarely reach GUAR_FLOOR (32). With the turn, write
+       batches hold about 5 writes and come after about four read batches,
+       and the data bus is used in 59.5% of the cycles at 8 Gb. A build
+       that turned for any port with an issuable write and a deficit counted
+       over every cycle with queued work (which also chose the owner group)
+       gave port 2 83.4% and 81.7%, but the flooding port then turned every
+       read batch, and ``test_perf_share_write`` fell to 70.4% and
+       ``test_perf_share`` to 82.5% (8 Gb). A build with the ready-write
+       rule, that deficit for the turn, and owed writes of the other rank
+       holding off the low watermark gave 41.1% and 46.4%. All figures are
+       from builds without coverage.
    * - ``test_owner_stress``
      - Top-class reads miss the latency-class bound, twice the unloaded
        latency plus one tRFC, which is 94 cycles in the short timing set.
@@ -99,10 +107,7 @@ failure and does not fail CI. The reason given is what the failing run showed.
        the read batch through the pressing exit, so the writes issue while
        later ones are still being queued. The phase needs writes of the
        announced batch that hold the banks while the current batch reads,
-       and has not been rebuilt that way. In the one-rank phase, with
-       ``two_ranks`` low after a reset, the scheduler names a rank-1 read
-       batch as the next batch in the first cycles after reset. It names
-       rank 1 in no cycle once traffic runs. The stale-owner phases do not
+       and has not been rebuilt that way. The stale-owner phases do not
        run at one rank, because the other direction is always announced
        there and every entry is in the current or next batch.
 
@@ -133,7 +138,8 @@ measured it.
        ``test_perf_share``, 111.8% and 111.0% while port 0 floods write row
        misses, ``test_perf_share_write``, and 0.186 lines a cycle against
        0.119 for partial writes, ``test_dr11_partial_share``. A port that
-       only writes is held to 30% of its share, ``test_dr26_write_only_share``.
+       only writes gets 49.3% (8 Gb) and 43.0% (16 Gb) of its share against
+       three read streams, ``test_dr26_write_only_share``.
    * - Latency-class bound
      - Met: worst 181 cycles against 204 (8 Gb) and 239 against 284 (16 Gb)
        under the flood, 172 and 238 for a read of a line just written on
@@ -182,6 +188,17 @@ requirements ask.
        says, because a younger write hitting the row of an urgent RMW read
        closed it under the closed policy three times in a row
        (``age_small_bmc`` trace at step 57).
+   * - Turn for owed writes
+     - The architecture turns reads to writes only by the watermarks, the
+       pressing entries and the guaranteed-rate exit. A port that only
+       writes reaches none of them under read streams (see
+       ``test_dr26_write_only_share``), so the announcement also turns
+       reads to writes, without waiting for the other rank, for a port below
+       its rate that has more than WM_LOW ready writes on a rank. The ready
+       writes keep a port whose writes miss in one bank group from turning
+       every batch. The rule raises the write-only share from 30% to 43% at
+       worst and leaves ``test_perf_share`` and ``test_perf_share_write``
+       at or near their figures, but does not give the share.
    * - Grant after a withdrawn request
      - A rank that gives up a requested REF, SRE or power-down entry stays
        blocked for two cycles and follows a grant that the refresh arbiter
