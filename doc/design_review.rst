@@ -500,10 +500,10 @@ covered.
      - Entries of a port below its guaranteed rate may own banks, after the
        entries of the next batch.
      - ``test_dr26_write_only_share`` (port 2 writes at 0.22 lines a cycle
-       against three 2 KB read streams, at 8 Gb and 16 Gb) fails. A port
-       becomes below its rate only through ready entries, which its writes
-       get only by owning a bank, so the fix does not start on its own (see
-       the known issues).
+       against three 2 KB read streams, at 8 Gb and 16 Gb) fails. Port 2
+       owns banks and has ready writes under this fix, but no write batch
+       starts for it. A turn of the announced batch for owed writes was
+       added and the share is still missed (see the known issues).
    * - R27
      - In random traffic R1 is announced and about ten rows of rank 1 are
        opened for it. The watermark then turns the direction, W1 takes those
