@@ -61,6 +61,23 @@ module tdmc_sched_mode
   localparam int unsigned PAIR_W = RANK_W + 1;
   localparam int unsigned PAIRS = 2 * MAX_RANKS;
 
+  // ==========================================================================
+  // Configured ranks
+  // ==========================================================================
+  // The rank registers are read through this mask, because GEOM.TWO_RANKS
+  // can fall while they still name rank 1 and an unconfigured rank must
+  // never be current or announced.
+  logic [RANK_W-1:0] cur_rank_q;
+  logic [RANK_W-1:0] next_rank_q;
+  logic [RANK_W-1:0] last_wr_rank_q;
+  logic [RANK_W-1:0] last_wr_rank;
+  logic [RANK_W-1:0] rank_mask;
+
+  assign rank_mask    = two_ranks ? '1 : '0;
+  assign cur_rank     = cur_rank_q & rank_mask;
+  assign next_rank    = next_rank_q & rank_mask;
+  assign last_wr_rank = last_wr_rank_q & rank_mask;
+
   // Index of a rank and direction pair
   function automatic logic [PAIR_W-1:0] pair(logic [RANK_W-1:0] r, logic write);
     return {r, write};
@@ -69,19 +86,22 @@ module tdmc_sched_mode
   // ==========================================================================
   // Stage 1: sums over the entries
   // ==========================================================================
-  logic [  NUM_SRC-1:0][    CNT_W-1:0] rd_count;
-  logic [  NUM_SRC-1:0][    CNT_W-1:0] wr_count;
-  logic [          1:0]                wr_urgent;
-  logic [          1:0]                wr_blocking;
+  logic [  NUM_SRC-1:0][    CNT_W-1:0]            rd_count;
+  logic [  NUM_SRC-1:0][    CNT_W-1:0]            wr_count;
+  logic [          1:0]                           wr_urgent;
+  logic [          1:0]                           wr_blocking;
 
   // Per rank and direction, indexed by pair()
-  logic [    PAIRS-1:0]                has_work;
-  logic [    PAIRS-1:0][    CNT_W-1:0] ready_count;
-  logic [    PAIRS-1:0]                lead_ready;
-  logic [    PAIRS-1:0]                urgent_ready;
-  logic [    PAIRS-1:0]                lead_work;
-  logic [NUM_PORTS-1:0][MAX_RANKS-1:0] port_other_rank;
-  logic                                batch_legal;
+  logic [    PAIRS-1:0]                           has_work;
+  logic [    PAIRS-1:0][    CNT_W-1:0]            ready_count;
+  logic [    PAIRS-1:0]                           lead_ready;
+  logic [    PAIRS-1:0]                           urgent_ready;
+  logic [    PAIRS-1:0]                           lead_work;
+  logic [NUM_PORTS-1:0][MAX_RANKS-1:0]            port_other_rank;
+  logic                                           batch_legal;
+
+  // Ready writes per port and rank
+  logic [NUM_PORTS-1:0][MAX_RANKS-1:0][CNT_W-1:0] port_wr_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -95,6 +115,7 @@ module tdmc_sched_mode
       urgent_ready    <= '0;
       lead_work       <= '0;
       port_other_rank <= '0;
+      port_wr_ready   <= '0;
       batch_legal     <= 1'b0;
     end else begin
       for (int s = 0; s < NUM_SRC; s++) begin
@@ -152,6 +173,18 @@ module tdmc_sched_mode
           end
         end
         port_other_rank[p] <= any;
+      end
+
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int r = 0; r < MAX_RANKS; r++) begin
+          logic [CNT_W-1:0] sum;
+          sum = '0;
+          for (int i = 0; i < ENTRIES; i++) begin
+            sum = sum + CNT_W'(hit_ready[i] && wr_issuable[i] && (src[i] == SRC_W'(p)) &&
+                               (rank[i] == RANK_W'(r)) && !rank_block[r]);
+          end
+          port_wr_ready[p][r] <= sum;
+        end
       end
 
       batch_legal <= |cur_legal;
@@ -298,6 +331,26 @@ module tdmc_sched_mode
     end
   end
 
+  // Ranks where a port below its rate has more ready writes than WM_LOW. A
+  // port whose writes wait on its own row misses in a few banks has few
+  // ready at once, so it never turns the direction this way.
+  logic [MAX_RANKS-1:0] owed_ranks;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed_ranks <= '0;
+    end else begin
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        logic any;
+        any = 1'b0;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          any = any || (below_rate[p] && (port_wr_ready[p][r] > CNT_W'(wm_low)));
+        end
+        owed_ranks[r] <= any && ((r == 0) || two_ranks);
+      end
+    end
+  end
+
   // ==========================================================================
   // Batch state
   // ==========================================================================
@@ -308,7 +361,6 @@ module tdmc_sched_mode
   logic [ SETTLE_W-1:0]      settle;
   logic                      first_cas;
   logic                      by_rule;
-  logic [   RANK_W-1:0]      last_wr_rank;
   logic [MAX_RANKS-1:0]      run_ranks;
   logic [MAX_RANKS-1:0][7:0] run_cas;
   logic [MAX_RANKS-1:0]      run_full;
@@ -362,7 +414,9 @@ module tdmc_sched_mode
   // otherwise both batches can stay writes while the ports offer only write
   // heads. The low watermark turns writes at once, because it means the
   // batch drains what is left. With one rank the other direction is
-  // announced, so that its rows open while the batch runs.
+  // announced, so that its rows open while the batch runs. Reads also turn
+  // at once for a port below its guaranteed rate with enough ready writes,
+  // because one port's writes, capped at WR_MAX, never reach WM_HIGH.
   function automatic logic [PAIR_W-1:0] plan(logic write, logic [RANK_W-1:0] r);
     logic              rank_done;
     logic              turn;
@@ -373,9 +427,12 @@ module tdmc_sched_mode
     if (write) begin
       turn = rank_done || !wr_any || (rd_any && low_soon[r] && !wr_urgent[1] && !wr_blocking[1]);
       turn_rank = (two_ranks && (has_work[pair(~r, 1'b0)] || !has_work[pair(r, 1'b0)])) ? ~r : r;
-    end else begin
-      turn = rank_done && ((high_mark && (wr_any || held_any)) || (!rd_any && wr_any));
+    end else if (rank_done && ((high_mark && (wr_any || held_any)) || (!rd_any && wr_any))) begin
+      turn = 1'b1;
       turn_rank = (two_ranks && !has_work[pair(r, 1'b1)] && has_work[pair(~r, 1'b1)]) ? ~r : r;
+    end else begin
+      turn = (owed_ranks != '0);
+      turn_rank = owed_ranks[r] ? r : ~r;
     end
 
     if (two_ranks && lead_work[pair(~r, write)]) begin
@@ -404,6 +461,7 @@ module tdmc_sched_mode
   logic                       end_valid;
   batch_end_e                 end_cause;
   logic                       end_rule;
+  logic       [   RANK_W-1:0] pick_rank;
   logic       [   RANK_W-1:0] rd_rank;
   logic       [   RANK_W-1:0] wr_rank;
   logic                       idle_pick_valid;
@@ -506,7 +564,7 @@ module tdmc_sched_mode
     end_valid = 1'b0;
     end_cause = BATCH_END_NONE;
     end_write = mode_write;
-    end_rank = cur_rank;
+    pick_rank = cur_rank;
     end_rule = 1'b0;
 
     length_done = (rank_batch != '0) && (batch_count >= 9'(rank_batch));
@@ -520,7 +578,7 @@ module tdmc_sched_mode
     if (press_valid) begin
       end_valid = 1'b1;
       end_write = press_pair[0];
-      end_rank  = press_pair[PAIR_W-1:1];
+      pick_rank = press_pair[PAIR_W-1:1];
       end_rule  = (press_pair[0] != mode_write);
       if (press_pair[0] && !mode_write) begin
         end_cause = press_urgent ? BATCH_END_WR_URGENT : BATCH_END_WR_BLOCKING;
@@ -532,30 +590,30 @@ module tdmc_sched_mode
     end else if (!has_work[cur_pair] && next_work) begin
       end_valid = 1'b1;
       end_write = next_write;
-      end_rank  = next_rank;
+      pick_rank = next_rank;
       end_rule  = rule_turn;
       end_cause = BATCH_END_EMPTY;
     end else if (length_done && next_work) begin
       end_valid = 1'b1;
       end_write = next_write;
-      end_rank  = next_rank;
+      pick_rank = next_rank;
       end_rule  = rule_turn;
       end_cause = BATCH_END_LENGTH;
     end else if (guar_exit) begin
       end_valid = 1'b1;
       end_write = !mode_write;
-      end_rank  = guar_rank;
+      pick_rank = guar_rank;
       end_cause = BATCH_END_GUAR;
     end else if (settled && (idle == 2'd2) && next_allowed && next_ready) begin
       end_valid = 1'b1;
       end_write = next_write;
-      end_rank  = next_rank;
+      pick_rank = next_rank;
       end_rule  = rule_turn;
       end_cause = BATCH_END_IDLE;
     end else if (settled && (idle == 2'd2) && idle_pick_valid) begin
       end_valid = 1'b1;
       end_write = idle_pick[0];
-      end_rank  = idle_pick[PAIR_W-1:1];
+      pick_rank = idle_pick[PAIR_W-1:1];
       end_cause = BATCH_END_IDLE;
 
       // Direction rules, when the announced batch has no work. Without a
@@ -564,26 +622,27 @@ module tdmc_sched_mode
       if (!mode_write && rule_write) begin
         end_valid = 1'b1;
         end_write = 1'b1;
-        end_rank  = wr_rank;
+        pick_rank = wr_rank;
         end_rule  = 1'b1;
         end_cause = rd_any ? BATCH_END_WM_HIGH : BATCH_END_NO_READ;
       end else if (mode_write && rule_read) begin
         end_valid = 1'b1;
         end_write = 1'b0;
-        end_rank  = rd_rank;
+        pick_rank = rd_rank;
         end_rule  = 1'b1;
         end_cause = wr_any ? BATCH_END_WM_LOW : BATCH_END_WR_IDLE;
       end else if (two_ranks && has_work[pair(
               other_rank, mode_write
           )] && (!has_work[cur_pair] || length_done)) begin
         end_valid = 1'b1;
-        end_rank  = other_rank;
+        pick_rank = other_rank;
         end_cause = has_work[cur_pair] ? BATCH_END_LENGTH : BATCH_END_EMPTY;
       end
     end
   end
 
   assign batch_end_valid = end_valid;
+  assign end_rank        = pick_rank & rank_mask;
   assign batch_end_cause = end_cause;
 
   // ==========================================================================
@@ -596,24 +655,24 @@ module tdmc_sched_mode
   // current batch, as after reset, is replaced at once.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      next_write <= 1'b0;
-      next_rank  <= '0;
+      next_write  <= 1'b0;
+      next_rank_q <= '0;
     end else if (end_valid) begin
       if ((pair(end_rank, end_write) == next_pair) || !next_work) begin
-        {next_rank, next_write} <= plans[pair(end_rank, end_write)];
+        {next_rank_q, next_write} <= plans[pair(end_rank, end_write)];
       end
     end else if (next_pair == cur_pair) begin
-      {next_rank, next_write} <= plans[cur_pair];
+      {next_rank_q, next_write} <= plans[cur_pair];
     end else if (!lead_work[next_pair]) begin
       if (two_ranks && lead_work[pair(other_rank, mode_write)]) begin
-        next_write <= mode_write;
-        next_rank  <= other_rank;
+        next_write  <= mode_write;
+        next_rank_q <= other_rank;
       end else if (lead_work[pair(cur_rank, !mode_write)]) begin
-        next_write <= !mode_write;
-        next_rank  <= cur_rank;
+        next_write  <= !mode_write;
+        next_rank_q <= cur_rank;
       end else if (two_ranks && lead_work[pair(other_rank, !mode_write)]) begin
-        next_write <= !mode_write;
-        next_rank  <= other_rank;
+        next_write  <= !mode_write;
+        next_rank_q <= other_rank;
       end
     end
   end
@@ -639,22 +698,22 @@ module tdmc_sched_mode
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mode_write   <= 1'b0;
-      cur_rank     <= '0;
-      batch_cas    <= '0;
-      batch_cycles <= '0;
-      wr_idle      <= '0;
-      idle         <= '0;
-      settle       <= '0;
-      first_cas    <= 1'b0;
-      by_rule      <= 1'b1;
-      last_wr_rank <= '0;
-      run_ranks    <= MAX_RANKS'(1);
-      run_cas      <= '0;
+      mode_write     <= 1'b0;
+      cur_rank_q     <= '0;
+      batch_cas      <= '0;
+      batch_cycles   <= '0;
+      wr_idle        <= '0;
+      idle           <= '0;
+      settle         <= '0;
+      first_cas      <= 1'b0;
+      by_rule        <= 1'b1;
+      last_wr_rank_q <= '0;
+      run_ranks      <= MAX_RANKS'(1);
+      run_cas        <= '0;
     end else begin
       if (end_valid) begin
         mode_write   <= end_write;
-        cur_rank     <= end_rank;
+        cur_rank_q   <= end_rank;
         batch_cas    <= '0;
         batch_cycles <= '0;
         idle         <= '0;
@@ -688,7 +747,7 @@ module tdmc_sched_mode
       end
 
       if (cas_issued && cas_write) begin
-        last_wr_rank <= cas_rank;
+        last_wr_rank_q <= cas_rank;
       end
 
       if (cas_issued && (cas_write == mode_write) && (run_cas[cas_rank] != '1) &&
