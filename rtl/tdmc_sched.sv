@@ -196,7 +196,6 @@ module tdmc_sched
 
   logic [ENTRIES-1:0][  KEY_W-1:0] key;
   logic [ENTRIES-1:0]              pressing;
-  logic [ENTRIES-1:0]              lead;
   logic [ENTRIES-1:0]              owed;
   logic [ENTRIES-1:0]              cas_ready;
   logic [ENTRIES-1:0]              pre_need;
@@ -212,7 +211,6 @@ module tdmc_sched
       entry_write = want_write[i];
       key[i] = urgent[i] ? KEY_URGENT : {1'b0, cls[i]};
       pressing[i] = urgent[i] || (cls[i] == CLASS_W'(CLASS_TOP));
-      lead[i] = pressing[i] || blocks_read[i];
       owed[i] = (entry[i].src < SRC_W'(NUM_PORTS)) &&
           below_rate[entry[i].src[$clog2(NUM_PORTS)-1:0]];
       cas_ready[i] = ready[i] && row_hit[i];
@@ -254,9 +252,9 @@ module tdmc_sched
       .clk         (clk),
       .rst_n       (rst_n),
       .ready       (ready),
+      .waiting     (waiting),
       .urgent      (urgent),
       .pressing    (pressing),
-      .lead        (lead),
       .in_cur      (in_cur),
       .in_next     (in_next),
       .owed        (owed),

@@ -12,9 +12,9 @@ module tdmc_sched_owner
 
     // Entry state
     input logic [ENTRIES-1:0]                  ready,
+    input logic [ENTRIES-1:0]                  waiting,
     input logic [ENTRIES-1:0]                  urgent,
     input logic [ENTRIES-1:0]                  pressing,
-    input logic [ENTRIES-1:0]                  lead,
     input logic [ENTRIES-1:0]                  in_cur,
     input logic [ENTRIES-1:0]                  in_next,
     input logic [ENTRIES-1:0]                  owed,
@@ -47,7 +47,7 @@ module tdmc_sched_owner
 );
 
   localparam logic [GROUP_W-1:0] GROUP_URGENT = GROUP_W'(0);
-  localparam logic [GROUP_W-1:0] GROUP_LEAD = GROUP_W'(1);
+  localparam logic [GROUP_W-1:0] GROUP_PRESSING = GROUP_W'(1);
   localparam logic [GROUP_W-1:0] GROUP_CUR_HIT = GROUP_W'(2);
   localparam logic [GROUP_W-1:0] GROUP_CUR = GROUP_W'(3);
   localparam logic [GROUP_W-1:0] GROUP_NEXT = GROUP_W'(4);
@@ -65,8 +65,8 @@ module tdmc_sched_owner
         group_d[i] = GROUP_NONE;
       end else if (urgent[i]) begin
         group_d[i] = GROUP_URGENT;
-      end else if (lead[i]) begin
-        group_d[i] = GROUP_LEAD;
+      end else if (pressing[i]) begin
+        group_d[i] = GROUP_PRESSING;
       end else if (in_cur[i] && row_hit[i]) begin
         group_d[i] = GROUP_CUR_HIT;
       end else if (in_cur[i]) begin
@@ -89,7 +89,7 @@ module tdmc_sched_owner
       current <= '0;
     end else begin
       group   <= group_d;
-      pressed <= ready & pressing;
+      pressed <= (ready | waiting) & pressing;
       member  <= ready & (in_cur | in_next);
       current <= ready & in_cur;
     end
@@ -113,12 +113,14 @@ module tdmc_sched_owner
   logic [ENTRIES-1:0]              own_d;
   logic [ENTRIES-1:0]              hold_d;
 
-  // A held owner that has issued its CAS drops out here, a cycle before
-  // its own hold register clears.
+  // A held owner that has issued its final CAS drops out here, a cycle
+  // before its own hold register clears. A pressing RMW keeps its bank while
+  // its merge read returns, because its write CAS needs the same row and a
+  // row change in that gap costs the class bound about tRAS + tRP + tRCD.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       cand[i] = ready[i] && (group[i] != GROUP_NONE);
-      held[i] = holds[i] && ready[i];
+      held[i] = holds[i] && (ready[i] || (waiting[i] && pressed[i]));
     end
   end
 

@@ -400,6 +400,7 @@ module tdmc_sched_chk
   // Bank owners
   // ==========================================================================
   logic [  ENTRIES-1:0]              ready_q;
+  logic [  ENTRIES-1:0]              waiting_q;
   logic [  ENTRIES-1:0]              strong_q;
   logic [  ENTRIES-1:0]              member_q;
   logic [  ENTRIES-1:0]              current_q;
@@ -410,6 +411,7 @@ module tdmc_sched_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ready_q       <= '0;
+      waiting_q     <= '0;
       strong_q      <= '0;
       member_q      <= '0;
       current_q     <= '0;
@@ -418,6 +420,7 @@ module tdmc_sched_chk
       owner_hold_q  <= '0;
     end else begin
       ready_q       <= ready;
+      waiting_q     <= waiting;
       strong_q      <= owner_pressed;
       member_q      <= owner_member;
       current_q     <= owner_current;
@@ -471,12 +474,17 @@ module tdmc_sched_chk
     else $error("bank %0d held without an owner", b);
 
     // A held owner keeps the bank until its CAS issues, or until an entry
-    // allowed by the takeover rules replaces it.
+    // allowed by the takeover rules replaces it. A pressing RMW waiting for
+    // its merge read counts as held.
     a_owner_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(owner_valid_q[b] && owner_hold_q[b] && bit_at(
+        !(owner_valid_q[b] && owner_hold_q[b] && (bit_at(
         ready_q, owner_idx_q[b]
-    )) || (owner_valid[b] && ((owner_idx[b] == owner_idx_q[b]) || may_take(
+    ) || (bit_at(
+        waiting_q, owner_idx_q[b]
+    ) && bit_at(
+        strong_q, owner_idx_q[b]
+    )))) || (owner_valid[b] && ((owner_idx[b] == owner_idx_q[b]) || may_take(
         owner_idx[b], owner_idx_q[b]
     ))))
     else $error("held owner of bank %0d displaced against the takeover rules", b);
