@@ -240,7 +240,6 @@ module tdmc_sched
   logic [  ENTRIES-1:0]              owner_pressed;
   logic [  ENTRIES-1:0]              owner_member;
   logic [  ENTRIES-1:0]              owner_current;
-  logic [  ENTRIES-1:0]              owner_kept;
   logic [NUM_BANKS-1:0]              owner_valid;
   logic [NUM_BANKS-1:0][ENTRY_W-1:0] owner_idx;
   logic [NUM_BANKS-1:0]              owner_hold;
@@ -276,7 +275,6 @@ module tdmc_sched
       .pressed     (owner_pressed),
       .member      (owner_member),
       .current     (owner_current),
-      .kept        (owner_kept),
       .owner_valid (owner_valid),
       .owner_idx   (owner_idx),
       .owner_hold  (owner_hold)

@@ -39,7 +39,6 @@ module tdmc_sched_owner
     output logic [ENTRIES-1:0]              pressed,
     output logic [ENTRIES-1:0]              member,
     output logic [ENTRIES-1:0]              current,
-    output logic [ENTRIES-1:0]              kept,
 
     // Per bank
     output logic [NUM_BANKS-1:0]              owner_valid,
@@ -108,13 +107,11 @@ module tdmc_sched_owner
   logic [ENTRIES-1:0]              held_other;
   logic [ENTRIES-1:0]              held_pressed;
   logic [ENTRIES-1:0]              held_member;
-  logic [ENTRIES-1:0]              held_kept;
   logic [ENTRIES-1:0]              takes;
   logic [ENTRIES-1:0]              displaced;
   logic [ENTRIES-1:0]              cur_hit_other;
   logic [ENTRIES-1:0]              own_d;
   logic [ENTRIES-1:0]              hold_d;
-  logic [ENTRIES-1:0]              kept_d;
 
   // A held owner that has issued its final CAS drops out here, a cycle
   // before its own hold register clears. A pressing RMW keeps its bank while
@@ -144,21 +141,17 @@ module tdmc_sched_owner
     assign held_other[i]    = |(same_bank[i] & held);
     assign held_pressed[i]  = |(same_bank[i] & held & pressed);
     assign held_member[i]   = |(same_bank[i] & held & member);
-    assign held_kept[i]     = |(same_bank[i] & held & kept);
     assign cur_hit_other[i] = |(same_bank[i] & in_cur & row_hit);
     assign other_hit[i]     = |(same_bank[i] & row_hit);
     assign row_held[i]      = |(same_bank[i] & held & row_hit);
     assign cas_withheld[i]  = |(same_bank[i] & owns & pressing & pre_need);
   end
 
-  // Takeover rules. A row opened for the current batch stays with its owner
-  // after that batch ends, so the idle exit into the other direction does not
-  // close rows that were still waiting for tRCD. Only a pressing entry takes
-  // such a bank.
+  // Takeover rules
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       takes[i] = best[i] && (!held_other[i] || (pressed[i] && !held_pressed[i]) ||
-                             (current[i] && !held_pressed[i] && !held_member[i] && !held_kept[i]));
+                             (current[i] && !held_pressed[i] && !held_member[i]));
     end
   end
 
@@ -166,7 +159,6 @@ module tdmc_sched_owner
     assign displaced[i] = |(same_bank[i] & takes);
     assign own_d[i]     = takes[i] || (held[i] && !displaced[i]);
     assign hold_d[i]    = own_d[i] && (held[i] || act_picked[i]);
-    assign kept_d[i]    = hold_d[i] && (kept[i] || (act_picked[i] && current[i]));
   end
 
   assign lose     = owns & ~own_d;
@@ -180,14 +172,12 @@ module tdmc_sched_owner
     if (!rst_n) begin
       owns        <= '0;
       holds       <= '0;
-      kept        <= '0;
       owner_valid <= '0;
       owner_idx   <= '0;
       owner_hold  <= '0;
     end else begin
       owns  <= own_d;
       holds <= hold_d;
-      kept  <= kept_d;
       for (int b = 0; b < NUM_BANKS; b++) begin
         logic               any;
         logic               hold_any;

@@ -44,7 +44,6 @@ bind tdmc_sched tdmc_sched_chk #(
     .owner_pressed    (owner_pressed),
     .owner_member     (owner_member),
     .owner_current    (owner_current),
-    .owner_kept       (owner_kept),
     .owner_valid      (owner_valid),
     .owner_idx        (owner_idx),
     .owner_hold       (owner_hold),

@@ -54,7 +54,6 @@ module tdmc_sched_chk
     input logic [  ENTRIES-1:0]              owner_pressed,
     input logic [  ENTRIES-1:0]              owner_member,
     input logic [  ENTRIES-1:0]              owner_current,
-    input logic [  ENTRIES-1:0]              owner_kept,
     input logic [NUM_BANKS-1:0]              owner_valid,
     input logic [NUM_BANKS-1:0][ENTRY_W-1:0] owner_idx,
     input logic [NUM_BANKS-1:0]              owner_hold,
@@ -405,7 +404,6 @@ module tdmc_sched_chk
   logic [  ENTRIES-1:0]              strong_q;
   logic [  ENTRIES-1:0]              member_q;
   logic [  ENTRIES-1:0]              current_q;
-  logic [  ENTRIES-1:0]              kept_q;
   logic [NUM_BANKS-1:0]              owner_valid_q;
   logic [NUM_BANKS-1:0][ENTRY_W-1:0] owner_idx_q;
   logic [NUM_BANKS-1:0]              owner_hold_q;
@@ -417,7 +415,6 @@ module tdmc_sched_chk
       strong_q      <= '0;
       member_q      <= '0;
       current_q     <= '0;
-      kept_q        <= '0;
       owner_valid_q <= '0;
       owner_idx_q   <= '0;
       owner_hold_q  <= '0;
@@ -427,7 +424,6 @@ module tdmc_sched_chk
       strong_q      <= owner_pressed;
       member_q      <= owner_member;
       current_q     <= owner_current;
-      kept_q        <= owner_kept;
       owner_valid_q <= owner_valid;
       owner_idx_q   <= owner_idx;
       owner_hold_q  <= owner_hold;
@@ -450,8 +446,7 @@ module tdmc_sched_chk
   // The takeover rules, with the flags of the cycle the choice was made in
   function automatic logic may_take(logic [ENTRY_W-1:0] taker, logic [ENTRY_W-1:0] holder);
     return (bit_at(strong_q, taker) && !bit_at(strong_q, holder)) ||
-        (bit_at(current_q, taker) && !bit_at(strong_q, holder) && !bit_at(member_q, holder) &&
-         !bit_at(kept_q, holder));
+        (bit_at(current_q, taker) && !bit_at(strong_q, holder) && !bit_at(member_q, holder));
   endfunction
 
   for (genvar i = 0; i < ENTRIES; i++) begin : g_owner_entry
