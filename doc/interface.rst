@@ -1159,7 +1159,7 @@ Each bank has at most one owner, and an ACT opens only the owner's row. While
 the bank is not held, the owner is chosen again in every cycle as the bank's
 first entry in the order of the groups below, and within a group the older
 entry comes first. An entry that waits on a predecessor
-or a read result, or that is in none of the groups, never owns a bank.
+or a read result, or that is in none of the groups, never becomes the owner.
 
 The owner groups are listed below, highest first.
 
@@ -1172,7 +1172,8 @@ The owner groups are listed below, highest first.
    * - 1
      - urgent entries
    * - 2
-     - class-3 and inheriting entries
+     - class-3 entries, including a write, RMW or scrub that has inherited
+       class 3 from a read waiting on it
    * - 3
      - entries of the current batch that hit the open row
    * - 4
@@ -1183,8 +1184,10 @@ The owner groups are listed below, highest first.
      - entries of a port below its guaranteed rate
 
 The owner holds the bank from the ACT of its row until its CAS issues or it
-is cancelled. A held bank passes to the bank's first entry only in the cases
-listed below.
+is cancelled. An urgent or class-3 RMW holds it from its read CAS through its
+write CAS, because the merge read returns within a fixed time and the write
+needs the same row. A held bank passes to the bank's first entry only in the
+cases listed below.
 
 .. list-table::
    :header-rows: 1
