@@ -31,23 +31,23 @@ failure and does not fail CI. The reason given is what the failing run showed.
        the test sets them. Earlier schedulers reached 62.6% and 60.5% (rank
        batches with row guards) and 68.3% and 66.7% (direction only).
    * - ``unit_sched_prep``
-     - In the class-0 random mix 8.0% of the ACTs are closed by a PRE before
-       any CAS to their row (170 of 2,122 at seed 1, 9.5% before the owner
-       and pressing-exit changes), against a limit of 2%. The figure is from
-       a build without the rule that keeps rows held for another entry open,
-       and the same figure was measured with it (``make test COVERAGE=1``,
-       seed 1). A traced run counted the
-       170: about 120 were rows opened for the current batch whose batch
-       then ended, mostly by the idle exit while the rows waited for tRCD,
-       and which a later batch of the other direction on that rank took
-       before their CAS; about 30 were rows of owners outside both batches
-       (a port below its guaranteed rate) taken by a current-batch entry,
-       which the owner rules allow; about 15 were rows opened for the next
-       batch that stopped being announced. Letting the idle exit wait while
-       an entry of the batch held its bank brought the figure to 3.6%, but
-       ``test_perf_random`` fell to 47.9% (8 Gb) and 47.3% (16 Gb) with
-       11.8% and 12.1% of its ACTs still closed before any CAS, so that rule
-       was removed.
+     - In the class-0 random mix 9.6% of the ACTs are closed by a PRE before
+       any CAS to their row (210 of 2,180 at seed 1), against a limit of 2%.
+       It was 8.0% (170 of 2,122) before the owner order stopped ranking a
+       write that blocks a class-0 read with the class-3 entries, and why
+       that change adds closed rows has not been traced. A monitor of the
+       scheduler at seed 1 found that 146 of the 210 rows were opened for an
+       owner of the current batch, the last batch exit before their PRE was
+       the idle exit, and the PRE came from a current-batch entry of a later
+       batch. This takeover is
+       what the owner rules allow, because the owner is then in neither
+       batch. Keeping such a row with its owner until its CAS, against every
+       entry that is not urgent or of class 3, gave 1.7% and 0.8% at seeds 1
+       and 2, but ``test_perf_random`` fell to 54.5% (8 Gb) and 54.0% (16 Gb)
+       and ``test_perf_share`` to 92.6% for port 1 at 8 Gb. Keeping it for 24
+       cycles after its ACT gave 7.3% and 5.2%. Neither rule was kept. The
+       earlier rule that made the idle exit wait for held rows gave 3.6%
+       with ``test_perf_random`` at 47.9% and 47.3%.
    * - ``test_dr26_write_only_share``
      - Port 2, guaranteed 0.199 lines a cycle and writing only, completes
        0.060 lines a cycle at 8 Gb and 0.062 at 16 Gb while ports 0, 1 and 3
@@ -68,30 +68,28 @@ failure and does not fail CI. The reason given is what the failing run showed.
    * - ``test_owner_stress``
      - Top-class reads miss the latency-class bound, twice the unloaded
        latency plus one tRFC, which is 94 cycles in the short timing set.
-       With the pressing exit and the owner changes, 6 of 775 reads with at
-       most one write of their line ahead miss it at seed 57 (``make test
-       COVERAGE=1``), the worst at 114 cycles and the first at cycle 12716.
-       The figures below are from the scheduler before those changes. There
-       the first at seed 57 was a read of 0x508480 at cycle 30025 that took
-       100 cycles with no write of its line queued and no REF or ZQCS of its
-       rank during the wait, and 7 of 746 such reads missed the bound, the
-       worst at 121 cycles. Seeds 1 to 10 failed the same way, with 7 to 21 such reads a seed and the worst at
-       117 to 166 cycles. At seed 5 a read of a shared row on rank 1 took
-       141 cycles with no write ahead and no maintenance of its rank. Reads
-       behind two or more queued writes of their line are counted apart and
-       not held to the bound (worst 306 cycles at seed 4). No
-       reference-model mismatch, watchdog or transaction over its age-cap
-       limit was seen in any seed. ``test_zq_top_class`` misses the same
-       bound in the same timing set. In the DRAM command trace of the seed 5
-       read (rank 1, bank group 3, bank 1, row 41), the bank was opened five
-       times for rows 20 and 40 between the read's arrival at cycle 42925
-       and its ACT at cycle 43044. One ACT of row 20 was closed by a PRE
-       before any CAS, and row 20 was opened again seven cycles later for
-       writes. Writes of row 20 were followed by reads of their lines. The
-       specification lets a write that blocks any waiting read own a bank
-       as an inheriting entry ahead of a younger class-3 read, whatever the
-       class of that read, which would explain the trace. This has not been
-       confirmed inside the scheduler.
+       At seed 57 one of 775 reads with at most one write of their line ahead
+       misses it, by 101 cycles at cycle 38804. The read of line 0x14005 on
+       rank 0 reached the scheduler 19 cycles after a REF of that rank, and a
+       second REF of the rank issued 31 cycles after the first while the
+       partial write ahead of the read waited with class 3 inherited. Why the
+       refresh unit issued that REF has not been traced. Seeds 1, 2, 4 and 5 pass. Seed 3
+       has two reads over the bound (99 and 104 cycles), each with one REF of
+       its rank during the wait, not traced further. Before the owner order
+       ranked only class 3 and urgent entries, own or inherited, above the
+       batches, 6 of 775 reads missed the bound at seed 57 (worst 114). The
+       signal trace of the first of them (line 0x1001421a, 109 cycles) showed
+       two faults. A port-2 RMW blocking a class-0 read was ranked with the
+       class-3 entries and, being older, kept the bank ahead of the partial
+       write that had inherited class 3 from the read and opened its own row,
+       so the partial write owned the bank only 17 cycles after inheriting.
+       After its merge read the partial write no longer owned the bank, a
+       class-0 read closed its row, and its write waited for tRAS, tRP and
+       tRCD again. Reads behind two or more queued writes of their line are
+       counted apart and not held to the bound (20 at seed 57, worst 117
+       cycles). No reference-model mismatch, watchdog or transaction over its
+       age-cap limit was seen in any of these seeds. All figures are from
+       ``make -f dv/tb.mk sim TEST=owner_stress``.
    * - ``unit_sched_owner``
      - Passes at the proof size (seeds 1 and 2) and fails at product size in
        two phases. In the all-banks phase the class-3 writes never own every
@@ -171,7 +169,7 @@ requirements ask.
    * - Item
      - Limit
    * - Pressing entries and held rows
-     - Three rules differ from the architecture. A pressing entry turns the
+     - Four rules differ from the architecture. A pressing entry turns the
        direction only through the pressing exit, once its row is open, and
        the MIN_BATCH hold-off of the direction rules is not built: with it,
        an urgent write holding the bank of an urgent read deadlocked at the
@@ -181,7 +179,12 @@ requirements ask.
        another entry holds the bank for that row, whatever CTRL.PAGE_POLICY
        says, because a younger write hitting the row of an urgent RMW read
        closed it under the closed policy three times in a row
-       (``age_small_bmc`` trace at step 57).
+       (``age_small_bmc`` trace at step 57). An urgent or class-3 RMW keeps
+       the bank it holds from its read CAS to its write CAS, because its
+       write lost the row to a class-0 read in that gap
+       (``test_owner_stress`` trace). Among bank owners a write that blocks
+       a waiting read ranks by the class and urgency it inherits from that
+       read, so a write blocking a class-0 read ranks with its own batch.
    * - Grant after a withdrawn request
      - A rank that gives up a requested REF, SRE or power-down entry stays
        blocked for two cycles and follows a grant that the refresh arbiter
