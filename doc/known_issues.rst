@@ -33,13 +33,12 @@ failure and does not fail CI. The reason given is what the failing run showed.
    * - ``unit_sched_prep``
      - In the class-0 random mix 9.6% of the ACTs are closed by a PRE before
        any CAS to their row (210 of 2,180 at seed 1), against a limit of 2%.
-       It was 8.0% (170 of 2,122) before the owner order stopped ranking a
-       write that blocks a class-0 read with the class-3 entries, and why
-       that change adds closed rows has not been traced. A monitor of the
-       scheduler at seed 1 found that 146 of the 210 rows were opened for an
-       owner of the current batch, the last batch exit before their PRE was
-       the idle exit, and the PRE came from a current-batch entry of a later
-       batch. This takeover is
+       It was 8.0% (170 of 2,122) before the two owner changes made for
+       ``test_owner_stress``, and which of them adds closed rows, and how,
+       has not been traced. A monitor of the scheduler at seed 1 found that
+       146 of the 210 rows were opened for an owner of the current batch,
+       the last batch exit before their PRE was the idle exit, and the PRE
+       came from a current-batch entry of a later batch. This takeover is
        what the owner rules allow, because the owner is then in neither
        batch. Keeping such a row with its owner until its CAS, against every
        entry that is not urgent or of class 3, gave 1.7% and 0.8% at seeds 1
