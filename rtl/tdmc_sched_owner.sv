@@ -113,10 +113,11 @@ module tdmc_sched_owner
   logic [ENTRIES-1:0]              own_d;
   logic [ENTRIES-1:0]              hold_d;
 
-  // A held owner that has issued its final CAS drops out here, a cycle
-  // before its own hold register clears. A pressing RMW keeps its bank while
-  // its merge read returns, because its write CAS needs the same row and a
-  // row change in that gap costs the class bound about tRAS + tRP + tRCD.
+  // A held owner drops out here once its CAS has issued, a cycle before its
+  // own hold register clears. A pressing RMW keeps the bank after its read
+  // CAS while the merge read returns, because its write CAS needs the same
+  // row and a row change in that gap costs the class bound about tRAS + tRP
+  // + tRCD.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       cand[i] = ready[i] && (group[i] != GROUP_NONE);
