@@ -766,7 +766,15 @@ module tdmc_port_wr_formal
     end
   end
 
-  assign w_loaded = w_live && !u_port.u_bresp.txn_valid[w_txn];
+  // The witness B sits in the B register from its load until its handshake.
+  // Its transaction slot is free from the load on and can take a new write.
+  always_ff @(posedge clk) begin
+    if (!rst_n || w_pick || w_b) begin
+      w_loaded <= 1'b0;
+    end else if (w_live && u_port.u_bresp.b_load && (u_port.u_bresp.b_txn == w_txn)) begin
+      w_loaded <= 1'b1;
+    end
+  end
 
   logic [TXNS-1:0] has_pred_link;
   logic [TXNS-1:0][CNT_W:0] line_count;
@@ -816,21 +824,23 @@ module tdmc_port_wr_formal
                                    CNT_W'(u_port.u_bresp.bvalid && (bid == AXI_ID_W'(1))));
       a_inv_bid: assert (!u_port.u_bresp.bvalid || (bid < AXI_ID_W'(IDS)));
       a_inv_w_txn: assert (!w_live || w_loaded ||
-                           ((u_port.u_bresp.txn_id[w_txn] == AXI_ID_W'(w_id)) &&
+                           (u_port.u_bresp.txn_valid[w_txn] &&
+                            (u_port.u_bresp.txn_id[w_txn] == AXI_ID_W'(w_id)) &&
                             (rank[w_txn] == w_ahead)));
       a_inv_cur_txn: assert (!cur_active ||
                              (u_port.u_bresp.txn_valid[u_port.u_wr.w_burst.txn] &&
                               !u_port.u_bresp.txn_wdone[u_port.u_wr.w_burst.txn]));
       a_inv_w_none: assert (w_live || w_done || ((witness_line == '0) && !(cur_active && cur.witness)));
+      a_inv_w_beats_done: assert (!w_beats_done || !(cur_active && cur.witness));
       a_inv_w_beats: assert (!w_live || w_loaded ||
                              (u_port.u_bresp.txn_wdone[w_txn] == w_beats_done));
-      a_inv_w_cur: assert (!(w_live && cur_active) ||
+      a_inv_w_cur: assert (!(w_live && !w_loaded && cur_active) ||
                            (cur.witness == (u_port.u_wr.w_burst.txn == w_txn)));
       a_inv_w_pending: assert (!w_live || w_loaded ||
                                (u_port.u_bresp.txn_pending[w_txn] == 9'(w_pending)));
       a_inv_w_resp: assert (!w_live || w_loaded ||
                             (w_resp == (u_port.u_bresp.txn_resp[w_txn] | w_drop_codes)));
-      a_inv_w_loaded: assert (!w_loaded || (u_port.u_bresp.bvalid && (bid == AXI_ID_W'(w_id)) &&
+      a_inv_w_loaded: assert (!w_loaded || (w_live && u_port.u_bresp.bvalid && (bid == AXI_ID_W'(w_id)) &&
                                             (w_ahead == '0) && (bresp == w_resp) &&
                                             w_beats_done && !w_unsettled));
     end
@@ -846,8 +856,8 @@ module tdmc_port_wr_formal
     always_comb begin
       if (rst_n && valid) begin
         a_inv_txn_id: assert ((u_port.u_bresp.txn_id[t] < AXI_ID_W'(IDS)) &&
-                              (u_port.u_bresp.txn_resp[t] != RESP_EXOKAY) &&
                               !u_port.u_bresp.txn_excl[t]);
+        a_inv_txn_resp: assert (u_port.u_bresp.txn_resp[t] != RESP_EXOKAY);
       end
       if (rst_n) begin
         a_inv_line_count: assert (u_port.u_bresp.txn_pending[t] == 9'(line_count[t]));
@@ -864,6 +874,8 @@ module tdmc_port_wr_formal
                              (rank[u_port.u_bresp.txn_succ[t]] == rank[t] + 1'b1)));
         a_inv_tail: assert (u_port.u_bresp.txn_tail[t] == !u_port.u_bresp.txn_succ_valid[t]);
         a_inv_rank: assert (rank[t] < open_writes[u_port.u_bresp.txn_id[t][0]]);
+        a_inv_tail_rank: assert (!u_port.u_bresp.txn_tail[t] ||
+                                 (rank[t] == open_writes[u_port.u_bresp.txn_id[t][0]] - 1'b1));
       end
     end
 
@@ -919,7 +931,7 @@ module tdmc_port_wr_formal
     end
 
     always_comb begin
-      if (rst_n && aw_live[i] && w_live) begin
+      if (rst_n && aw_live[i] && w_live && !w_loaded) begin
         a_inv_w_bq: assert (aw_mem[i].witness == (u_port.u_wr.bq_mem[i].txn == w_txn));
       end
       if (rst_n && aw_live[i]) begin
@@ -928,7 +940,7 @@ module tdmc_port_wr_formal
                               !(cur_active &&
                                 (u_port.u_wr.bq_mem[i].txn == u_port.u_wr.w_burst.txn)));
       end
-      if (rst_n && aw_live[i] && !w_live && !w_done) begin
+      if (rst_n && aw_live[i] && ((!w_live && !w_done) || w_beats_done)) begin
         a_inv_w_bq_none: assert (!aw_mem[i].witness);
       end
     end
