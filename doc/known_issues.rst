@@ -220,14 +220,53 @@ requirements ask.
        pass with longest waits of 73 to 106 cycles, after the pressing exit
        and the held-row precharge rule (see pressing entries and held rows).
        Before them seeds 1 to 30 waited 127 to 275 cycles. ``age_small_bmc``
-       (``make formal-prove``, ENTRIES 2, cap 52) had found a wait of 53 at
-       step 57. With both changes step 57 has no counterexample, but the task
-       still fails: entry 0 waits past the cap at step 58 (31 minutes of
-       abc bmc3). That trace has not been analysed. In a traced failure of an
-       intermediate build, chains of partial writes took about 22 cycles a
-       link (read CAS, result, write CAS, two turnarounds) against a slot of
-       10. Whether the margin covers a chain of ENTRIES partial writes has
-       not been shown.
+       (``make formal-prove``, ENTRIES 2, cap 52) fails: entry 0 waits 53
+       cycles at step 58 (23 minutes of wall time and 1,073 s of CPU time
+       with abc bmc3). The trace is the case below, with the open page
+       policy, no refresh and every read result 6 cycles after its CAS, the
+       latest the harness allows.
+
+       Stimulus: a class-3 partial write (entry 0, bank 0, row 0) is
+       inserted in cycle 4 behind a class-3 partial write of row 1 (entry
+       1). Entry 1 is then reused for a class-3 fill of row 1 (cycle 20), a
+       class-3 write of bank 1 (26), a class-2 write of row 1 (37), a class-2
+       write of bank 1 (48) and a class-3 read of row 0 (52). Expected: the
+       write CAS of entry 0 by cycle 57. Seen: in cycle 58, as follows.
+
+       Entry 0 waits on its predecessor until that entry's write CAS in
+       cycle 19 (read CAS 10, result 16). The fill's CAS to the open row 1
+       (cycle 23) was picked in cycle 22, when entry 0 already owned bank 0
+       but its ownership had not yet reached the CAS stage, so entry 0's PRE
+       waits for write recovery (26, ACT 29). Entry 0 is legal in the read
+       batch in cycles 30 and 31, but a WM_HIGH exit in cycle 31 turns to
+       writes, and its read CAS issues in cycle 36. While it waits for its
+       result (36 to 42) it owns no bank, so the urgent write of row 1 takes
+       bank 0, precharges row 0 (41) and activates row 1 (44). That ACT was
+       picked in cycle 43, before entry 0's owner group was registered, and
+       from then on neither urgent entry can take the bank from the other.
+       Entry 0 waits for that write's CAS (47), a PRE (50) and an ACT (53).
+       It is legal in the write batch in cycles 54 and 55, but the idle exit
+       ends the batch in cycle 55 from the legal flags of cycles 52 and 53,
+       the class-3 read of row 0 issues in cycle 56, and the pressing exit
+       returns to writes for entry 0 in cycle 58.
+
+       Each of these steps follows the owner and batch rules of the
+       architecture (section 5) and of the specification, with one open
+       question for the scheduler designer: the specification ends a batch
+       by the idle exit after two cycles without a legal CAS, and entry 0
+       was legal in cycle 54, the cycle before that exit. Had the batch not
+       ended, its CAS could have issued in cycle 56 at the earliest, a wait
+       of 51 cycles. The margin formula is short for this case. It counts
+       one slot per entry, while a partial write needs a read CAS, its
+       result (RESULT_LAT, in no term of the formula) and a write CAS in the
+       other direction, and while it waits for the result another urgent
+       entry can close its row and hold the bank. Here the result took 6
+       cycles and the lost row 13 (write CAS in 58 against 45 with row 0
+       kept open), together more than the 11 cycles that the margin holds
+       outside its slots (refresh, self-refresh exit and the constant 8),
+       none of which this trace spends on maintenance. The WM_HIGH exit in
+       cycle 31 rests on the held write lines (``wr_held``), which the
+       harness leaves unconnected, so they are free in every cycle.
    * - Completion proof
      - The requirement is proved by parts (formal/README, section
        Completion by parts). The chain, the scheduler entries, the write
