@@ -10,7 +10,8 @@
 # port's tasks and admission.
 COMPLETE_CI_TASKS    := dpath.wbuf_kind queue.chain_kind queue.entry_kind
 COMPLETE_PROVE_TASKS := dpath.dpath_p0_kind dpath.dpath_p1_kind dpath.dpath_p2_kind \
-                        dpath.dpath_p3_kind port.port_order_bmc port.port_data_bmc port.port_b_kind \
+                        dpath.dpath_p3_kind port.port_order_bmc port.port_data_bmc \
+                        port.port_b_chain_kind port.port_b_kind \
                         port.port_wr_kind admit.admit_kind complete.complete_bmc \
                         complete.complete_directed_bmc complete.complete_cover
 

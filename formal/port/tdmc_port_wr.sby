@@ -11,7 +11,8 @@ kind: mode prove
 kind: depth 2
 
 [engines]
-smtbmc yices
+lines: smtbmc yices
+bresp: smtbmc bitwuzla
 
 [script]
 lines: read_slang -D FORMAL tdmc_pkg.sv tdmc_cfg_if.sv tdmc_line_req_if.sv tdmc_wdata_if.sv tdmc_rd_result_if.sv tdmc_ram_1r1w.sv tdmc_port_step.sv tdmc_port_burst.sv tdmc_port_rd.sv tdmc_port_rob.sv tdmc_port_wr.sv tdmc_port_wbuf.sv tdmc_port_bresp.sv tdmc_port_excl.sv tdmc_port.sv tdmc_port_wr_formal.sv --top tdmc_port_wr_formal
@@ -29,7 +30,7 @@ bresp: chformal -assert2assume */*.a_inv_held */*.a_inv_queued */*.a_inv_in_queu
 bresp: chformal -assert2assume */*.a_inv_admitted_state */*.a_inv_full */*.a_inv_held_state */*.a_inv_open
 # port_b_chain_kind proves the per-ID chain of the transaction table, and
 # port_b_kind assumes it for the lines and the response of the witness
-bresp: select -set chain_rules */a_b_owed */a_inv_open_writes_0 */a_inv_open_writes_1 */a_inv_bid */*.a_inv_txn_id */*.a_inv_head */*.a_inv_pred */*.a_inv_succ */*.a_inv_tail */*.a_inv_rank */*.a_inv_tail_rank */*.a_inv_rank_distinct */*.a_inv_one_tail */*.a_inv_one_pred
+bresp: select -set chain_rules */a_b_owed */a_inv_open_writes_0 */a_inv_open_writes_1 */a_inv_bid */a_inv_tail_exists */*.a_inv_txn_id */*.a_inv_head */*.a_inv_pred */*.a_inv_succ */*.a_inv_tail */*.a_inv_rank */*.a_inv_tail_rank */*.a_inv_rank_distinct */*.a_inv_one_tail */*.a_inv_one_pred
 chain: chformal -assert -remove t:$check t:$assert %u @chain_rules %d
 order: chformal -assert2assume @chain_rules
 

@@ -776,6 +776,19 @@ module tdmc_port_wr_formal
     end
   end
 
+  // Every ID with an open transaction has a tail, so a new write of that ID
+  // is chained behind it
+  logic [IDS-1:0] has_tail;
+
+  always_comb begin
+    has_tail = '0;
+    for (int t = 0; t < TXNS; t++) begin
+      if (u_port.u_bresp.txn_valid[t] && u_port.u_bresp.txn_tail[t]) begin
+        has_tail[u_port.u_bresp.txn_id[t][0]] = 1'b1;
+      end
+    end
+  end
+
   logic [TXNS-1:0] has_pred_link;
   logic [TXNS-1:0][CNT_W:0] line_count;
 
@@ -823,6 +836,8 @@ module tdmc_port_wr_formal
       a_inv_open_writes_1: assert (open_writes[1] == txn_count[1] +
                                    CNT_W'(u_port.u_bresp.bvalid && (bid == AXI_ID_W'(1))));
       a_inv_bid: assert (!u_port.u_bresp.bvalid || (bid < AXI_ID_W'(IDS)));
+      a_inv_tail_exists: assert (((txn_count[0] != '0) == has_tail[0]) &&
+                                 ((txn_count[1] != '0) == has_tail[1]));
       a_inv_w_txn: assert (!w_live || w_loaded ||
                            (u_port.u_bresp.txn_valid[w_txn] &&
                             (u_port.u_bresp.txn_id[w_txn] == AXI_ID_W'(w_id)) &&
