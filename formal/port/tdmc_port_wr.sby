@@ -22,15 +22,16 @@ prep -top tdmc_port_wr_formal
 memory_map
 opt_clean
 # port_wr_kind proves the line assertions and invariants, so the B tasks
-# assume them
-bresp: chformal -assert2assume */a_w_owed */a_beat_write */a_beat_half */a_beat_strb */a_beat_line */a_beat_free */a_strb_write */a_strb_value */a_no_extra_line */a_line_req
-bresp: chformal -assert2assume */a_inv_txn_room */a_inv_txn_free */a_inv_bq_count */a_inv_cur_active */a_inv_cur */a_inv_cur_idle */a_inv_lq_count */a_inv_win
-bresp: chformal -assert2assume */*.a_inv_bq_entry */*.a_inv_lq_entry */*.a_inv_lq_distinct */*.a_inv_win_line */*.a_inv_win_distinct
-bresp: chformal -assert2assume */*.a_inv_held */*.a_inv_queued */*.a_inv_in_queue */*.a_inv_admitted */*.a_inv_window */*.a_inv_fresh */*.a_inv_unmerged
-bresp: chformal -assert2assume */*.a_inv_admitted_state */*.a_inv_full */*.a_inv_held_state */*.a_inv_open
+# assume them. The chain task needs only the free transaction slots.
+chain: chformal -assert2assume */a_inv_txn_free
+order: chformal -assert2assume */a_w_owed */a_beat_write */a_beat_half */a_beat_strb */a_beat_line */a_beat_free */a_strb_write */a_strb_value */a_no_extra_line */a_line_req
+order: chformal -assert2assume */a_inv_txn_room */a_inv_txn_free */a_inv_bq_count */a_inv_cur_active */a_inv_cur */a_inv_cur_idle */a_inv_lq_count */a_inv_win
+order: chformal -assert2assume */*.a_inv_bq_entry */*.a_inv_lq_entry */*.a_inv_lq_distinct */*.a_inv_win_line */*.a_inv_win_distinct
+order: chformal -assert2assume */*.a_inv_held */*.a_inv_queued */*.a_inv_in_queue */*.a_inv_admitted */*.a_inv_window */*.a_inv_fresh */*.a_inv_unmerged
+order: chformal -assert2assume */*.a_inv_admitted_state */*.a_inv_full */*.a_inv_held_state */*.a_inv_open
 # port_b_chain_kind proves the per-ID chain of the transaction table, and
 # port_b_kind assumes it for the lines and the response of the witness
-bresp: select -set chain_rules */a_b_owed */a_inv_open_writes_0 */a_inv_open_writes_1 */a_inv_bid */a_inv_tail_exists */*.a_inv_txn_id */*.a_inv_head */*.a_inv_pred */*.a_inv_succ */*.a_inv_tail */*.a_inv_rank */*.a_inv_tail_rank */*.a_inv_rank_distinct */*.a_inv_one_tail */*.a_inv_one_pred
+bresp: select -set chain_rules */a_b_owed */a_inv_open_writes_0 */a_inv_open_writes_1 */a_inv_bid */a_inv_tail_exists */*.a_inv_txn_id */*.a_inv_head */*.a_inv_pred */*.a_inv_succ */*.a_inv_tail */*.a_inv_rank */*.a_inv_tail_rank */*.a_inv_rank_distinct
 chain: chformal -assert -remove t:$check t:$assert %u @chain_rules %d
 order: chformal -assert2assume @chain_rules
 

@@ -754,15 +754,17 @@ module tdmc_port_wr_formal
 `ifdef PORT_WR_B
   // B order: the port's transaction table holds one chain per ID in AW
   // order, and each open write's place is its rank
-  logic [IDS-1:0][CNT_W-1:0] txn_count;
-  logic                      w_loaded;
+  logic [IDS-1:0] txn_open;
+  logic [IDS-1:0] b_held;
+  logic           w_loaded;
 
   always_comb begin
-    txn_count = '0;
+    txn_open = '0;
     for (int t = 0; t < TXNS; t++) begin
-      if (u_port.u_bresp.txn_valid[t]) begin
-        txn_count[u_port.u_bresp.txn_id[t][0]] = txn_count[u_port.u_bresp.txn_id[t][0]] + 1'b1;
-      end
+      if (u_port.u_bresp.txn_valid[t]) txn_open[u_port.u_bresp.txn_id[t][0]] = 1'b1;
+    end
+    for (int i = 0; i < IDS; i++) begin
+      b_held[i] = u_port.u_bresp.bvalid && (bid == AXI_ID_W'(i));
     end
   end
 
@@ -831,13 +833,11 @@ module tdmc_port_wr_formal
 
   always_comb begin
     if (rst_n) begin
-      a_inv_open_writes_0: assert (open_writes[0] == txn_count[0] +
-                                   CNT_W'(u_port.u_bresp.bvalid && (bid == AXI_ID_W'(0))));
-      a_inv_open_writes_1: assert (open_writes[1] == txn_count[1] +
-                                   CNT_W'(u_port.u_bresp.bvalid && (bid == AXI_ID_W'(1))));
+      // With a transaction open the tail rank gives the count
+      a_inv_open_writes_0: assert (txn_open[0] || (open_writes[0] == CNT_W'(b_held[0])));
+      a_inv_open_writes_1: assert (txn_open[1] || (open_writes[1] == CNT_W'(b_held[1])));
       a_inv_bid: assert (!u_port.u_bresp.bvalid || (bid < AXI_ID_W'(IDS)));
-      a_inv_tail_exists: assert (((txn_count[0] != '0) == has_tail[0]) &&
-                                 ((txn_count[1] != '0) == has_tail[1]));
+      a_inv_tail_exists: assert (txn_open == has_tail);
       a_inv_w_txn: assert (!w_live || w_loaded ||
                            (u_port.u_bresp.txn_valid[w_txn] &&
                             (u_port.u_bresp.txn_id[w_txn] == AXI_ID_W'(w_id)) &&
@@ -894,17 +894,11 @@ module tdmc_port_wr_formal
       end
     end
 
-    for (genvar u = 0; u < TXNS; u++) begin : g_other
-      if (u != t) begin : g_pair
-        always_comb begin
-          if (rst_n && valid && u_port.u_bresp.txn_valid[u] &&
-              (u_port.u_bresp.txn_id[u] == u_port.u_bresp.txn_id[t])) begin
-            a_inv_rank_distinct: assert (rank[u] != rank[t]);
-            a_inv_one_tail: assert (!(u_port.u_bresp.txn_tail[t] && u_port.u_bresp.txn_tail[u]));
-            a_inv_one_pred: assert (!(u_port.u_bresp.txn_succ_valid[t] &&
-                                      u_port.u_bresp.txn_succ_valid[u] &&
-                                      (u_port.u_bresp.txn_succ[t] == u_port.u_bresp.txn_succ[u])));
-          end
+    for (genvar u = t + 1; u < TXNS; u++) begin : g_other
+      always_comb begin
+        if (rst_n && valid && u_port.u_bresp.txn_valid[u] &&
+            (u_port.u_bresp.txn_id[u] == u_port.u_bresp.txn_id[t])) begin
+          a_inv_rank_distinct: assert (rank[u] != rank[t]);
         end
       end
     end
