@@ -32,8 +32,10 @@ order: chformal -assert2assume */*.a_inv_admitted_state */*.a_inv_full */*.a_inv
 # port_b_chain_kind proves the per-ID chain of the transaction table, and
 # port_b_kind assumes it for the lines and the response of the witness
 bresp: select -set chain_rules */a_b_owed */a_inv_open_writes_0 */a_inv_open_writes_1 */a_inv_bid */a_inv_tail_exists */*.a_inv_txn_id */*.a_inv_head */*.a_inv_pred */*.a_inv_succ */*.a_inv_tail */*.a_inv_rank */*.a_inv_tail_rank */*.a_inv_rank_distinct
-chain: chformal -assert -remove t:$check t:$assert %u @chain_rules %d
+chain: select -set chain_keep @chain_rules */a_inv_open_count
+chain: chformal -assert -remove t:$check t:$assert %u @chain_keep %d
 order: chformal -assert2assume @chain_rules
+order: chformal -assert -remove */a_inv_open_count
 
 [files]
 ../../rtl/tdmc_pkg.sv

@@ -754,14 +754,19 @@ module tdmc_port_wr_formal
 `ifdef PORT_WR_B
   // B order: the port's transaction table holds one chain per ID in AW
   // order, and each open write's place is its rank
-  logic [IDS-1:0] txn_open;
-  logic [IDS-1:0] b_held;
-  logic           w_loaded;
+  logic [IDS-1:0]            txn_open;
+  logic [IDS-1:0][CNT_W-1:0] txn_count;
+  logic [IDS-1:0]            b_held;
+  logic                      w_loaded;
 
   always_comb begin
-    txn_open = '0;
+    txn_open  = '0;
+    txn_count = '0;
     for (int t = 0; t < TXNS; t++) begin
-      if (u_port.u_bresp.txn_valid[t]) txn_open[u_port.u_bresp.txn_id[t][0]] = 1'b1;
+      if (u_port.u_bresp.txn_valid[t]) begin
+        txn_open[u_port.u_bresp.txn_id[t][0]]  = 1'b1;
+        txn_count[u_port.u_bresp.txn_id[t][0]] = txn_count[u_port.u_bresp.txn_id[t][0]] + 1'b1;
+      end
     end
     for (int i = 0; i < IDS; i++) begin
       b_held[i] = u_port.u_bresp.bvalid && (bid == AXI_ID_W'(i));
@@ -838,6 +843,10 @@ module tdmc_port_wr_formal
       a_inv_open_writes_1: assert (txn_open[1] || (open_writes[1] == CNT_W'(b_held[1])));
       a_inv_bid: assert (!u_port.u_bresp.bvalid || (bid < AXI_ID_W'(IDS)));
       a_inv_tail_exists: assert (txn_open == has_tail);
+      // The count bounds the ranks, which the chain alone bounds only
+      // through a walk along it
+      a_inv_open_count: assert ((open_writes[0] == txn_count[0] + CNT_W'(b_held[0])) &&
+                                (open_writes[1] == txn_count[1] + CNT_W'(b_held[1])));
       a_inv_w_txn: assert (!w_live || w_loaded ||
                            (u_port.u_bresp.txn_valid[w_txn] &&
                             (u_port.u_bresp.txn_id[w_txn] == AXI_ID_W'(w_id)) &&
@@ -855,9 +864,9 @@ module tdmc_port_wr_formal
                                (u_port.u_bresp.txn_pending[w_txn] == 9'(w_pending)));
       a_inv_w_resp: assert (!w_live || w_loaded ||
                             (w_resp == (u_port.u_bresp.txn_resp[w_txn] | w_drop_codes)));
-      a_inv_w_loaded: assert (!w_loaded || (w_live && u_port.u_bresp.bvalid && (bid == AXI_ID_W'(w_id)) &&
-                                            (w_ahead == '0) && (bresp == w_resp) &&
-                                            w_beats_done && !w_unsettled));
+      a_inv_w_loaded: assert (!w_loaded || (w_live && u_port.u_bresp.bvalid &&
+                                            (bid == AXI_ID_W'(w_id)) && (w_ahead == '0) &&
+                                            (bresp == w_resp) && w_beats_done && !w_unsettled));
     end
   end
 
