@@ -261,30 +261,35 @@ requirements ask.
        result (RESULT_LAT, in no term of the formula) and a write CAS in the
        other direction, and while it waits for the result another urgent
        entry can close its row and hold the bank. Here the result took 6
-       cycles and the lost row 13 (write CAS in 58 against 45 with row 0
-       kept open), together more than the 11 cycles that the margin holds
-       outside its slots (refresh, self-refresh exit and the constant 8),
-       none of which this trace spends on maintenance. The WM_HIGH exit in
-       cycle 31 rests on the held write lines (``wr_held``), which the
-       harness leaves unconnected, so they are free in every cycle.
+       cycles and the lost row about 13 (write CAS in 58 against about 45
+       with row 0 kept open), together more than the 11 cycles that the
+       margin holds outside its slots (refresh, self-refresh exit and the
+       constant 8), none of which this trace spends on maintenance. The
+       WM_HIGH exit in cycle 31 rests on the held write lines
+       (``wr_held``), which the harness leaves unconnected, so they are
+       free in every cycle.
    * - Completion proof
-     - The requirement is proved by parts (formal/README, section
-       Completion by parts). The chain, the scheduler entries, the write
-       buffer, the data path, admission and the write side of the port
-       front end (W beats into the buffer, write lines in order, no write
-       to a held line) are proved by k-induction, the last two
-       (``admit_kind``, ``port_wr_kind``) in ``make formal-prove``. The B order of the write side is
-       stated (``port_b_kind``, ``make formal-prove``) but its induction is
-       not closed, and exclusive, WRAP and FIXED writes are outside that
-       harness. The read order and data of the port are checked only to
-       depth 10, which ends before the port's queues can fill. That a line
-       keeps its region attributes is proved only while the region table is
-       unchanged. That every accepted transaction is answered (the
-       liveness half of the requirement) is not proved, as the age cap is
-       not. Of the bounded responses only the data path's are proved (a
-       write CAS releases its buffer line and a read burst gives its result
-       a fixed number of cycles later). No bound from a settled write line
-       to its B or from a read result to its R beats is proved.
+     - The requirement is proved by parts (formal/README, section Completion
+       by parts). The chain, the scheduler entries, the write buffer, the
+       data path, admission and the write side of the port front end (W beats
+       into the buffer, write lines in order, no write to a held line) are
+       proved by k-induction, the last two (``admit_kind``, ``port_wr_kind``)
+       in ``make formal-prove``. Of the B order of the write side,
+       ``port_b_chain_kind`` proves that the port keeps one chain per ID in
+       AW order, but the induction step of ``port_b_kind`` (B after the last
+       line of the write is settled, in AW order per ID, with its response)
+       was undecided after 44 minutes with bitwuzla, so the task fails. It
+       passes in a copy of the sources reduced to 4 transactions and 8 buffer
+       lines. Exclusive, WRAP and FIXED writes are outside that harness. The
+       read order and data of the port are checked only to depth 10, which
+       ends before the port's queues can fill. That a line keeps its region
+       attributes is proved only while the region table is unchanged. That
+       every accepted transaction is answered (the liveness half of the
+       requirement) is not proved, as the age cap is not. Of the bounded
+       responses only the data path's are proved (a write CAS releases its
+       buffer line and a read burst gives its result a fixed number of cycles
+       later). No bound from a settled write line to its B or from a read
+       result to its R beats is proved.
    * - Timing proof
      - ``make formal`` proves every scheduler timing rule unbounded by
        k-induction in all three two-bank layouts of the proof harness, each
