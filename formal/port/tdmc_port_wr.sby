@@ -3,14 +3,16 @@
 # ============================================================================
 [tasks]
 port_wr_kind    kind lines
-port_b_kind     kind bresp
+port_b_chain_kind kind bresp chain
+port_b_kind     kind bresp order
 
 [options]
 kind: mode prove
 kind: depth 2
 
 [engines]
-smtbmc yices
+lines: smtbmc yices
+bresp: smtbmc bitwuzla
 
 [script]
 lines: read_slang -D FORMAL tdmc_pkg.sv tdmc_cfg_if.sv tdmc_line_req_if.sv tdmc_wdata_if.sv tdmc_rd_result_if.sv tdmc_ram_1r1w.sv tdmc_port_step.sv tdmc_port_burst.sv tdmc_port_rd.sv tdmc_port_rob.sv tdmc_port_wr.sv tdmc_port_wbuf.sv tdmc_port_bresp.sv tdmc_port_excl.sv tdmc_port.sv tdmc_port_wr_formal.sv --top tdmc_port_wr_formal
@@ -19,6 +21,21 @@ prep -top tdmc_port_wr_formal
 # The queue memories are proved as flops
 memory_map
 opt_clean
+# port_wr_kind proves the line assertions and invariants, so the B tasks
+# assume them. The chain task needs only the free transaction slots.
+chain: chformal -assert2assume */a_inv_txn_free
+order: chformal -assert2assume */a_w_owed */a_beat_write */a_beat_half */a_beat_strb */a_beat_line */a_beat_free */a_strb_write */a_strb_value */a_no_extra_line */a_line_req
+order: chformal -assert2assume */a_inv_txn_room */a_inv_txn_free */a_inv_bq_count */a_inv_cur_active */a_inv_cur */a_inv_cur_idle */a_inv_lq_count */a_inv_win
+order: chformal -assert2assume */*.a_inv_bq_entry */*.a_inv_lq_entry */*.a_inv_lq_distinct */*.a_inv_win_line */*.a_inv_win_distinct
+order: chformal -assert2assume */*.a_inv_held */*.a_inv_queued */*.a_inv_in_queue */*.a_inv_admitted */*.a_inv_window */*.a_inv_fresh */*.a_inv_unmerged
+order: chformal -assert2assume */*.a_inv_admitted_state */*.a_inv_full */*.a_inv_held_state */*.a_inv_open
+# port_b_chain_kind proves the per-ID chain of the transaction table, and
+# port_b_kind assumes it for the lines and the response of the witness
+bresp: select -set chain_rules */a_b_owed */a_inv_open_writes_0 */a_inv_open_writes_1 */a_inv_bid */a_inv_tail_exists */*.a_inv_txn_id */*.a_inv_head */*.a_inv_pred */*.a_inv_succ */*.a_inv_tail */*.a_inv_rank */*.a_inv_tail_rank */*.a_inv_rank_distinct
+chain: select -set chain_keep @chain_rules */a_inv_open_count
+chain: chformal -assert -remove t:$check t:$assert %u @chain_keep %d
+order: chformal -assert2assume @chain_rules
+order: chformal -assert -remove */a_inv_open_count
 
 [files]
 ../../rtl/tdmc_pkg.sv
