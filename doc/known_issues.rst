@@ -95,27 +95,52 @@ failure and does not fail CI. The reason given is what the failing run showed.
    * - ``test_rc5_refresh_zq_limit``
      - Top-class reads miss the latency-class bound when rank 0 may postpone
        eight refreshes and ZQCS falls due every 1,024 cycles (POSTPONE_MAX 8,
-       ZQ_INTERVAL 1, 8 Gb, seed 59, ``make -f dv/tb.mk sim``). Port 0 keeps 32 requests on rank 0, 80%
-       of them writes, port 1 loads rank 1, port 2 streams top-class reads of
-       rank 0 at one line in eight cycles, and port 3 (class 3) issues 400
-       single reads of rank 0, 40 to 160 cycles apart. Each port 3 read must
-       end within twice its unloaded mean plus one tRFC, 202.1 cycles. Two
-       of the 400 took longer. The worst, a read of 0x2f00dc0, had its AR at
-       cycle 38397 and its last R beat at cycle 38651 (254 cycles), with a
-       REF of rank 0 at cycle 38422 and no ZQCS of rank 0 in between. The
-       testbench's count of refresh ticks less REFs gave rank 0 nine owed
-       refreshes at the read's issue, one more than POSTPONE_MAX. Whether
-       that REF came after the refresh deadline or the count is a few cycles
-       off the controller's tick has not been checked. Port 2's top-class
-       reads reached 247 cycles, which the test does not check. The wait
-       has not been traced inside the controller.
+       ZQ_INTERVAL 1, 8 Gb, seed 59, ``make -f dv/tb.mk sim``). Port 0 keeps
+       32 requests on rank 0, 80% of them writes, port 1 loads rank 1, port
+       2 streams top-class reads of rank 0 at one line in eight cycles, and
+       port 3 (class 3) issues 400 single reads of rank 0, 40 to 160 cycles
+       apart. Each port 3 read must end within twice its unloaded mean plus
+       one tRFC, 202.1 cycles. Two of the 400 took longer. The worst, a read
+       of 0x2f00dc0 (bank group 3, bank 0, row 376), had its AR at cycle
+       38397 and its last R beat at cycle 38651 (254 cycles).
+
+       No refresh deadline was missed. The controller's tick at cycle 38382
+       made rank 0 owe eight refreshes. A top-class read of row 194 in the
+       same bank, queued at cycle 38395, let the REF go first, so the rank
+       was blocked at cycle 38398, PREA went at cycle 38412 and REF at cycle
+       38422. No ZQCS of rank 0 came within 1,480 cycles of a REF while the
+       traffic ran. Rank 0 owed at most eight refreshes after any tick, and
+       its longest gap between REFs was 7.04 T_REFI. The testbench's count
+       of nine owed refreshes also counts the ticks of the unloaded phase,
+       in which CTRL.REF_EN is 0 and the controller counts none, and its
+       ticks fall about 250 cycles after the controller's.
+
+       The wait is in the scheduler. After tRFC the bank was opened four
+       times in age order: at cycle 38562 for a port 0 write of row 9, at
+       38587 for a port 0 write of row 13, at 38610 for the port 2 read of
+       row 194 and at 38630 for the port 3 read, whose CAS went at cycle
+       38637. Both writes were of class 2 when the rank was blocked and
+       reached class 3 by waiting-time escalation during the block and
+       tRFC, so they joined the class-3 owner group as its oldest entries.
+       Top-class requests are then not served first after the REF. Even so,
+       the older port 2 read of the same bank costs the port 3 read about
+       one tRC, and the block, tRP, tRFC, one tRC and the unloaded latency
+       add up to about 205 cycles, above the bound. These figures come from
+       signal probes of the refresh and scheduler state that are not part
+       of the testbench.
    * - ``test_rc5_refresh_zq_limit_16gb``
      - The same stimulus at 16 Gb (seed 60) against a bound of 283.1 cycles.
-       Two of 400 reads took longer. The worst, a read of 0x2a84a80, had its
-       AR at cycle 50967 and its last R beat at cycle 51352 (385 cycles),
-       with a REF of rank 0 at cycle 50978, no ZQCS of rank 0 in between and
-       nine refreshes owed by the same count. Port 2's top-class reads
-       reached 383 cycles.
+       Two of 400 reads took longer. The worst, a read of 0x2a84a80 (bank
+       group 2, bank 0, row 340), had its AR at cycle 50967 and its last R
+       beat at cycle 51352 (385 cycles). The tick at cycle 50942 made rank 0
+       owe eight refreshes, a top-class read of row 20 in the same bank let
+       the REF go first, the rank was blocked at cycle 50954 and REF went at
+       cycle 50978, with no ZQCS of rank 0 in between. Rank 0 owed at most
+       eight refreshes after any tick and its longest gap between REFs was
+       7.26 T_REFI. After tRFC the bank was opened at cycles 51196, 51219,
+       51242 and 51265 for four port 0 writes of class 3, at 51288 and
+       51307 for two older port 2 reads and at 51331 for the port 3 read.
+       Port 2's top-class reads reached 383 cycles.
 
 Missed targets
 ==============
