@@ -111,9 +111,9 @@ failure and does not fail CI. The reason given is what the failing run showed.
        38422. No ZQCS of rank 0 came within 1,480 cycles of a REF while the
        traffic ran. Rank 0 owed at most eight refreshes after any tick, and
        its longest gap between REFs was 7.04 T_REFI. The testbench's count
-       of nine owed refreshes also counts the ticks of the unloaded phase,
-       in which CTRL.REF_EN is 0 and the controller counts none, and its
-       ticks fall about 250 cycles after the controller's.
+       of nine owed refreshes includes one tick of the unloaded phase, in
+       which CTRL.REF_EN is 0 and the controller counts no tick, so its
+       figure is one above the controller's.
 
        The wait is in the scheduler. After tRFC the bank was opened four
        times in age order: at cycle 38562 for a port 0 write of row 9, at
