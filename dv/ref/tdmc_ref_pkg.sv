@@ -103,7 +103,6 @@ package tdmc_ref_pkg;
     // Results
     int            checked;
     int            mismatches;
-    int            unchecked_beats;
     int            aborted;
     int            completed_count;
     int            report_limit = 20;

@@ -33,21 +33,21 @@ class tdmc_corner_bus_check extends tdmc_dram_observer;
     if (errors <= 10) $display("[%0t] BUS CHECK: %s", $time, text);
   endfunction
 
-  virtual function void write_burst(tdmc_dram_burst op);
+  virtual function void write_burst(tdmc_dram_burst burst);
     int mode;
     bit anti;
-    if (!region_line(op, mode, anti)) return;
-    if (op.dbi_enable != cfg.wr_dbi)
-      fault($sformatf("device write DBI %0d with CTRL.WR_DBI_EN %0d", op.dbi_enable, cfg.wr_dbi));
+    if (!region_line(burst, mode, anti)) return;
+    if (burst.dbi_enable != cfg.wr_dbi)
+      fault($sformatf("device write DBI %0d with CTRL.WR_DBI_EN %0d", burst.dbi_enable, cfg.wr_dbi));
     for (int b = 0; b < 8; b++) begin
       bus_beat_t    seen;
       bus_beat_t    expected;
       bit [71:0]    stored;
       beat_result_t decoded;
-      seen.bus   = op.beat[b];
-      seen.dbi_n = op.dbi_n[b];
-      stored     = device_store(seen, op.dbi_enable);
-      expected   = write_bus(mode, anti, stored, op.dbi_enable);
+      seen.bus   = burst.beat[b];
+      seen.dbi_n = burst.dbi_n[b];
+      stored     = device_store(seen, burst.dbi_enable);
+      expected   = write_bus(mode, anti, stored, burst.dbi_enable);
       decoded    = read_beat(mode, anti, stored, 1'b0);
       write_beats++;
       if (seen.dbi_n != expected.dbi_n)
@@ -59,14 +59,14 @@ class tdmc_corner_bus_check extends tdmc_dram_observer;
     end
   endfunction
 
-  virtual function void read_burst(tdmc_dram_burst op);
+  virtual function void read_burst(tdmc_dram_burst burst);
     int mode;
     bit anti;
-    if (!op.dbi_enable || !region_line(op, mode, anti)) return;
+    if (!burst.dbi_enable || !region_line(burst, mode, anti)) return;
     if (mode != MODE_BYTEINV || anti) return;
     for (int b = 0; b < 8; b++)
       for (int l = 0; l < 8; l++)
-        if (op.dbi_n[b][l] && ones8(op.beat[b][l*8+:8]) == 4) four_ones_dbi++;
+        if (burst.dbi_n[b][l] && ones8(burst.beat[b][l*8+:8]) == 4) four_ones_dbi++;
   endfunction
 
 endclass

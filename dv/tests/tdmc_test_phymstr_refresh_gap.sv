@@ -8,10 +8,6 @@ import tdmc_scenario_pkg::*;
 
 class tdmc_test_phymstr_refresh_gap extends tdmc_scenario;
 
-  // PHYMSTR_RESP.RESP (bits 15:0) holds tphymstr_resp in cycles, and 0
-  // turns its check off
-  localparam int REG_PHYMSTR_RESP = 'h0D4;
-
   tdmc_refresh_monitor refresh;
   tdmc_refresh_gap     gaps;
   int                  mastership [4];
@@ -48,6 +44,8 @@ class tdmc_test_phymstr_refresh_gap extends tdmc_scenario;
     env.phy.phymstr_max = cfg.phymstr_max;
     $display("PHYMSTR_MAX written 0xFFFF, reads 0x%05h", value[16:0]);
 
+    // PHYMSTR_RESP.RESP (bits 15:0) holds tphymstr_resp in cycles, and 0
+    // turns its check off
     env.apb.read(12'(REG_PHYMSTR_RESP), value, slverr);
     response_known = !slverr && value[15:0] != 0;
     response       = int'(value[15:0]);

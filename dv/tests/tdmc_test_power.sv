@@ -15,8 +15,6 @@ class tdmc_idle_watch extends tdmc_dram_observer;
   int     last_cas   [RANKS];
   int     pde_count  [RANKS];
   int     sre_count  [RANKS];
-  int     short_pde  [RANKS];
-  int     short_sre  [RANKS];
   int     pd_idle_nck;
   int     sr_idle_nck;
   string  errors     [$];
@@ -135,7 +133,6 @@ class tdmc_test_power extends tdmc_scenario;
     int     kinds[8] = '{GAP_LONG, GAP_MEDIUM, GAP_SHORT, GAP_LONG, GAP_MEDIUM, GAP_LONG, GAP_MEDIUM, GAP_LONG};
     int     sr_cycles = cfg.sr_idle * 256;
     int     stops_sref;
-    int     stops_pdown;
 
     idle.pd_idle_nck = 4 * cfg.pd_idle;
     idle.sr_idle_nck = 4 * sr_cycles;
@@ -149,8 +146,7 @@ class tdmc_test_power extends tdmc_scenario;
         pde_before[r] = idle.pde_count[r];
         sre_before[r] = idle.sre_count[r];
       end
-      stops_sref  = env.dram.clock_stops_sref;
-      stops_pdown = env.dram.clock_stops_pdown;
+      stops_sref = env.dram.clock_stops_sref;
       case (kinds[n])
         GAP_SHORT:  env.wait_cycles(cfg.pd_idle / 2);
         GAP_MEDIUM: env.wait_cycles(medium_gap());

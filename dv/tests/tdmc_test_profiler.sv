@@ -241,8 +241,8 @@ class tdmc_test_profiler extends tdmc_scenario;
     check(int'(env.dram.count(1, DRAM_SRE)) == sre_before,
           "the offline rank entered self-refresh during the profile run");
     fw.read(REG_INT_STATUS, interrupts);
-    check(interrupts[INT_PROF_DONE], "INT_STATUS.PROF_DONE not set after the run");
-    check(!interrupts[INT_PROF_INVALID], "INT_STATUS bit 7 set for a valid run");
+    check(interrupts[tdmc_fw_pkg::INT_PROF_DONE], "INT_STATUS.PROF_DONE not set after the run");
+    check(!interrupts[tdmc_fw_pkg::INT_PROF_INVALID], "INT_STATUS bit 7 set for a valid run");
     check_counts();
     fw.read(REG_SCRUB_POS, status);
     $display("scrubber at line 0x%0h", status);
@@ -255,7 +255,7 @@ class tdmc_test_profiler extends tdmc_scenario;
     check(status[PROF_STATUS_INVALID], $sformatf("PROF_STATUS 0x%08h after the rank went into self-refresh in the hold",
                                                  status));
     fw.read(REG_INT_STATUS, interrupts);
-    check(interrupts[INT_PROF_INVALID], "INT_STATUS bit 7 not set for an invalid run");
+    check(interrupts[tdmc_fw_pkg::INT_PROF_INVALID], "INT_STATUS bit 7 not set for an invalid run");
     check(env.irq(), "irq low with INT_STATUS bit 7 set and enabled");
     fw.write(REG_INT_STATUS, 32'hFF);
 

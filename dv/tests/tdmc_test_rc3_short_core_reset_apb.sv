@@ -8,6 +8,12 @@ import tdmc_scenario_pkg::*;
 
 class tdmc_test_rc3_short_core_reset_apb extends tdmc_scenario;
 
+  // An access begun within about three pclk cycles of the end of a reset
+  // shorter than the synchronizer delay may still be ended with PSLVERR. One
+  // more cycle is allowed for the phase of pclk against clk.
+  localparam int      SHORT_RESET_PCLK = 4;
+  localparam realtime PCLK_NS          = 10.0;
+
   function new(tdmc_tb_env env);
     super.new(env);
   endfunction
@@ -16,12 +22,6 @@ class tdmc_test_rc3_short_core_reset_apb extends tdmc_scenario;
     env.set_pclk_period(PCLK_NS);
     env.apb.timeout_cycles = 2000;
   endfunction
-
-  // An access begun within about three pclk cycles of the end of a reset
-  // shorter than the synchronizer delay may still be ended with PSLVERR. One
-  // more cycle is allowed for the phase of pclk against clk.
-  localparam int      SHORT_RESET_PCLK = 4;
-  localparam realtime PCLK_NS          = 10.0;
 
   task setup_time(output realtime at);
     @(posedge env.apb.vif.psel);

@@ -113,13 +113,11 @@ class tdmc_test_zq_top_class extends tdmc_scenario;
   virtual task body();
     longint unloaded;
     longint bound;
-    longint start;
     longint interval = longint'(cfg.zq_interval) * 1024;
     longint run      = 6 * interval;
 
     unloaded_latency(3, 'h4000_0000, unloaded);
     bound = 2 * unloaded + longint'(ceil4(cfg.timing.t_rfc));
-    start = env.cycle();
     stop_traffic = 1'b0;
     fork
       top_class_stream();
