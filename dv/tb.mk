@@ -165,17 +165,22 @@ model-selftest: $(TB_DIR)/selftest/tdmc_model_selftest
 # ----------------------------------------------------------------------------
 # Lint of the testbench, with its waivers in dv/tb/tdmc_tb_lint.vlt
 # ----------------------------------------------------------------------------
+# The dataflow peephole pass is left out for the reason given at the lint
+# target of the top Makefile. It took two thirds of the run here.
+TB_LINT_VFLAGS := --lint-only -Wall -fno-dfg-peephole --timing --timescale 1ns/1ps
+TB_SLANG       ?= slang
+
 tb-lint: $(TB_DIR)/tdmc_test_list_pkg.sv
-	$(TB_VERILATOR) --lint-only -Wall --timing --timescale 1ns/1ps -Idv/models \
+	$(TB_VERILATOR) $(TB_LINT_VFLAGS) -Idv/models \
 	    dv/tb/tdmc_tb_lint.vlt rtl/tdmc_pkg.sv $(TB_MODEL_SRCS) dv/models/tdmc_model_selftest.sv \
 	    --top-module tdmc_model_selftest
-	$(TB_VERILATOR) --lint-only -Wall --timing --timescale 1ns/1ps \
+	$(TB_VERILATOR) $(TB_LINT_VFLAGS) \
 	    -Idv/models -Idv/bfm -Idv/tb -I$(TB_TEST_DIR) -I$(TB_DIR) dv/tb/tdmc_tb_lint.vlt \
 	    $(TB_WAIVERS) -f $(TB_RTL_F) $(TB_MODEL_SRCS) $(TB_SRCS) $(if $(TB_REF_F),-f $(TB_REF_F)) \
 	    $(TB_DIR)/tdmc_test_list_pkg.sv $(TB_TOP_SRCS) --top-module tdmc_tb_top
-	slang --timescale 1ns/1ps -I dv/models rtl/tdmc_pkg.sv $(TB_MODEL_SRCS) \
+	$(TB_SLANG) -Werror --timescale 1ns/1ps -I dv/models rtl/tdmc_pkg.sv $(TB_MODEL_SRCS) \
 	    dv/models/tdmc_model_selftest.sv --top tdmc_model_selftest
-	slang --timescale 1ns/1ps -I dv/models -I dv/bfm -I dv/tb -I $(TB_TEST_DIR) -I $(TB_DIR) \
+	$(TB_SLANG) -Werror --timescale 1ns/1ps -I dv/models -I dv/bfm -I dv/tb -I $(TB_TEST_DIR) -I $(TB_DIR) \
 	    -f $(TB_RTL_F) $(TB_MODEL_SRCS) $(TB_SRCS) $(if $(TB_REF_F),-f $(TB_REF_F)) \
 	    $(TB_DIR)/tdmc_test_list_pkg.sv $(TB_TOP_SRCS) --top tdmc_tb_top
 
