@@ -38,7 +38,8 @@ class tdmc_corner_bus_check extends tdmc_dram_observer;
     bit anti;
     if (!region_line(burst, mode, anti)) return;
     if (burst.dbi_enable != cfg.wr_dbi)
-      fault($sformatf("device write DBI %0d with CTRL.WR_DBI_EN %0d", burst.dbi_enable, cfg.wr_dbi));
+      fault($sformatf("device write DBI %0d with CTRL.WR_DBI_EN %0d", burst.dbi_enable,
+                      cfg.wr_dbi));
     for (int b = 0; b < 8; b++) begin
       bus_beat_t    seen;
       bus_beat_t    expected;
