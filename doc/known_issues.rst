@@ -416,8 +416,9 @@ requirements ask.
        watchdog limits were measured at the seeds CI runs only.
    * - Seeds of the directed tests
      - A sweep of seeds 100 to 160 over twelve randomized tests (797 runs of
-       ``make -f dv/tb.mk sim``) found no data mismatch, assertion or
-       watchdog. Two of the tests vary little with the seed, so their runs
+       ``make -f dv/tb.mk sim``), run on the scheduler before the owner order by
+       inherited class and the turn for owed writes, found no data mismatch,
+       assertion or watchdog. Two of the tests vary little with the seed, so their runs
        there say little more than one run. ``test_exclusive`` draws none of
        its 14 transactions from the seeded stream, so a seed changes only
        the write data, the pclk offset and the flops without reset, and
