@@ -20,11 +20,12 @@ failure and does not fail CI. The reason given is what the failing run showed.
      - Utilization 65.6% at 8 Gb and 63.8% at 16 Gb against the 85% target
        (seed 25, 64,000-cycle windows, ``make test COVERAGE=1``) with bank
        owners, the announced next batch and admission without rounds, and
-       65.6% and 63.4% after the pressing exit and the owner changes (same
-       test and build). The monitor then showed CAS batches of 7.9 on
-       average at 8 Gb, 4,642 of 5,340 of them ending by the idle exit and
-       19 by their length, and the current batch holding 8.9 of the queued
-       entries against 10.5 for the next and 19.9 for the other pairs.
+       65.6% and 63.4% after the pressing exit. With the owner order by
+       inherited class and the turn for owed writes it is 68.6% and 67.8%
+       (same test and build). The monitor then showed CAS batches of 9.6 on
+       average at 8 Gb, 4,465 of 4,566 of them ending by the idle exit, and
+       the current batch holding 9.5 of the queued entries against 11.9 for
+       the next and 21.0 for the other pairs.
        Guaranteed rates of 0 or 32 in place of the reset 64 gave 67.8% and
        68.2% at 8 Gb, but 32 took the 16 Gb top-class read under the flood in
        ``test_perf_latency`` to 410 cycles against 284, so the rates stay as
@@ -72,31 +73,6 @@ failure and does not fail CI. The reason given is what the failing run showed.
        rule, that deficit for the turn, and owed writes of the other rank
        holding off the low watermark gave 41.1% and 46.4%. All figures are
        from builds without coverage.
-   * - ``test_owner_stress``
-     - Top-class reads miss the latency-class bound, twice the unloaded
-       latency plus one tRFC, which is 94 cycles in the short timing set.
-       At seed 57 one of 775 reads with at most one write of their line ahead
-       misses it, by 101 cycles at cycle 38804. The read of line 0x14005 on
-       rank 0 reached the scheduler 19 cycles after a REF of that rank, and a
-       second REF of the rank issued 31 cycles after the first while the
-       partial write ahead of the read waited with class 3 inherited. Why the
-       refresh unit issued that REF has not been traced. Seeds 1, 2, 4 and 5 pass. Seed 3
-       has two reads over the bound (99 and 104 cycles), each with one REF of
-       its rank during the wait, not traced further. Before the owner order
-       ranked only class 3 and urgent entries, own or inherited, above the
-       batches, 6 of 775 reads missed the bound at seed 57 (worst 114). The
-       signal trace of the first of them (line 0x1001421a, 109 cycles) showed
-       two faults. A port-2 RMW blocking a class-0 read was ranked with the
-       class-3 entries and, being older, kept the bank ahead of the partial
-       write that had inherited class 3 from the read and opened its own row,
-       so the partial write owned the bank only 17 cycles after inheriting.
-       After its merge read the partial write no longer owned the bank, a
-       class-0 read closed its row, and its write waited for tRAS, tRP and
-       tRCD again. Reads behind two or more queued writes of their line are
-       counted apart and not held to the bound (20 at seed 57, worst 117
-       cycles). No reference-model mismatch, watchdog or transaction over its
-       age-cap limit was seen in any of these seeds. All figures are from
-       ``make -f dv/tb.mk sim TEST=owner_stress``.
    * - ``test_rc5_refresh_zq_limit``
      - Top-class reads miss the latency-class bound when rank 0 may postpone
        eight refreshes and ZQCS falls due every 1,024 cycles (POSTPONE_MAX 8,
@@ -105,7 +81,11 @@ failure and does not fail CI. The reason given is what the failing run showed.
        2 streams top-class reads of rank 0 at one line in eight cycles, and
        port 3 (class 3) issues 400 single reads of rank 0, 40 to 160 cycles
        apart. Each port 3 read must end within twice its unloaded mean plus
-       one tRFC, 202.1 cycles. Two of the 400 took longer. The worst, a read
+       one tRFC, 202.1 cycles. With the owner order by inherited class and
+       the turn for owed writes, one of the 400 took longer, 266 cycles,
+       a read of 0x3f0ed40 with a REF of rank 0 during its wait (``make test
+       COVERAGE=1``). The trace below is of the scheduler before those
+       changes, where two of the 400 took longer. The worst, a read
        of 0x2f00dc0 (bank group 3, bank 0, row 376), had its AR at cycle
        38397 and its last R beat at cycle 38651 (254 cycles).
 
@@ -132,20 +112,12 @@ failure and does not fail CI. The reason given is what the failing run showed.
        one tRC, and the block, tRP, tRFC, one tRC and the unloaded latency
        add up to about 205 cycles, above the bound. These figures come from
        signal probes of the refresh and scheduler state that are not part
-       of the testbench.
-   * - ``test_rc5_refresh_zq_limit_16gb``
-     - The same stimulus at 16 Gb (seed 60) against a bound of 283.1 cycles.
-       Two of 400 reads took longer. The worst, a read of 0x2a84a80 (bank
-       group 2, bank 0, row 340), had its AR at cycle 50967 and its last R
-       beat at cycle 51352 (385 cycles). The tick at cycle 50942 made rank 0
-       owe eight refreshes, a top-class read of row 20 in the same bank let
-       the REF go first, the rank was blocked at cycle 50954 and REF went at
-       cycle 50978, with no ZQCS of rank 0 in between. Rank 0 owed at most
-       eight refreshes after any tick and its longest gap between REFs was
-       7.26 T_REFI. After tRFC the bank was opened at cycles 51196, 51219,
-       51242 and 51265 for four port 0 writes of class 3, at 51288 and
-       51307 for two older port 2 reads and at 51331 for the port 3 read.
-       Port 2's top-class reads reached 383 cycles.
+       of the testbench. The same stimulus at 16 Gb
+       (``test_rc5_refresh_zq_limit_16gb``, seed 60) passes with 283 cycles
+       against a bound of 283.1, so with no margin (``make test
+       COVERAGE=1``). Before the owner change it took 385 cycles, the bank
+       being opened after tRFC for four port 0 writes of class 3 and two
+       older port 2 reads ahead of the port 3 read.
 
 Missed targets
 ==============
@@ -161,34 +133,43 @@ measured it.
      - Status
    * - Streaming utilization 85%
      - Missed after two attempts with bank owners, the announced next batch
-       and admission without rounds: 65.6% (8 Gb) and 63.4% (16 Gb),
-       ``test_perf_stream``, with CAS batches of 7.9 and 7.7 on average. The best
-       figures of any scheduler are 68.3% and 66.7% (direction only) and
-       73.5% (an earlier attempt not kept).
+       and admission without rounds: 68.6% (8 Gb) and 67.8% (16 Gb),
+       ``test_perf_stream``, with CAS batches of 9.6 and 10.0 on average. The
+       best figures of any scheduler are these and 73.5% (an earlier attempt
+       not kept).
    * - Random utilization 55%
-     - Met: 63.0% (8 Gb) and 61.7% (16 Gb), ``test_perf_random``, with
-       11.3% and 11.0% of the ACTs closed before any CAS (see
+     - Met: 63.2% (8 Gb) and 62.6% (16 Gb), ``test_perf_random``, with
+       10.9% and 10.8% of the ACTs closed before any CAS (see
        ``unit_sched_prep``).
    * - 95% of the guaranteed share under a port-0 flood
      - Met: 104.2% (8 Gb) and 99.6% (16 Gb) for full lines,
-       ``test_perf_share``, 111.8% and 111.0% while port 0 floods write row
-       misses, ``test_perf_share_write``, and 0.186 lines a cycle against
+       ``test_perf_share``, 110.7% and 110.9% while port 0 floods write row
+       misses, ``test_perf_share_write``, and 0.187 lines a cycle against
        0.119 for partial writes, ``test_dr11_partial_share``. A port that
        only writes gets 49.3% (8 Gb) and 43.0% (16 Gb) of its share against
        three read streams, ``test_dr26_write_only_share``.
    * - Latency-class bound
-     - Met: worst 181 cycles against 204 (8 Gb) and 239 against 284 (16 Gb)
-       under the flood, 172 and 238 for a read of a line just written on
+     - Missed with eight postponed refreshes and ZQCS due at 8 Gb, and at
+       one seed of the owner stress outside CI, met in the other tests.
+       Worst 155 cycles against 204 (8 Gb) and 260 against 284 (16 Gb)
+       under the flood, 157 and 238 for a read of a line just written on
        rank 0, ``test_perf_latency``. With a row conflict on the read's bank
-       timed against a forced refresh, 195 against 204 (8 Gb) and 275
+       timed against a forced refresh, 188 against 204 (8 Gb) and 265
        against 284 (16 Gb), ``test_refresh_row_conflict``. The bound moved
        from 202 and 282 because the unloaded latency rose by one cycle (an
        ACT now follows its entry's insertion by four cycles). With the
        latency port's reads on a rank and direction that are neither
-       current nor next, 260 against 284, ``test_dr25_top_class_other_batch``.
+       current nor next, 175 against 204 (8 Gb) and 266 against 284
+       (16 Gb), ``test_dr25_top_class_other_batch``.
        With forced ZQCS under a constant top-class read stream in the short
-       timing set, 87 against 90, ``test_zq_top_class``. ``test_owner_stress`` misses it in the
-       short timing set, see above.
+       timing set, 90 against 90, ``test_zq_top_class``. Under random
+       partial writes, RMW chains and class-3 reads in the short timing set,
+       92 against 94 at seed 57, ``test_owner_stress``, where seeds 1, 2
+       and 4 also pass and seed 3 has one read of 775 at 96 cycles, with
+       one write of its line ahead and a REF of its rank during its wait
+       (``make -f dv/tb.mk sim``, not traced). With eight postponed
+       refreshes and ZQCS due, ``test_rc5_refresh_zq_limit`` misses it at 8 Gb,
+       see above.
    * - Coverage: 90% of lines and branches, every cover point
      - Met, ``make coverage`` (figures in the README). Eight cover point bins
        are reached by no passing test and are listed with their reasons in
@@ -196,9 +177,12 @@ measured it.
        read DBI on, an exclusive failure on a read, which cannot exist, and
        the DFI init handshake with a command pending.
    * - CI time: 30 minutes on eight cores
-     - Met: a fresh clone took 23.0 minutes of wall time and 139 minutes of
-       CPU time, with ``make formal`` running beside ``make test
-       COVERAGE=1`` (a synthesis shared the machine).
+     - Met in CPU time, not in the last run's wall time. A fresh clone took
+       32.0 minutes of wall time and 138 minutes of CPU time, with ``make
+       formal`` running beside ``make test COVERAGE=1`` while a synthesis, a
+       layout run on three cores and a bounded proof shared the machine. The
+       run before it, of 139 CPU minutes with only a synthesis beside it,
+       took 23.0 minutes.
 
 Features not built or limited
 =============================
@@ -385,8 +369,8 @@ requirements ask.
        block, so the S5 case (the read's ACT due one cycle after the block
        starts, behind a write of its row) is reached only by chance. The
        R10 conditions, eight postponed refreshes and a due ZQCS, are run by
-       ``test_rc5_refresh_zq_limit`` and its 16 Gb run, which fail (see
-       above). ``test_same_line_storm`` at seeds 35, 37 and 39 keeps the
+       ``test_rc5_refresh_zq_limit``, which fails (see above), and its 16 Gb
+       run, which passes with no margin. ``test_same_line_storm`` at seeds 35, 37 and 39 keeps the
        reset map, and the scrubber, which walks 428 to 479 lines in those
        runs, passes only the row-0 storm lines. ``test_same_line_storm_low_map``
        puts row bits 0 and 1 on line-address bits 2 and 3, so the storm

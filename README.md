@@ -99,22 +99,27 @@ of each step and the compiler cache hits. The units and the top-level
 testbench are compiled once, with coverage, and the mutant copies reuse those
 builds from the cache.
 
-A fresh clone ran `.ci/run` with an empty HOME on eight cores in 23.0 minutes
-of wall time and 139 minutes of CPU time (user and system), against the aims
-of 30 minutes and about 180 minutes, with a full-size synthesis beside it. It
-passed: 68 tests passed, 0 unexpected failures and 5 known failures, coverage
-passed and 29 of the 30 mutants were killed (m04 survives, as listed). The
-commits after it change only the README and the known-issues list. The steps
-are listed below.
+A fresh clone ran `.ci/run` with an empty HOME on eight cores in 32.0 minutes
+of wall time and 138 minutes of CPU time (user and system), against the aims
+of 30 minutes and about 180 minutes. A full-size synthesis, a layout run on
+three cores and a bounded proof shared the machine, and the previous run, of
+139 CPU minutes with only the synthesis beside it, took 23.0 minutes. It ran
+73 tests that passed, 0 unexpected failures and 4 known failures, and 29 of
+the 30 mutants were killed (m04 survives, as listed). Its coverage step
+failed because two tests listed as known failures passed and wrote coverage
+data. The commits after it take those two off the lists, which
+`make coverage-report` on the same build then passed, and change only the
+README and the documents otherwise. The steps are listed below.
 
 | Step | Wall s | CPU s (user and system) |
 | --- | --- | --- |
-| `make lint` | 55 | 190 |
-| `make elab` | 78 | 92 |
-| `make formal` (beside the tests) | 853 | 1,807 |
-| `make test COVERAGE=1` | 977 | 6,506 |
-| `make coverage-report` | 5 | 4 |
-| `make mutants-ci` | 260 | 1,527 |
+| `make lint` | 72 | 195 |
+| `make elab` | 75 | 86 |
+| `make -f dv/tb.mk tb-lint` | 74 | 66 |
+| `make formal` (beside the tests) | 1,200 | 1,749 |
+| `make test COVERAGE=1` | 1,426 | 6,499 |
+| `make coverage-report` | 6 | 5 |
+| `make mutants-ci` | 258 | 1,411 |
 
 ## Measured results
 
@@ -124,27 +129,27 @@ refresh running. The requirement's target is given beside each.
 
 | Figure | Measured | Target | Test |
 | --- | --- | --- | --- |
-| Utilization, four ports streaming 2 KB bursts | 65.6% (8 Gb), 63.4% (16 Gb), CAS batches of 7.9 and 7.7 on average | 85% | `test_perf_stream` |
-| Utilization, random 64-byte accesses, 70% reads | 63.0% (8 Gb), 61.7% (16 Gb) | 55% | `test_perf_random` |
+| Utilization, four ports streaming 2 KB bursts | 68.6% (8 Gb), 67.8% (16 Gb), CAS batches of 9.6 and 10.0 on average | 85% | `test_perf_stream` |
+| Utilization, random 64-byte accesses, 70% reads | 63.2% (8 Gb), 62.6% (16 Gb) | 55% | `test_perf_random` |
 | Worst share of ports 1 to 3 under a port-0 read row-miss flood | 104.2% (8 Gb), 99.6% (16 Gb) of guaranteed | 95% | `test_perf_share` |
-| Worst share of ports 1 to 3 under a port-0 write row-miss flood | 111.8% (8 Gb), 111.0% (16 Gb) of guaranteed | 95% | `test_perf_share_write` |
-| Partial-write share of port 1 under a port-0 flood | 0.186 lines a cycle | 0.119 | `test_dr11_partial_share` |
-| Worst top-class read under the flood | 181 cycles (8 Gb), 239 (16 Gb) | 204, 284 | `test_perf_latency` |
-| Worst top-class read of a line just written on rank 0 | 172 cycles (8 Gb), 238 (16 Gb) | 204, 284 | `test_perf_latency` |
+| Worst share of ports 1 to 3 under a port-0 write row-miss flood | 110.7% (8 Gb), 110.9% (16 Gb) of guaranteed | 95% | `test_perf_share_write` |
+| Partial-write share of port 1 under a port-0 flood | 0.187 lines a cycle | 0.119 | `test_dr11_partial_share` |
+| Worst top-class read under the flood | 155 cycles (8 Gb), 260 (16 Gb) | 204, 284 | `test_perf_latency` |
+| Worst top-class read of a line just written on rank 0 | 157 cycles (8 Gb), 238 (16 Gb) | 204, 284 | `test_perf_latency` |
 | Unloaded top-class read, AR to last R beat, refresh off | 32.0 cycles mean | | `test_perf_latency` |
 
 The streaming target is missed. `doc/known_issues.rst` lists it with every
 other failing test and every limit.
 
 `test_perf_random` also counts the ACTs whose row is closed before any CAS
-uses it: 5,140 of 45,475 (11.3%) at 8 Gb and 4,863 of 44,386 (11.0%) at
+uses it: 4,967 of 45,426 (10.9%) at 8 Gb and 4,866 of 44,913 (10.8%) at
 16 Gb, against 1.8% before the bank owners. The scheduler monitor of every
 performance test prints batch lengths, batch end causes, queue composition
 and the reason for each cycle without a CAS as `SCHEDMON` lines (defined in
-`dv/README.rst`). In `test_perf_stream` at 8 Gb the CAS batches hold 7.9 CAS
-on average and 4,642 of 5,340 end by the idle exit, in `test_perf_random`
-7.2, in `test_perf_share` 4.2, in `test_perf_share_write` 3.9, in
-`test_dr11_partial_share` 4.1 and in `test_perf_latency` 2.6 under the flood.
+`dv/README.rst`). In `test_perf_stream` at 8 Gb the CAS batches hold 9.6 CAS
+on average and 4,465 of 4,566 end by the idle exit, in `test_perf_random`
+7.3, in `test_perf_share` 4.2, in `test_perf_share_write` 3.9, in
+`test_dr11_partial_share` 4.0 and in `test_perf_latency` 2.6 under the flood.
 
 The CAS slots lost in the measurement windows, by cause, are listed below as a
 share of all slots in percent. The causes are derived in the testbench from the
@@ -152,17 +157,17 @@ DRAM command trace and the programmed timings.
 
 | Cause | stream 8 Gb | stream 16 Gb | random 8 Gb | random 16 Gb | share 8 Gb | share 16 Gb | share write 8 Gb | share write 16 Gb |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| Read-to-write turnaround | 3.0 | 3.0 | 0.9 | 1.0 | 2.2 | 2.2 | 2.6 | 2.2 |
-| Write-to-read turnaround | 1.2 | 1.1 | 0.4 | 0.8 | 1.8 | 2.0 | 2.5 | 1.8 |
-| Rank switch | 5.4 | 5.2 | 7.8 | 7.5 | 9.6 | 9.4 | 9.6 | 9.8 |
-| Same bank group (tCCD_L) | 0.7 | 0.7 | 3.2 | 3.1 | 5.2 | 5.1 | 5.1 | 5.0 |
-| Row miss, no other CAS | 6.7 | 6.8 | 5.0 | 4.5 | 12.5 | 13.4 | 14.1 | 14.5 |
-| tFAW and tRRD | 1.4 | 1.3 | 5.4 | 5.6 | 4.8 | 4.5 | 4.4 | 4.1 |
-| Refresh and ZQ | 3.4 | 6.3 | 3.2 | 5.6 | 3.1 | 5.0 | 1.8 | 3.6 |
+| Read-to-write turnaround | 3.1 | 3.0 | 0.8 | 0.8 | 2.2 | 2.2 | 2.7 | 2.2 |
+| Write-to-read turnaround | 1.2 | 1.1 | 0.4 | 0.4 | 1.8 | 2.0 | 2.4 | 1.9 |
+| Rank switch | 4.4 | 4.1 | 7.8 | 7.5 | 9.6 | 9.4 | 9.4 | 9.5 |
+| Same bank group (tCCD_L) | 0.7 | 0.7 | 3.1 | 3.1 | 5.2 | 5.1 | 5.0 | 5.0 |
+| Row miss, no other CAS | 4.1 | 3.6 | 4.9 | 4.3 | 12.5 | 13.4 | 13.7 | 13.0 |
+| tFAW and tRRD | 0.8 | 0.9 | 5.3 | 5.4 | 4.8 | 4.5 | 4.1 | 4.0 |
+| Refresh and ZQ | 3.6 | 5.9 | 3.4 | 5.0 | 3.1 | 5.0 | 3.0 | 4.9 |
 | No queued work | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 |
-| Mode-switch wait | 5.6 | 5.6 | 1.2 | 1.1 | 2.7 | 2.6 | 2.9 | 2.7 |
-| Other | 6.9 | 6.6 | 9.9 | 9.2 | 9.9 | 9.4 | 10.1 | 9.8 |
-| Used | 65.6 | 63.4 | 63.0 | 61.7 | 48.2 | 46.3 | 47.0 | 46.5 |
+| Mode-switch wait | 5.5 | 5.2 | 1.2 | 1.2 | 2.7 | 2.6 | 3.1 | 2.5 |
+| Other | 7.9 | 7.6 | 9.9 | 9.6 | 9.9 | 9.4 | 10.1 | 10.3 |
+| Used | 68.6 | 67.8 | 63.2 | 62.6 | 48.2 | 46.3 | 46.5 | 46.8 |
 
 `make coverage` measured 99.3% of the design's lines and 98.8% of its branch
 arms against the 90% target. Of the 151 cover point bins, 143 are hit, every
