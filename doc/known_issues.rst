@@ -351,13 +351,12 @@ requirements ask.
        initialization units, but without a second initialization or the
        clock stop rules of the DFI unit.
    * - Clock target
-     - The last finished ``make synth`` (+3.0 ps before placement, with ideal
-       clocks and no wire load) predates the bank owners, the announced next
-       batch, admission without rounds, the pressing exit and five earlier
-       changes. A full-size synthesis of the RTL before the pressing exit
-       was still in technology mapping of the scheduler after three and a
-       half hours on a shared machine, so the timing of the owner choice,
-       the pressing exit and the new admission order is not known.
+     - Met before placement, with ideal clocks and no wire load: ``make
+       synth`` of the full design gives +163.7 ps at 2,500 ps. The run took
+       the RTL before the owner order by inherited class, the bank hold of a
+       pressing RMW, the turn for owed writes and the mask of an
+       unconfigured rank, which are therefore not timed. The owner choice
+       had +235.3 ps in that run.
    * - Review rows without a full top-level run
      - ``test_rc5_refresh_latency_bound``, the test of rows R10 and S5, runs
        at 8 Gb and at 16 Gb (``test_rc5_refresh_latency_bound_16gb``), worst

@@ -202,22 +202,23 @@ ports are left out because resets are not yet buffered.
 
 | Figure | Value | Command |
 | --- | --- | --- |
-| Worst setup slack, `clk` at 2,500 ps | +3.0 ps | `make synth` |
-| Worst setup slack, `pclk` at 10,000 ps | +6,754.3 ps | `make synth` |
-| Cells | 648,767 | `make synth` |
-| Area | 88,922.7 um2 | `make synth` |
+| Worst setup slack, `clk` at 2,500 ps | +163.7 ps | `make synth` |
+| Worst setup slack, `pclk` at 10,000 ps | +6,767.7 ps | `make synth` |
+| Cells | 669,485 | `make synth` |
+| Area | 91,334.4 um2 | `make synth` |
+| Run time, peak memory | 3 h 03 min, 2.6 GB | `make synth` |
 
-These figures come from the last finished run, on the RTL before the bank
-owners, the announced next batch, admission without rounds and five earlier
-changes (the power-down pick and the late grant of a withdrawn maintenance
-request, the second ACT guard of the timing engine, the command hold at the
-DFI merge and the APB bridge reset). In that run no path failed, with little
-margin: the worst paths ran from a port's write request through admission's
-batch match into the profiler's outstanding count (+3.0 ps) and the admission
-quota counts (+16.9 ps). A synthesis of the present RTL was started on a build
-machine shared with the tests and did not finish within the working time, so
-the timing of the owner choice and of the new admission order is not known
-(see `doc/known_issues.rst`).
+No path fails. The worst paths run from the read path into the ports'
+response order (+163.7 ps), from a port's write request into the profiler's
+outstanding count (+187.8 ps) and from the profiler into the scheduler's bank
+owner hold (+235.3 ps). The largest units are the 48 scheduler entries
+(90,048 cells), the ports' read reorder logic and write buffers (63,348 and
+63,036 over four ports), the scheduler's pick stage (60,360) and its owner
+choice (55,508). The run took the RTL of the commit before the owner order
+by inherited class, the bank hold of a pressing RMW, the turn for owed writes
+and the mask of an unconfigured rank. Those changes add registered sums and
+a few gates ahead of the owner and mode registers and have not been
+synthesized.
 
 The design is far above the 40,000 cells that one layout run can take on the
 build machines, so `make pnr` lays it out unit by unit (see Layout below).
