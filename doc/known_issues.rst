@@ -275,7 +275,11 @@ requirements ask.
        cycles at step 58 (23 minutes of wall time and 1,073 s of CPU time
        with abc bmc3). The trace is the case below, with the open page
        policy, no refresh and every read result 6 cycles after its CAS, the
-       latest the harness allows.
+       latest the harness allows. That trace is of the scheduler before the
+       bank hold of a pressing RMW (see pressing entries and held rows).
+       With the hold the same task found no counterexample up to step 58 in
+       45 minutes on a shared machine, and steps 59 and 60 had not finished
+       when the run was stopped, so the task is still undecided.
 
        Stimulus: a class-3 partial write (entry 0, bank 0, row 0) is
        inserted in cycle 4 behind a class-3 partial write of row 1 (entry
