@@ -189,7 +189,7 @@ gives each harness, its abstractions and every task.
 | Completion and order of AXI transactions with their data | Proved in part. The same-line chain (with region attributes), a tagged scheduler entry from insert to retire and the write buffer are proved by k-induction, the data path behind a one-line memory model in four latency sets, the port's write side (W beats into the buffer, each line admitted once and in order, the buffer hold rule) and admission (a grant only with a free entry, each request granted once). Of the port's B order per ID the chain of each ID is proved (`port_b_chain_kind`) and the B properties are undecided at product size (`port_b_kind`, induction step open after 44 minutes, closed in 76 s at a reduced size run by hand), its read side is checked only to depth 10, and that every transaction is answered is not proved | `make formal` (chain, entry, buffer), `make formal-prove` (data path, port, admission) |
 | Decode of encode is the identity | Proved for every mode, polarity and read DBI setting | `make formal` |
 | No stored byte holds a majority of weak values in the inversion modes | Proved | `make formal` |
-| No entry waits past the age cap | Not proved, and false at the shortest timings: bounded checking at two entries (cap 52 cycles) found a wait of 53 at step 58, because the margin holds no term for a partial write's read result and its row could be lost while the result returned. With the bank hold of a pressing RMW it reaches step 58 without a counterexample, and steps 59 and 60 did not finish (doc/known_issues.rst). At eight entries and the shortest timings (cap 112) the simulation `age-short-sim` passes, seeds 1 to 30 waiting 73 to 106 cycles. The queue invariants are proved | `make formal-prove` |
+| No entry waits past the age cap | Not proved. At the shortest timings bounded checking at two entries (cap 52 cycles) found a wait of 53 at step 58, because the margin holds no term for a partial write's read result and its row could be lost while the result returned. With the bank hold of a pressing RMW it reaches step 58 without a counterexample, and steps 59 and 60 did not finish (doc/known_issues.rst). At eight entries and the shortest timings (cap 112) the simulation `age-short-sim` passes, seeds 1 to 30 waiting 73 to 106 cycles. The queue invariants are proved | `make formal-prove` |
 
 ### Synthesis
 
