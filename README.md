@@ -320,15 +320,19 @@ netlist of `make synth` instead, which has not been run through these checks.
 
 The results are listed below.
 
-| Check | ENTRIES=16 | Command |
-| --- | --- | --- |
-| Cell functions against the flow's models | passed, 185 cells | `make -f dv/gate/gate.mk cells-check` |
-| `test_smoke`, seed 1 | passed | `make -f dv/tb.mk sim TB_GATE=1` |
-| Reset from X, both resets together | passed | `make -f dv/gate/gate.mk xcheck` |
-| Reset from X, core reset with the APB side out of reset | passed | `make -f dv/gate/gate.mk xcheck` |
-| Reset from X, APB reset with the core out of reset | passed | `make -f dv/gate/gate.mk xcheck` |
+| Check | ENTRIES=16 | Full size | Command |
+| --- | --- | --- | --- |
+| Cell functions against the flow's models | passed, 185 cells | same cells | `make -f dv/gate/gate.mk cells-check` |
+| `test_smoke`, seed 1 | passed | not run | `make -f dv/tb.mk sim TB_GATE=1` |
+| Reset from X, both resets together | passed | passed | `make -f dv/gate/gate.mk xcheck` |
+| Reset from X, core reset with the APB side out of reset | passed | passed | `make -f dv/gate/gate.mk xcheck` |
+| Reset from X, APB reset with the core out of reset | passed | passed | `make -f dv/gate/gate.mk xcheck` |
 
-The full size has not been run from this RTL, see `doc/known_issues.rst`.
+The full-size column is the netlist of the `make synth` run above (669,389
+cell instances), taken through `xcheck` with `GATE_NETLIST` pointing at it. In
+Icarus its build took 2 minutes and each reset order about 3 minutes. That
+netlist is of the commit before the last four scheduler changes (see
+Synthesis), and `test_smoke` has not run on it.
 
 ### Residual error rates
 
