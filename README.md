@@ -316,7 +316,7 @@ minutes of CPU time) at 3.7 GB on the loaded machine, and `test_smoke` ran
 8,407 cycles in 58 s. The synthesis took 90 minutes, and each reset check 12
 minutes. `make gate` synthesizes the netlist at ENTRIES=16 under `build/gate`
 and says so in its output. `make gate GATE_ENTRIES=` takes the full-size
-netlist of `make synth` instead, which has not been run through these checks.
+netlist of `make synth` instead.
 
 The results are listed below.
 
