@@ -395,10 +395,10 @@ requirements ask.
    * - Gate-level simulation
      - ``make gate`` runs at ENTRIES=16, not 48. There ``test_smoke`` and the
        reset check from X in all three reset orders pass. The full-size
-       netlist of ``make synth`` passes the reset check from X in all three
-       orders, but ``test_smoke`` has not run on it. That netlist is of the
-       commit before the last four scheduler changes, so neither check has
-       run on the netlist of the present RTL.
+       netlist of ``make synth`` passes ``test_smoke`` and the reset check
+       from X in all three orders. That netlist is of the commit before the
+       last four scheduler changes, so neither check has run on the netlist
+       of the present RTL.
    * - Simulation speed
      - The top-level testbench is compiled at -O1 for a short build, which
        costs about 12% simulation time on the long performance tests. Unit

@@ -323,16 +323,17 @@ The results are listed below.
 | Check | ENTRIES=16 | Full size | Command |
 | --- | --- | --- | --- |
 | Cell functions against the flow's models | passed, 185 cells | same cells | `make -f dv/gate/gate.mk cells-check` |
-| `test_smoke`, seed 1 | passed | not run | `make -f dv/tb.mk sim TB_GATE=1` |
+| `test_smoke`, seed 1 | passed | passed | `make -f dv/tb.mk sim TB_GATE=1` |
 | Reset from X, both resets together | passed | passed | `make -f dv/gate/gate.mk xcheck` |
 | Reset from X, core reset with the APB side out of reset | passed | passed | `make -f dv/gate/gate.mk xcheck` |
 | Reset from X, APB reset with the core out of reset | passed | passed | `make -f dv/gate/gate.mk xcheck` |
 
 The full-size column is the netlist of the `make synth` run above (669,389
-cell instances), taken through `xcheck` with `GATE_NETLIST` pointing at it. In
-Icarus its build took 2 minutes and each reset order about 3 minutes. That
-netlist is of the commit before the last four scheduler changes (see
-Synthesis), and `test_smoke` has not run on it.
+cell instances), taken through both targets with the netlist named in
+`TB_NETLIST` and `GATE_NETLIST`. Its testbench build took 20 minutes of wall
+time at 5.2 GB, `test_smoke` ran 8,551 cycles in 82 s, and in Icarus the
+build took 2 minutes and each reset order about 3 minutes. That netlist is of
+the commit before the last four scheduler changes (see Synthesis).
 
 ### Residual error rates
 
