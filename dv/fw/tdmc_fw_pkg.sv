@@ -278,6 +278,24 @@ package tdmc_fw_pkg;
       col = col * 8;
     endfunction
 
+    // Line of a DRAM location, the inverse of map_line
+    static function longint place(int value, int select);
+      if (select >= 30) return 0;
+      return longint'(value[0]) << select;
+    endfunction
+
+    function longint location_line(int rank, int bg, int ba, int row, int col);
+      longint line = place(rank, map_rank);
+      if (bank_hash) begin
+        bg ^= row & 3;
+        ba ^= (row >> 2) & 3;
+      end
+      for (int k = 0; k < 2; k++) line |= place(bg >> k, map_bg[k]) | place(ba >> k, map_ba[k]);
+      for (int k = 0; k < 17; k++) line |= place(row >> k, map_row[k]);
+      for (int k = 0; k < 7; k++) line |= place((col / 8) >> k, map_col[k]);
+      return line;
+    endfunction
+
     function void region_of(longint line, output int index, output bit anti, output int mode);
       longint page = line >> 6;
       for (int n = 0; n < REGIONS; n++) begin

@@ -6,20 +6,6 @@ import tdmc_ref_codec_pkg::*;
 import tdmc_ref_pkg::*;
 import tdmc_scenario_pkg::*;
 
-// Line address of a DRAM location under the programmed map, without hashing
-function automatic longint storm_line_of(tdmc_fw_config cfg, int rank, int bg, int ba, int row,
-                                         int column);
-  longint line = 0;
-  if (cfg.map_rank < 30) line |= (longint'(rank) & 1) << cfg.map_rank;
-  for (int k = 0; k < 2; k++) begin
-    if (cfg.map_bg[k] < 30) line |= (longint'(bg) >> k & 1) << cfg.map_bg[k];
-    if (cfg.map_ba[k] < 30) line |= (longint'(ba) >> k & 1) << cfg.map_ba[k];
-  end
-  for (int k = 0; k < 17; k++) if (cfg.map_row[k] < 30) line |= (longint'(row) >> k & 1) << cfg.map_row[k];
-  for (int k = 0; k < 7; k++) if (cfg.map_col[k] < 30) line |= (longint'(column) >> k & 1) << cfg.map_col[k];
-  return line;
-endfunction
-
 // Column commands to the storm lines, by controller cycle
 class tdmc_storm_cas extends tdmc_dram_observer;
 
@@ -37,7 +23,7 @@ class tdmc_storm_cas extends tdmc_dram_observer;
   virtual function void command(tdmc_dram_cmd cmd);
     longint line;
     if (!(cmd.kind inside {DRAM_WR, DRAM_WRA, DRAM_RD, DRAM_RDA})) return;
-    line = storm_line_of(cfg, cmd.rank, cmd.bg, cmd.ba, cmd.row, cmd.col / 8);
+    line = cfg.location_line(cmd.rank, cmd.bg, cmd.ba, cmd.row, cmd.col);
     if (cmd.kind inside {DRAM_WR, DRAM_WRA}) write_cas[line].push_back(env.cycle());
     else read_cas[line].push_back(env.cycle());
   endfunction
@@ -120,7 +106,7 @@ class tdmc_test_same_line_storm extends tdmc_scenario;
       for (int k = 2; k < 17; k++) cfg.map_row[k] = 11 + k;
     end
     for (int n = 0; n < count; n++)
-      storm_lines.push_back(storm_line_of(cfg, 0, STORM_BG[n], 0, STORM_ROW[n], STORM_COLUMN));
+      storm_lines.push_back(cfg.location_line(0, STORM_BG[n], 0, STORM_ROW[n], 8 * STORM_COLUMN));
     cfg.scrub_en       = 1'b1;
     cfg.scrub_interval = 2;
     backpressure(70, 20);
