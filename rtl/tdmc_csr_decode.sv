@@ -55,6 +55,7 @@ module tdmc_csr_decode
       A_DFI_CTRLUPD:    sel = R_DFI_CTRLUPD;
       A_PHYMSTR_MAX:    sel = R_PHYMSTR_MAX;
       A_PHYMSTR_RESP:   sel = R_PHYMSTR_RESP;
+      A_SCHED_ROW:      sel = R_SCHED_ROW;
       A_SCHED_WM:       sel = R_SCHED_WM;
       A_SCHED_AGE:      sel = R_SCHED_AGE;
       A_QOS_MAP:        sel = R_QOS_MAP;

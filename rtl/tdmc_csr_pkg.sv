@@ -40,6 +40,7 @@ package tdmc_csr_pkg;
   localparam logic [APB_ADDR_W-1:0] A_DFI_CTRLUPD = 12'h0CC;
   localparam logic [APB_ADDR_W-1:0] A_PHYMSTR_MAX = 12'h0D0;
   localparam logic [APB_ADDR_W-1:0] A_PHYMSTR_RESP = 12'h0D4;
+  localparam logic [APB_ADDR_W-1:0] A_SCHED_ROW = 12'h0FC;
   localparam logic [APB_ADDR_W-1:0] A_SCHED_WM = 12'h100;
   localparam logic [APB_ADDR_W-1:0] A_SCHED_AGE = 12'h104;
   localparam logic [APB_ADDR_W-1:0] A_QOS_MAP = 12'h108;
@@ -112,6 +113,7 @@ package tdmc_csr_pkg;
     R_DFI_CTRLUPD,
     R_PHYMSTR_MAX,
     R_PHYMSTR_RESP,
+    R_SCHED_ROW,
     R_SCHED_WM,
     R_SCHED_AGE,
     R_QOS_MAP,
@@ -230,6 +232,10 @@ package tdmc_csr_pkg;
     value.sched.page_policy    = PAGE_ADAPTIVE;
     value.sched.rank_batch     = 8'd32;
     value.sched.guar_floor     = 8'd32;
+    value.sched.sched_phase    = 8'd64;
+    value.sched.row_idle       = 8'd16;
+    value.sched.row_run        = 8'd32;
+    value.sched.page_idle      = 8'd32;
 
     value.refresh.ref_en       = 1'b1;
     value.refresh.postpone_max = 4'd8;

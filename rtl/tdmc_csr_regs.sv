@@ -185,6 +185,11 @@ module tdmc_csr_regs
         rd_word[15:0] = cfg_q.dfi.phymstr_resp;
         rd_word[31]   = ctrl_status.phymstr_late;
       end
+      R_SCHED_ROW: begin
+        rd_word[7:0]   = cfg_q.sched.row_idle;
+        rd_word[15:8]  = cfg_q.sched.row_run;
+        rd_word[23:16] = cfg_q.sched.page_idle;
+      end
       R_SCHED_WM: begin
         rd_word[5:0]   = cfg_q.sched.wm_high;
         rd_word[13:8]  = cfg_q.sched.wm_low;
@@ -197,8 +202,9 @@ module tdmc_csr_regs
       end
       R_QOS_MAP: rd_word = cfg_q.qos_map;
       R_SCHED_BATCH: begin
-        rd_word[7:0]  = cfg_q.sched.rank_batch;
-        rd_word[15:8] = cfg_q.sched.guar_floor;
+        rd_word[7:0]   = cfg_q.sched.rank_batch;
+        rd_word[15:8]  = cfg_q.sched.guar_floor;
+        rd_word[23:16] = cfg_q.sched.sched_phase;
       end
       R_PORT_RATE: begin
         rd_word[8:0]   = cfg_q.port_qos[idx[1:0]].rate_guar;
@@ -444,6 +450,11 @@ module tdmc_csr_regs
           end
         end
         R_PHYMSTR_RESP:   cfg_d.dfi.phymstr_resp = wr_word[15:0];
+        R_SCHED_ROW: begin
+          cfg_d.sched.row_idle  = wr_word[7:0];
+          cfg_d.sched.row_run   = wr_word[15:8];
+          cfg_d.sched.page_idle = wr_word[23:16];
+        end
         R_SCHED_WM: begin
           cfg_d.sched.wm_high      = wr_word[5:0];
           cfg_d.sched.wm_low       = wr_word[13:8];
@@ -456,8 +467,9 @@ module tdmc_csr_regs
         end
         R_QOS_MAP:        cfg_d.qos_map = wr_word;
         R_SCHED_BATCH: begin
-          cfg_d.sched.rank_batch = wr_word[7:0];
-          cfg_d.sched.guar_floor = wr_word[15:8];
+          cfg_d.sched.rank_batch  = wr_word[7:0];
+          cfg_d.sched.guar_floor  = wr_word[15:8];
+          cfg_d.sched.sched_phase = wr_word[23:16];
         end
         R_PORT_RATE: begin
           cfg_d.port_qos[idx[1:0]].rate_guar = wr_word[8:0];

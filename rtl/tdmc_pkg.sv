@@ -333,6 +333,10 @@ package tdmc_pkg;
     page_policy_e page_policy;
     logic [7:0]   rank_batch;
     logic [7:0]   guar_floor;
+    logic [7:0]   sched_phase;
+    logic [7:0]   row_idle;
+    logic [7:0]   row_run;
+    logic [7:0]   page_idle;
   } sched_cfg_t;
 
   typedef struct packed {

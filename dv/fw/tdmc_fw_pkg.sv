@@ -71,6 +71,10 @@ package tdmc_fw_pkg;
     int              escal_time     = 256;
     int              rank_batch     = 32;
     int              guar_floor     = 32;
+    int              sched_phase    = 64;
+    int              row_idle       = 16;
+    int              row_run        = 32;
+    int              page_idle      = 32;
 
     // Refresh, ZQ and power
     int              postpone_max   = 8;
@@ -445,7 +449,8 @@ package tdmc_fw_pkg;
     task program_qos();
       write(REG_SCHED_WM, bytes4(cfg.wr_idle_exit, cfg.min_batch, cfg.wm_low, cfg.wm_high));
       write(REG_SCHED_AGE, {4'd0, 12'(cfg.escal_time), 4'd0, 12'(cfg.age_thresh)});
-      write(REG_SCHED_BATCH, {16'd0, 8'(cfg.guar_floor), 8'(cfg.rank_batch)});
+      write(REG_SCHED_BATCH, {8'd0, 8'(cfg.sched_phase), 8'(cfg.guar_floor), 8'(cfg.rank_batch)});
+      write(REG_SCHED_ROW, {8'd0, 8'(cfg.page_idle), 8'(cfg.row_run), 8'(cfg.row_idle)});
       write(REG_QOS_MAP, cfg.qos_map);
       for (int p = 0; p < PORTS; p++) begin
         write(REG_PORT_RATE + REG_PORT_STRIDE * p, {7'd0, 9'(cfg.rate_max[p]), 7'd0,

@@ -34,6 +34,7 @@ localparam int REG_DFI_UPD        = 'h0C8;
 localparam int REG_DFI_CTRLUPD    = 'h0CC;
 localparam int REG_PHYMSTR_MAX    = 'h0D0;
 localparam int REG_PHYMSTR_RESP   = 'h0D4;
+localparam int REG_SCHED_ROW      = 'h0FC;
 localparam int REG_SCHED_WM       = 'h100;
 localparam int REG_SCHED_AGE      = 'h104;
 localparam int REG_QOS_MAP        = 'h108;
