@@ -5,7 +5,9 @@ module tdmc_port
   import tdmc_pkg::*;
 #(
     parameter int unsigned PORT_INDEX  = 0,
-    parameter int unsigned DROP_WINDOW = 8
+    parameter int unsigned DROP_WINDOW = 8,
+    parameter int unsigned OUTSTANDING = PORT_OUTSTANDING,
+    parameter int unsigned LINES       = PORT_LINES
 ) (
     input logic            clk,
     input logic            rst_n,
@@ -72,7 +74,8 @@ module tdmc_port
     tdmc_rd_result_if.sink     rd_result
 );
 
-  localparam int unsigned TXN_W = $clog2(PORT_OUTSTANDING);
+  localparam int unsigned TXN_W = $clog2(OUTSTANDING);
+  localparam int unsigned LINE_IDX_W = $clog2(LINES);
 
   // No transfer is accepted while the core is in reset or not initialized
   logic gate;
@@ -90,9 +93,9 @@ module tdmc_port
   logic [      TXN_W-1:0] rd_txn_done_idx;
   logic                   slot_alloc;
   logic [      TXN_W-1:0] slot_alloc_txn;
-  logic [      BUF_W-1:0] slot_alloc_idx;
+  logic [ LINE_IDX_W-1:0] slot_alloc_idx;
   logic                   slot_release;
-  logic [      BUF_W-1:0] slot_release_idx;
+  logic [ LINE_IDX_W-1:0] slot_release_idx;
   logic                   rsv_set;
   logic [   AXI_ID_W-1:0] rsv_id;
   logic [LINE_ADDR_W-2:0] rsv_block;
@@ -102,7 +105,8 @@ module tdmc_port
   logic                   r_valid;
 
   tdmc_port_rd #(
-      .TXN_W(TXN_W)
+      .TXN_W(TXN_W),
+      .LINES(LINES)
   ) u_rd (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -144,7 +148,8 @@ module tdmc_port
   assign rd_drop = rd_req.resp_valid && !rd_req.resp_write;
 
   tdmc_port_rob #(
-      .TXN_W(TXN_W)
+      .TXN_W(TXN_W),
+      .LINES(LINES)
   ) u_rob (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -165,11 +170,11 @@ module tdmc_port
       .slot_release    (slot_release),
       .slot_release_idx(slot_release_idx),
       .fill_valid      (fill_valid),
-      .fill_slot       (rd_result.info.tag.buf_idx),
+      .fill_slot       (rd_result.info.tag.buf_idx[LINE_IDX_W-1:0]),
       .fill_error      (fill_error),
       .fill_data       (rd_result.data),
       .drop_valid      (rd_drop),
-      .drop_slot       (rd_req.resp_buf_idx),
+      .drop_slot       (rd_req.resp_buf_idx[LINE_IDX_W-1:0]),
       .drop_code       (rd_req.resp_code),
       .rid             (s_axi_rid),
       .rdata           (s_axi_rdata),
@@ -193,21 +198,21 @@ module tdmc_port
   logic                   wr_txn_done;
   logic [      TXN_W-1:0] wr_txn_done_idx;
   logic                   line_free_any;
-  logic [      BUF_W-1:0] line_free_idx;
+  logic [ LINE_IDX_W-1:0] line_free_idx;
   logic                   line_open;
-  logic [      BUF_W-1:0] line_open_idx;
+  logic [ LINE_IDX_W-1:0] line_open_idx;
   logic                   line_close;
-  logic [      BUF_W-1:0] line_close_idx;
+  logic [ LINE_IDX_W-1:0] line_close_idx;
   logic [      TXN_W-1:0] line_close_txn;
   logic                   line_close_req;
   logic                   line_close_full;
   logic [ LINE_BYTES-1:0] line_close_strb;
   logic                   beat_write;
-  logic [      BUF_W-1:0] beat_line;
+  logic [ LINE_IDX_W-1:0] beat_line;
   logic                   beat_half;
   logic [ AXI_STRB_W-1:0] beat_strb;
   logic                   req_fire;
-  logic [      BUF_W-1:0] req_fire_line;
+  logic [ LINE_IDX_W-1:0] req_fire_line;
   logic                   req_fire_excl;
   logic                   req_fire_fail;
   logic [   AXI_ID_W-1:0] check_id;
@@ -217,7 +222,8 @@ module tdmc_port
   logic                   b_valid;
 
   tdmc_port_wr #(
-      .TXN_W(TXN_W)
+      .TXN_W(TXN_W),
+      .LINES(LINES)
   ) u_wr (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -271,7 +277,9 @@ module tdmc_port
       .check_ok       (check_ok)
   );
 
-  tdmc_port_wbuf u_wbuf (
+  tdmc_port_wbuf #(
+      .LINES(LINES)
+  ) u_wbuf (
       .clk       (clk),
       .rst_n     (rst_n),
       .beat_write(beat_write),
@@ -283,11 +291,11 @@ module tdmc_port
       .strb_line (line_close_idx),
       .strb_value(line_close_strb),
       .rd_en     (wdata.rd_en),
-      .rd_line   (wdata.rd_line),
+      .rd_line   (wdata.rd_line[LINE_IDX_W-1:0]),
       .rd_data   (wdata.rd_data),
       .rd_strb   (wdata.rd_strb),
       .merge_en  (wdata.merge_en),
-      .merge_line(wdata.merge_line),
+      .merge_line(wdata.merge_line[LINE_IDX_W-1:0]),
       .merge_data(wdata.merge_data)
   );
 
@@ -296,6 +304,7 @@ module tdmc_port
 
   tdmc_port_bresp #(
       .TXN_W      (TXN_W),
+      .LINES      (LINES),
       .DROP_WINDOW(DROP_WINDOW)
   ) u_bresp (
       .clk            (clk),
@@ -323,14 +332,14 @@ module tdmc_port
       .req_fire_excl  (req_fire_excl),
       .req_fire_fail  (req_fire_fail),
       .drop_valid     (wr_drop),
-      .drop_line      (wr_req.resp_buf_idx),
+      .drop_line      (wr_req.resp_buf_idx[LINE_IDX_W-1:0]),
       .drop_code      (wr_req.resp_code),
       .merge_en       (wdata.merge_en),
-      .merge_line     (wdata.merge_line),
+      .merge_line     (wdata.merge_line[LINE_IDX_W-1:0]),
       .cancel_en      (wdata.cancel_en),
-      .cancel_line    (wdata.cancel_line),
+      .cancel_line    (wdata.cancel_line[LINE_IDX_W-1:0]),
       .release_en     (wdata.release_en),
-      .release_line   (wdata.release_line),
+      .release_line   (wdata.release_line[LINE_IDX_W-1:0]),
       .bid            (s_axi_bid),
       .bresp          (s_axi_bresp),
       .bvalid         (b_valid),

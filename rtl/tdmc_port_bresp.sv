@@ -4,8 +4,10 @@
 module tdmc_port_bresp
   import tdmc_pkg::*;
 #(
-    parameter int unsigned TXN_W       = 4,
-    parameter int unsigned DROP_WINDOW = 8
+    parameter  int unsigned TXN_W       = 4,
+    parameter  int unsigned LINES       = PORT_LINES,
+    parameter  int unsigned DROP_WINDOW = 8,
+    localparam int unsigned LINE_IDX_W  = $clog2(LINES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,30 +24,30 @@ module tdmc_port_bresp
     output logic [   TXN_W-1:0] txn_done_idx,
 
     // Buffer lines
-    output logic             line_free_any,
-    output logic [BUF_W-1:0] line_free_idx,
-    input  logic             line_open,
-    input  logic [BUF_W-1:0] line_open_idx,
-    input  logic             line_close,
-    input  logic [BUF_W-1:0] line_close_idx,
-    input  logic [TXN_W-1:0] line_close_txn,
-    input  logic             line_close_req,
-    input  logic             line_close_full,
+    output logic                  line_free_any,
+    output logic [LINE_IDX_W-1:0] line_free_idx,
+    input  logic                  line_open,
+    input  logic [LINE_IDX_W-1:0] line_open_idx,
+    input  logic                  line_close,
+    input  logic [LINE_IDX_W-1:0] line_close_idx,
+    input  logic [     TXN_W-1:0] line_close_txn,
+    input  logic                  line_close_req,
+    input  logic                  line_close_full,
 
     // Line events
-    input logic                  req_fire,
-    input logic      [BUF_W-1:0] req_fire_line,
-    input logic                  req_fire_excl,
-    input logic                  req_fire_fail,
-    input logic                  drop_valid,
-    input logic      [BUF_W-1:0] drop_line,
-    input axi_resp_e             drop_code,
-    input logic                  merge_en,
-    input logic      [BUF_W-1:0] merge_line,
-    input logic                  cancel_en,
-    input logic      [BUF_W-1:0] cancel_line,
-    input logic                  release_en,
-    input logic      [BUF_W-1:0] release_line,
+    input logic                       req_fire,
+    input logic      [LINE_IDX_W-1:0] req_fire_line,
+    input logic                       req_fire_excl,
+    input logic                       req_fire_fail,
+    input logic                       drop_valid,
+    input logic      [LINE_IDX_W-1:0] drop_line,
+    input axi_resp_e                  drop_code,
+    input logic                       merge_en,
+    input logic      [LINE_IDX_W-1:0] merge_line,
+    input logic                       cancel_en,
+    input logic      [LINE_IDX_W-1:0] cancel_line,
+    input logic                       release_en,
+    input logic      [LINE_IDX_W-1:0] release_line,
 
     // B channel
     output logic [AXI_ID_W-1:0] bid,
@@ -63,24 +65,24 @@ module tdmc_port_bresp
     end
   endfunction
 
-  function automatic logic [BUF_W-1:0] first_line(logic [PORT_LINES-1:0] mask);
+  function automatic logic [LINE_IDX_W-1:0] first_line(logic [LINES-1:0] mask);
     first_line = '0;
-    for (int i = PORT_LINES - 1; i >= 0; i--) begin
-      if (mask[i]) first_line = BUF_W'(i);
+    for (int i = LINES - 1; i >= 0; i--) begin
+      if (mask[i]) first_line = LINE_IDX_W'(i);
     end
   endfunction
 
   // ==========================================================================
   // Line state
   // ==========================================================================
-  logic [PORT_LINES-1:0]            line_alloc;
-  logic [PORT_LINES-1:0][TXN_W-1:0] line_txn;
-  logic [PORT_LINES-1:0]            line_full;
-  logic [PORT_LINES-1:0]            line_window;
-  logic [PORT_LINES-1:0]            line_dropped;
-  logic [PORT_LINES-1:0][      1:0] line_code;
-  logic [PORT_LINES-1:0]            line_done;
-  logic [PORT_LINES-1:0]            line_consumed;
+  logic [LINES-1:0]            line_alloc;
+  logic [LINES-1:0][TXN_W-1:0] line_txn;
+  logic [LINES-1:0]            line_full;
+  logic [LINES-1:0]            line_window;
+  logic [LINES-1:0]            line_dropped;
+  logic [LINES-1:0][      1:0] line_code;
+  logic [LINES-1:0]            line_done;
+  logic [LINES-1:0]            line_consumed;
 
   assign line_free_any = line_alloc != '1;
   assign line_free_idx = first_line(~line_alloc);
@@ -90,12 +92,12 @@ module tdmc_port_bresp
   // ==========================================================================
   // A granted line can still be answered by admission for a few cycles, so a
   // full line completes only when it leaves this window.
-  logic [DROP_WINDOW-1:0]            win_valid;
-  logic [DROP_WINDOW-1:0][BUF_W-1:0] win_line;
-  logic                              exit_valid;
-  logic [      BUF_W-1:0]            exit_line;
-  logic                              exit_dropped;
-  logic [            1:0]            exit_code;
+  logic [DROP_WINDOW-1:0]                 win_valid;
+  logic [DROP_WINDOW-1:0][LINE_IDX_W-1:0] win_line;
+  logic                                   exit_valid;
+  logic [ LINE_IDX_W-1:0]                 exit_line;
+  logic                                   exit_dropped;
+  logic [            1:0]                 exit_code;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -150,8 +152,8 @@ module tdmc_port_bresp
       line_done     <= '0;
       line_consumed <= '0;
     end else begin
-      for (int i = 0; i < PORT_LINES; i++) begin
-        if (line_open && (line_open_idx == BUF_W'(i))) begin
+      for (int i = 0; i < LINES; i++) begin
+        if (line_open && (line_open_idx == LINE_IDX_W'(i))) begin
           line_alloc[i]    <= 1'b1;
           line_window[i]   <= 1'b0;
           line_dropped[i]  <= 1'b0;
@@ -159,13 +161,13 @@ module tdmc_port_bresp
           line_consumed[i] <= 1'b0;
         end
 
-        if (line_close && (line_close_idx == BUF_W'(i))) begin
+        if (line_close && (line_close_idx == LINE_IDX_W'(i))) begin
           line_txn[i]  <= line_close_txn;
           line_full[i] <= line_close_full;
           if (!line_close_req) line_alloc[i] <= 1'b0;
         end
 
-        if (req_fire && (req_fire_line == BUF_W'(i))) begin
+        if (req_fire && (req_fire_line == LINE_IDX_W'(i))) begin
           line_window[i] <= 1'b1;
           if (req_fire_fail) begin
             line_dropped[i]  <= 1'b1;
@@ -174,26 +176,26 @@ module tdmc_port_bresp
           end
         end
 
-        if (drop_valid && (drop_line == BUF_W'(i))) begin
+        if (drop_valid && (drop_line == LINE_IDX_W'(i))) begin
           line_dropped[i]  <= 1'b1;
           line_code[i]     <= drop_code;
           line_consumed[i] <= 1'b1;
         end
 
-        if (merge_en && (merge_line == BUF_W'(i))) begin
+        if (merge_en && (merge_line == LINE_IDX_W'(i))) begin
           line_done[i] <= 1'b1;
         end
 
-        if (cancel_en && (cancel_line == BUF_W'(i))) begin
+        if (cancel_en && (cancel_line == LINE_IDX_W'(i))) begin
           line_done[i]     <= 1'b1;
           line_consumed[i] <= 1'b1;
         end
 
-        if (release_en && (release_line == BUF_W'(i))) begin
+        if (release_en && (release_line == LINE_IDX_W'(i))) begin
           line_consumed[i] <= 1'b1;
         end
 
-        if (exit_valid && (exit_line == BUF_W'(i))) begin
+        if (exit_valid && (exit_line == LINE_IDX_W'(i))) begin
           line_window[i] <= 1'b0;
           if (done_exit) line_done[i] <= 1'b1;
         end

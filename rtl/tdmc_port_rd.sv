@@ -4,7 +4,9 @@
 module tdmc_port_rd
   import tdmc_pkg::*;
 #(
-    parameter int unsigned TXN_W = 4
+    parameter  int unsigned TXN_W      = 4,
+    parameter  int unsigned LINES      = PORT_LINES,
+    localparam int unsigned LINE_IDX_W = $clog2(LINES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,11 +32,11 @@ module tdmc_port_rd
     input  logic [TXN_W-1:0] txn_done_idx,
 
     // Read buffer slots
-    output logic             slot_alloc,
-    output logic [TXN_W-1:0] slot_alloc_txn,
-    output logic [BUF_W-1:0] slot_alloc_idx,
-    input  logic             slot_release,
-    input  logic [BUF_W-1:0] slot_release_idx,
+    output logic                  slot_alloc,
+    output logic [     TXN_W-1:0] slot_alloc_txn,
+    output logic [LINE_IDX_W-1:0] slot_alloc_idx,
+    input  logic                  slot_release,
+    input  logic [LINE_IDX_W-1:0] slot_release_idx,
 
     // Line requests
     output logic      req_valid,
@@ -62,10 +64,10 @@ module tdmc_port_rd
     logic                   excl;
   } split_t;
 
-  function automatic logic [BUF_W-1:0] first_slot(logic [PORT_LINES-1:0] mask);
+  function automatic logic [LINE_IDX_W-1:0] first_slot(logic [LINES-1:0] mask);
     first_slot = '0;
-    for (int i = PORT_LINES - 1; i >= 0; i--) begin
-      if (mask[i]) first_slot = BUF_W'(i);
+    for (int i = LINES - 1; i >= 0; i--) begin
+      if (mask[i]) first_slot = LINE_IDX_W'(i);
     end
   endfunction
 
@@ -157,7 +159,7 @@ module tdmc_port_rd
   logic                     split_active;
   split_t                   split;
   logic                     split_first;
-  logic   [ PORT_LINES-1:0] slot_free;
+  logic   [      LINES-1:0] slot_free;
   logic                     out_open;
   logic                     split_emit;
   logic                     split_last;
@@ -228,7 +230,7 @@ module tdmc_port_rd
       req_valid     <= 1'b1;
       req.op        <= OP_READ;
       req.line_addr <= split.line;
-      req.buf_idx   <= slot_alloc_idx;
+      req.buf_idx   <= BUF_W'(slot_alloc_idx);
       req.axi_id    <= split.id;
       req.qos       <= split.qos;
       req.excl      <= split.excl;

@@ -4,7 +4,9 @@
 module tdmc_port_rob
   import tdmc_pkg::*;
 #(
-    parameter int unsigned TXN_W = 4
+    parameter  int unsigned TXN_W      = 4,
+    parameter  int unsigned LINES      = PORT_LINES,
+    localparam int unsigned LINE_IDX_W = $clog2(LINES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,20 +25,20 @@ module tdmc_port_rob
     output logic [    TXN_W-1:0] txn_done_idx,
 
     // Slot allocation and release
-    input  logic             slot_alloc,
-    input  logic [TXN_W-1:0] slot_alloc_txn,
-    input  logic [BUF_W-1:0] slot_alloc_idx,
-    output logic             slot_release,
-    output logic [BUF_W-1:0] slot_release_idx,
+    input  logic                  slot_alloc,
+    input  logic [     TXN_W-1:0] slot_alloc_txn,
+    input  logic [LINE_IDX_W-1:0] slot_alloc_idx,
+    output logic                  slot_release,
+    output logic [LINE_IDX_W-1:0] slot_release_idx,
 
     // Line results
-    input logic                   fill_valid,
-    input logic      [ BUF_W-1:0] fill_slot,
-    input logic                   fill_error,
-    input logic      [LINE_W-1:0] fill_data,
-    input logic                   drop_valid,
-    input logic      [ BUF_W-1:0] drop_slot,
-    input axi_resp_e              drop_code,
+    input logic                       fill_valid,
+    input logic      [LINE_IDX_W-1:0] fill_slot,
+    input logic                       fill_error,
+    input logic      [    LINE_W-1:0] fill_data,
+    input logic                       drop_valid,
+    input logic      [LINE_IDX_W-1:0] drop_slot,
+    input axi_resp_e                  drop_code,
 
     // R channel
     output logic [  AXI_ID_W-1:0] rid,
@@ -63,54 +65,54 @@ module tdmc_port_rob
   // ==========================================================================
   // Transaction table
   // ==========================================================================
-  logic [      TXNS-1:0]                txn_valid;
-  logic [      TXNS-1:0]                txn_tail;
-  logic [      TXNS-1:0]                txn_has_pred;
-  logic [      TXNS-1:0]                txn_succ_valid;
-  logic [      TXNS-1:0][    TXN_W-1:0] txn_succ;
-  logic [      TXNS-1:0][ AXI_ID_W-1:0] txn_id;
-  logic [      TXNS-1:0][         11:0] txn_addr;
-  logic [      TXNS-1:0][          8:0] txn_left;
-  logic [      TXNS-1:0][AXI_LEN_W-1:0] txn_len;
-  logic [      TXNS-1:0][          2:0] txn_size;
-  logic [      TXNS-1:0][          1:0] txn_burst;
-  logic [      TXNS-1:0]                txn_excl;
-  logic [      TXNS-1:0]                txn_illegal;
-  logic [      TXNS-1:0]                txn_cur_valid;
-  logic [      TXNS-1:0][    BUF_W-1:0] txn_cur_slot;
-  logic [      TXNS-1:0][    BUF_W-1:0] txn_last_slot;
+  logic [      TXNS-1:0]                 txn_valid;
+  logic [      TXNS-1:0]                 txn_tail;
+  logic [      TXNS-1:0]                 txn_has_pred;
+  logic [      TXNS-1:0]                 txn_succ_valid;
+  logic [      TXNS-1:0][     TXN_W-1:0] txn_succ;
+  logic [      TXNS-1:0][  AXI_ID_W-1:0] txn_id;
+  logic [      TXNS-1:0][          11:0] txn_addr;
+  logic [      TXNS-1:0][           8:0] txn_left;
+  logic [      TXNS-1:0][ AXI_LEN_W-1:0] txn_len;
+  logic [      TXNS-1:0][           2:0] txn_size;
+  logic [      TXNS-1:0][           1:0] txn_burst;
+  logic [      TXNS-1:0]                 txn_excl;
+  logic [      TXNS-1:0]                 txn_illegal;
+  logic [      TXNS-1:0]                 txn_cur_valid;
+  logic [      TXNS-1:0][LINE_IDX_W-1:0] txn_cur_slot;
+  logic [      TXNS-1:0][LINE_IDX_W-1:0] txn_last_slot;
 
   // ==========================================================================
   // Slot state
   // ==========================================================================
-  logic [PORT_LINES-1:0]                slot_ready;
-  logic [PORT_LINES-1:0][          1:0] slot_resp;
-  logic [PORT_LINES-1:0][    BUF_W-1:0] slot_next;
+  logic [     LINES-1:0]                 slot_ready;
+  logic [     LINES-1:0][           1:0] slot_resp;
+  logic [     LINES-1:0][LINE_IDX_W-1:0] slot_next;
 
   // ==========================================================================
   // Beat sequencer state
   // ==========================================================================
-  logic                                 seq_active;
-  logic [     TXN_W-1:0]                seq_txn;
-  logic [          11:0]                seq_addr;
-  logic [           8:0]                seq_left;
-  logic [ AXI_LEN_W-1:0]                seq_len;
-  logic [           2:0]                seq_size;
-  logic [           1:0]                seq_burst;
-  logic                                 seq_excl;
-  logic                                 seq_illegal;
-  logic [  AXI_ID_W-1:0]                seq_id;
-  logic [     BUF_W-1:0]                seq_slot;
-  logic [           1:0]                seq_slot_resp;
+  logic                                  seq_active;
+  logic [     TXN_W-1:0]                 seq_txn;
+  logic [          11:0]                 seq_addr;
+  logic [           8:0]                 seq_left;
+  logic [ AXI_LEN_W-1:0]                 seq_len;
+  logic [           2:0]                 seq_size;
+  logic [           1:0]                 seq_burst;
+  logic                                  seq_excl;
+  logic                                  seq_illegal;
+  logic [  AXI_ID_W-1:0]                 seq_id;
+  logic [LINE_IDX_W-1:0]                 seq_slot;
+  logic [           1:0]                 seq_slot_resp;
 
-  logic [          11:0]                seq_next_addr;
-  logic                                 seq_new_line;
-  logic                                 beat_issue;
-  logic                                 beat_last;
-  logic                                 line_end;
-  logic                                 line_consume;
-  logic                                 seq_free;
-  logic                                 credit;
+  logic [          11:0]                 seq_next_addr;
+  logic                                  seq_new_line;
+  logic                                  beat_issue;
+  logic                                  beat_last;
+  logic                                  line_end;
+  logic                                  line_consume;
+  logic                                  seq_free;
+  logic                                  credit;
 
   tdmc_port_step u_step (
       .addr     (seq_addr),
@@ -135,24 +137,24 @@ module tdmc_port_rob
   // ==========================================================================
   // Next line selection
   // ==========================================================================
-  logic [ TXNS-1:0] head_ready;
-  logic [ TXNS-1:0] base_ok;
-  logic [ TXNS-1:0] eligible;
-  logic [ TXNS-1:0] eligible_upper;
-  logic [TXN_W-1:0] rr_ptr;
-  logic             pick_valid;
-  logic [TXN_W-1:0] pick_txn;
-  logic             cont_ok;
-  logic             succ_ok;
-  logic [TXN_W-1:0] succ_txn;
-  logic             load_table;
-  logic             load_cont;
-  logic [TXN_W-1:0] load_txn;
-  logic [BUF_W-1:0] cont_slot;
-  logic             load_any;
-  logic [BUF_W-1:0] load_slot;
-  logic             load_hit;
-  logic             load_illegal;
+  logic [      TXNS-1:0] head_ready;
+  logic [      TXNS-1:0] base_ok;
+  logic [      TXNS-1:0] eligible;
+  logic [      TXNS-1:0] eligible_upper;
+  logic [     TXN_W-1:0] rr_ptr;
+  logic                  pick_valid;
+  logic [     TXN_W-1:0] pick_txn;
+  logic                  cont_ok;
+  logic                  succ_ok;
+  logic [     TXN_W-1:0] succ_txn;
+  logic                  load_table;
+  logic                  load_cont;
+  logic [     TXN_W-1:0] load_txn;
+  logic [LINE_IDX_W-1:0] cont_slot;
+  logic                  load_any;
+  logic [LINE_IDX_W-1:0] load_slot;
+  logic                  load_hit;
+  logic                  load_illegal;
 
   // A line is ready in the cycle its result arrives, so the sequencer can
   // take it straight from the result instead of the buffer
@@ -378,7 +380,7 @@ module tdmc_port_rob
   assign buf_read = load_any && !load_illegal;
 
   tdmc_ram_1r1w #(
-      .DEPTH(PORT_LINES),
+      .DEPTH(LINES),
       .WIDTH(HALF_W)
   ) u_even (
       .clk  (clk),
@@ -392,7 +394,7 @@ module tdmc_port_rob
   );
 
   tdmc_ram_1r1w #(
-      .DEPTH(PORT_LINES),
+      .DEPTH(LINES),
       .WIDTH(HALF_W)
   ) u_odd (
       .clk  (clk),

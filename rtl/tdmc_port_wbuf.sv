@@ -3,29 +3,32 @@
 // ============================================================================
 module tdmc_port_wbuf
   import tdmc_pkg::*;
-(
+#(
+    parameter  int unsigned LINES      = PORT_LINES,
+    localparam int unsigned LINE_IDX_W = $clog2(LINES)
+) (
     input logic clk,
     input logic rst_n,
 
     // AXI W beats
     input logic                  beat_write,
-    input logic [     BUF_W-1:0] beat_line,
+    input logic [LINE_IDX_W-1:0] beat_line,
     input logic                  beat_half,
     input logic [AXI_DATA_W-1:0] beat_data,
     input logic [AXI_STRB_W-1:0] beat_strb,
 
     // Line strobes, written when a line closes
     input logic                  strb_write,
-    input logic [     BUF_W-1:0] strb_line,
+    input logic [LINE_IDX_W-1:0] strb_line,
     input logic [LINE_BYTES-1:0] strb_value,
 
     // Write path
     input  logic                  rd_en,
-    input  logic [     BUF_W-1:0] rd_line,
+    input  logic [LINE_IDX_W-1:0] rd_line,
     output logic [    LINE_W-1:0] rd_data,
     output logic [LINE_BYTES-1:0] rd_strb,
     input  logic                  merge_en,
-    input  logic [     BUF_W-1:0] merge_line,
+    input  logic [LINE_IDX_W-1:0] merge_line,
     input  logic [    LINE_W-1:0] merge_data
 );
 
@@ -35,7 +38,7 @@ module tdmc_port_wbuf
   // ==========================================================================
   // Strobes
   // ==========================================================================
-  logic [PORT_LINES-1:0][LINE_BYTES-1:0] line_strb;
+  logic [     LINES-1:0][LINE_BYTES-1:0] line_strb;
   logic [LINE_BYTES-1:0]                 merge_mask;
 
   assign merge_mask = ~line_strb[merge_line];
@@ -59,7 +62,7 @@ module tdmc_port_wbuf
   // ==========================================================================
   logic                  even_we;
   logic                  odd_we;
-  logic [     BUF_W-1:0] wr_line;
+  logic [LINE_IDX_W-1:0] wr_line;
   logic [    HALF_W-1:0] even_wdata;
   logic [    HALF_W-1:0] odd_wdata;
   logic [HALF_BYTES-1:0] even_wmask;
@@ -86,7 +89,7 @@ module tdmc_port_wbuf
   end
 
   tdmc_ram_1r1w #(
-      .DEPTH(PORT_LINES),
+      .DEPTH(LINES),
       .WIDTH(HALF_W)
   ) u_even (
       .clk  (clk),
@@ -100,7 +103,7 @@ module tdmc_port_wbuf
   );
 
   tdmc_ram_1r1w #(
-      .DEPTH(PORT_LINES),
+      .DEPTH(LINES),
       .WIDTH(HALF_W)
   ) u_odd (
       .clk  (clk),

@@ -4,8 +4,10 @@
 module tdmc_port_wr
   import tdmc_pkg::*;
 #(
-    parameter int unsigned TXN_W      = 4,
-    parameter int unsigned LINE_QUEUE = 4
+    parameter  int unsigned TXN_W      = 4,
+    parameter  int unsigned LINES      = PORT_LINES,
+    parameter  int unsigned LINE_QUEUE = 4,
+    localparam int unsigned LINE_IDX_W = $clog2(LINES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,31 +41,31 @@ module tdmc_port_wr
 
     // Write buffer lines
     input  logic                  line_free_any,
-    input  logic [     BUF_W-1:0] line_free_idx,
+    input  logic [LINE_IDX_W-1:0] line_free_idx,
     input  logic                  merge_busy,
     output logic                  line_open,
-    output logic [     BUF_W-1:0] line_open_idx,
+    output logic [LINE_IDX_W-1:0] line_open_idx,
     output logic                  line_close,
-    output logic [     BUF_W-1:0] line_close_idx,
+    output logic [LINE_IDX_W-1:0] line_close_idx,
     output logic [     TXN_W-1:0] line_close_txn,
     output logic                  line_close_req,
     output logic                  line_close_full,
     output logic [LINE_BYTES-1:0] line_close_strb,
     output logic                  beat_write,
-    output logic [     BUF_W-1:0] beat_line,
+    output logic [LINE_IDX_W-1:0] beat_line,
     output logic                  beat_half,
     output logic [AXI_STRB_W-1:0] beat_strb,
 
     // Line requests
-    output logic                  req_valid,
-    output line_req_t             req,
-    output logic                  req_excl_ok,
-    output logic      [    BUF_W:0] req_backlog,
-    input  logic                  req_ready,
-    output logic                  req_fire,
-    output logic      [BUF_W-1:0] req_fire_line,
-    output logic                  req_fire_excl,
-    output logic                  req_fire_fail,
+    output logic                       req_valid,
+    output line_req_t                  req,
+    output logic                       req_excl_ok,
+    output logic      [       BUF_W:0] req_backlog,
+    input  logic                       req_ready,
+    output logic                       req_fire,
+    output logic      [LINE_IDX_W-1:0] req_fire_line,
+    output logic                       req_fire_excl,
+    output logic                       req_fire_fail,
 
     // Exclusive check of the head line
     output logic [   AXI_ID_W-1:0] check_id,
@@ -89,7 +91,7 @@ module tdmc_port_wr
 
   typedef struct packed {
     logic [TXN_W-1:0]       txn;
-    logic [BUF_W-1:0]       buf_idx;
+    logic [LINE_IDX_W-1:0]  buf_idx;
     logic [LINE_ADDR_W-1:0] line;
     logic                   full;
     logic [AXI_ID_W-1:0]    id;
@@ -185,7 +187,7 @@ module tdmc_port_wr
   logic   [           8:0] w_left;
   logic                    w_pushed;
   logic                    w_open;
-  logic   [     BUF_W-1:0] w_buf;
+  logic   [LINE_IDX_W-1:0] w_buf;
   logic   [LINE_BYTES-1:0] w_strb;
 
   logic   [          11:0] w_next_addr;
@@ -370,7 +372,7 @@ module tdmc_port_wr
     req_valid     = (lq_count != '0) && (!lq_head.excl || txn_wdone[lq_head.txn]);
     req.op        = lq_head.full ? OP_WRITE : OP_PWRITE;
     req.line_addr = lq_head.line;
-    req.buf_idx   = lq_head.buf_idx;
+    req.buf_idx   = BUF_W'(lq_head.buf_idx);
     req.axi_id    = lq_head.id;
     req.qos       = lq_head.qos;
     req.excl      = lq_head.excl;

@@ -121,7 +121,9 @@ bind tdmc_sched tdmc_queue_order_chk #(
     .result_info (rd_result.info)
 );
 
-bind tdmc_port tdmc_port_hold_chk u_port_hold_chk (
+bind tdmc_port tdmc_port_hold_chk #(
+    .LINES(LINES)
+) u_port_hold_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .beat_write    (beat_write),
@@ -133,11 +135,11 @@ bind tdmc_port tdmc_port_hold_chk u_port_hold_chk (
     .req_fire_line (req_fire_line),
     .req_fire_fail (req_fire_fail),
     .drop_valid    (wr_drop),
-    .drop_line     (wr_req.resp_buf_idx),
+    .drop_line     (wr_req.resp_buf_idx[LINE_IDX_W-1:0]),
     .merge_en      (wdata.merge_en),
-    .merge_line    (wdata.merge_line),
+    .merge_line    (wdata.merge_line[LINE_IDX_W-1:0]),
     .cancel_en     (wdata.cancel_en),
-    .cancel_line   (wdata.cancel_line),
+    .cancel_line   (wdata.cancel_line[LINE_IDX_W-1:0]),
     .release_en    (wdata.release_en),
-    .release_line  (wdata.release_line)
+    .release_line  (wdata.release_line[LINE_IDX_W-1:0])
 );

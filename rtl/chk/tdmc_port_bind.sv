@@ -1,7 +1,10 @@
 // ============================================================================
 // tdmc_port_bind.sv : binds the port front end checker
 // ============================================================================
-bind tdmc_port tdmc_port_chk u_chk (
+bind tdmc_port tdmc_port_chk #(
+    .OUTSTANDING(OUTSTANDING),
+    .LINES      (LINES)
+) u_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .enable          (enable),
@@ -36,23 +39,23 @@ bind tdmc_port tdmc_port_chk u_chk (
     .slot_release    (slot_release),
     .slot_release_idx(slot_release_idx),
     .fill_valid      (fill_valid),
-    .fill_slot       (rd_result.info.tag.buf_idx),
+    .fill_slot       (rd_result.info.tag.buf_idx[LINE_IDX_W-1:0]),
     .rd_drop         (rd_drop),
-    .rd_drop_slot    (rd_req.resp_buf_idx),
+    .rd_drop_slot    (rd_req.resp_buf_idx[LINE_IDX_W-1:0]),
     .line_alloc      (u_bresp.line_alloc),
     .line_window     (u_bresp.line_window),
     .line_open       (line_open),
     .line_open_idx   (line_open_idx),
     .wr_drop         (wr_drop),
-    .wr_drop_line    (wr_req.resp_buf_idx),
+    .wr_drop_line    (wr_req.resp_buf_idx[LINE_IDX_W-1:0]),
     .merge_en        (wdata.merge_en),
-    .merge_line      (wdata.merge_line),
+    .merge_line      (wdata.merge_line[LINE_IDX_W-1:0]),
     .cancel_en       (wdata.cancel_en),
-    .cancel_line     (wdata.cancel_line),
+    .cancel_line     (wdata.cancel_line[LINE_IDX_W-1:0]),
     .release_en      (wdata.release_en),
-    .release_line    (wdata.release_line),
+    .release_line    (wdata.release_line[LINE_IDX_W-1:0]),
     .rd_en           (wdata.rd_en),
-    .rd_line         (wdata.rd_line),
+    .rd_line         (wdata.rd_line[LINE_IDX_W-1:0]),
     .split_count     (u_rd.queue_count),
     .burst_count     (u_wr.bq_count),
     .line_queue_count(u_wr.lq_count),

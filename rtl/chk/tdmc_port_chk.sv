@@ -3,7 +3,12 @@
 // ============================================================================
 module tdmc_port_chk
   import tdmc_pkg::*;
-(
+#(
+    parameter  int unsigned OUTSTANDING = PORT_OUTSTANDING,
+    parameter  int unsigned LINES       = PORT_LINES,
+    localparam int unsigned TXN_W       = $clog2(OUTSTANDING),
+    localparam int unsigned LINE_IDX_W  = $clog2(LINES)
+) (
     input logic clk,
     input logic rst_n,
     input logic enable,
@@ -37,39 +42,39 @@ module tdmc_port_chk
     input line_req_t wr_req,
 
     // Read buffer
-    input logic [PORT_LINES-1:0] slot_free,
-    input logic [PORT_LINES-1:0] slot_ready,
+    input logic [     LINES-1:0] slot_free,
+    input logic [     LINES-1:0] slot_ready,
     input logic                  slot_alloc,
-    input logic [     BUF_W-1:0] slot_alloc_idx,
+    input logic [LINE_IDX_W-1:0] slot_alloc_idx,
     input logic                  slot_release,
-    input logic [     BUF_W-1:0] slot_release_idx,
+    input logic [LINE_IDX_W-1:0] slot_release_idx,
     input logic                  fill_valid,
-    input logic [     BUF_W-1:0] fill_slot,
+    input logic [LINE_IDX_W-1:0] fill_slot,
     input logic                  rd_drop,
-    input logic [     BUF_W-1:0] rd_drop_slot,
+    input logic [LINE_IDX_W-1:0] rd_drop_slot,
 
     // Write buffer
-    input logic [PORT_LINES-1:0] line_alloc,
-    input logic [PORT_LINES-1:0] line_window,
+    input logic [     LINES-1:0] line_alloc,
+    input logic [     LINES-1:0] line_window,
     input logic                  line_open,
-    input logic [     BUF_W-1:0] line_open_idx,
+    input logic [LINE_IDX_W-1:0] line_open_idx,
     input logic                  wr_drop,
-    input logic [     BUF_W-1:0] wr_drop_line,
+    input logic [LINE_IDX_W-1:0] wr_drop_line,
     input logic                  merge_en,
-    input logic [     BUF_W-1:0] merge_line,
+    input logic [LINE_IDX_W-1:0] merge_line,
     input logic                  cancel_en,
-    input logic [     BUF_W-1:0] cancel_line,
+    input logic [LINE_IDX_W-1:0] cancel_line,
     input logic                  release_en,
-    input logic [     BUF_W-1:0] release_line,
+    input logic [LINE_IDX_W-1:0] release_line,
     input logic                  rd_en,
-    input logic [     BUF_W-1:0] rd_line,
+    input logic [LINE_IDX_W-1:0] rd_line,
 
     // Queue levels
-    input logic [4:0] split_count,
-    input logic [4:0] burst_count,
-    input logic [2:0] line_queue_count,
-    input logic [1:0] out_count,
-    input logic       out_push
+    input logic [TXN_W:0] split_count,
+    input logic [TXN_W:0] burst_count,
+    input logic [    2:0] line_queue_count,
+    input logic [    1:0] out_count,
+    input logic           out_push
 );
 
   default clocking cb @(posedge clk);
@@ -162,11 +167,11 @@ module tdmc_port_chk
   // Queue levels
   // ==========================================================================
   a_split_count :
-  assert property (split_count <= 5'(PORT_OUTSTANDING))
+  assert property (split_count <= (TXN_W + 1)'(OUTSTANDING))
   else $error("split queue overflow");
 
   a_burst_count :
-  assert property (burst_count <= 5'(PORT_OUTSTANDING))
+  assert property (burst_count <= (TXN_W + 1)'(OUTSTANDING))
   else $error("burst queue overflow");
 
   a_line_queue_count :

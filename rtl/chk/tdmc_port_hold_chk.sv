@@ -3,29 +3,32 @@
 // ============================================================================
 module tdmc_port_hold_chk
   import tdmc_pkg::*;
-(
+#(
+    parameter  int unsigned LINES      = PORT_LINES,
+    localparam int unsigned LINE_IDX_W = $clog2(LINES)
+) (
     input logic clk,
     input logic rst_n,
 
     // W beats and line closes into the buffer
-    input logic             beat_write,
-    input logic [BUF_W-1:0] beat_line,
-    input logic             line_close,
-    input logic [BUF_W-1:0] line_close_idx,
-    input logic             line_close_req,
+    input logic                  beat_write,
+    input logic [LINE_IDX_W-1:0] beat_line,
+    input logic                  line_close,
+    input logic [LINE_IDX_W-1:0] line_close_idx,
+    input logic                  line_close_req,
 
     // Line stream and its answers
-    input logic             req_fire,
-    input logic [BUF_W-1:0] req_fire_line,
-    input logic             req_fire_fail,
-    input logic             drop_valid,
-    input logic [BUF_W-1:0] drop_line,
-    input logic             merge_en,
-    input logic [BUF_W-1:0] merge_line,
-    input logic             cancel_en,
-    input logic [BUF_W-1:0] cancel_line,
-    input logic             release_en,
-    input logic [BUF_W-1:0] release_line
+    input logic                  req_fire,
+    input logic [LINE_IDX_W-1:0] req_fire_line,
+    input logic                  req_fire_fail,
+    input logic                  drop_valid,
+    input logic [LINE_IDX_W-1:0] drop_line,
+    input logic                  merge_en,
+    input logic [LINE_IDX_W-1:0] merge_line,
+    input logic                  cancel_en,
+    input logic [LINE_IDX_W-1:0] cancel_line,
+    input logic                  release_en,
+    input logic [LINE_IDX_W-1:0] release_line
 );
 
   // ==========================================================================
@@ -33,8 +36,8 @@ module tdmc_port_hold_chk
   // ==========================================================================
   // A line is held from its close with strobes until it is released,
   // dropped, cancelled or failed as an exclusive write.
-  logic [PORT_LINES-1:0] held;
-  logic [PORT_LINES-1:0] queued;
+  logic [LINES-1:0] held;
+  logic [LINES-1:0] queued;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
