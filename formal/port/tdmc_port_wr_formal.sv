@@ -3,7 +3,11 @@
 // ============================================================================
 module tdmc_port_wr_formal
   import tdmc_pkg::*;
-(
+#(
+    parameter  int unsigned OUTSTANDING = PORT_OUTSTANDING,
+    parameter  int unsigned LINES       = PORT_LINES,
+    localparam int unsigned LINE_IDX_W  = $clog2(LINES)
+) (
     input logic clk,
 
     // AXI write master
@@ -19,21 +23,21 @@ module tdmc_port_wr_formal
     // Admission and data path
     input logic                  req_ready,
     input logic                  drop_valid,
-    input logic [     BUF_W-1:0] drop_line,
+    input logic [LINE_IDX_W-1:0] drop_line,
     input axi_resp_e             drop_code,
     input logic                  merge_valid,
-    input logic [     BUF_W-1:0] merge_line,
+    input logic [LINE_IDX_W-1:0] merge_line,
     input logic                  cancel_valid,
-    input logic [     BUF_W-1:0] cancel_line,
+    input logic [LINE_IDX_W-1:0] cancel_line,
     input logic                  release_valid,
-    input logic [     BUF_W-1:0] release_line,
+    input logic [LINE_IDX_W-1:0] release_line,
 
     // Witness write, picked at an AW handshake
     input logic pick
 );
 
   localparam int unsigned IDS = 2;
-  localparam int unsigned TXNS = PORT_OUTSTANDING;
+  localparam int unsigned TXNS = OUTSTANDING;
   localparam int unsigned TXN_W = $clog2(TXNS);
   localparam int unsigned LQ = 4;
   localparam int unsigned LQ_W = 2;
@@ -107,7 +111,9 @@ module tdmc_port_wr_formal
   assign rd_result.ecc   = '0;
 
   tdmc_port #(
-      .PORT_INDEX(0)
+      .PORT_INDEX (0),
+      .OUTSTANDING(OUTSTANDING),
+      .LINES      (LINES)
   ) u_port (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -261,7 +267,7 @@ module tdmc_port_wr_formal
   logic [          11:0] cur_addr;
   logic [           2:0] cur_left;
   logic                  cur_open;
-  logic [     BUF_W-1:0] cur_buf;
+  logic [LINE_IDX_W-1:0] cur_buf;
   logic [LINE_BYTES-1:0] cur_strb;
 
   logic [          11:0] size_mask;
@@ -329,7 +335,7 @@ module tdmc_port_wr_formal
   typedef struct packed {
     logic [5:0]       line;
     logic             page;
-    logic [BUF_W-1:0] buf_idx;
+    logic [LINE_IDX_W-1:0] buf_idx;
     logic             full;
     logic [0:0]       id;
     logic             witness;
@@ -375,16 +381,16 @@ module tdmc_port_wr_formal
   // ==========================================================================
   // A line is held from its first W beat until it closes without a strobe,
   // or until admission drops it or the data path releases or cancels it.
-  logic [PORT_LINES-1:0] held;
-  logic [PORT_LINES-1:0] queued;
-  logic [PORT_LINES-1:0] partial;
-  logic [PORT_LINES-1:0] merged;
-  logic [PORT_LINES-1:0] witness_line;
-  logic [PORT_LINES-1:0] in_window;
-  logic [PORT_LINES-1:0] admitted;
+  logic [LINES-1:0] held;
+  logic [LINES-1:0] queued;
+  logic [LINES-1:0] partial;
+  logic [LINES-1:0] merged;
+  logic [LINES-1:0] witness_line;
+  logic [LINES-1:0] in_window;
+  logic [LINES-1:0] admitted;
 
   logic [WINDOW-1:0]            win_valid;
-  logic [WINDOW-1:0][BUF_W-1:0] win_line;
+  logic [WINDOW-1:0][LINE_IDX_W-1:0] win_line;
   logic [WINDOW-1:0][      2:0] win_age;
 
   always_comb begin
@@ -448,7 +454,7 @@ module tdmc_port_wr_formal
   // A drop comes within the drop window of its handshake. A line that is not
   // dropped is released once, a partial line after its merge, or a partial
   // line is cancelled. None of these comes in the cycle of the handshake.
-  logic [PORT_LINES-1:0] droppable;
+  logic [LINES-1:0] droppable;
 
   always_comb begin
     droppable = '0;
@@ -519,7 +525,7 @@ module tdmc_port_wr_formal
   // Lines of the witness that admission can still drop or whose merge is due
   always_comb begin
     w_unsettled = 1'b0;
-    for (int l = 0; l < PORT_LINES; l++) begin
+    for (int l = 0; l < LINES; l++) begin
       if (witness_line[l] && (queued[l] || (partial[l] ? (admitted[l] && !merged[l]) : in_window[l]))) begin
         w_unsettled = 1'b1;
       end
@@ -646,7 +652,7 @@ module tdmc_port_wr_formal
   // Offsets are formed at the pointer width, so that they wrap
   logic [TXNS-1:0]       aw_live;
   logic [  LQ-1:0]       lq_live;
-  logic [PORT_LINES-1:0] in_queue;
+  logic [LINES-1:0] in_queue;
 
   always_comb begin
     for (int i = 0; i < TXNS; i++) begin
@@ -721,10 +727,10 @@ module tdmc_port_wr_formal
     end
   end
 
-  for (genvar l = 0; l < PORT_LINES; l++) begin : g_line
+  for (genvar l = 0; l < LINES; l++) begin : g_line
     logic is_open;
 
-    assign is_open = cur_open && (cur_buf == BUF_W'(l));
+    assign is_open = cur_open && (cur_buf == LINE_IDX_W'(l));
 
     always_comb begin
       if (rst_n) begin
@@ -802,9 +808,9 @@ module tdmc_port_wr_formal
   // Closed lines each transaction still waits for
   always_comb begin
     line_count = '0;
-    for (int l = 0; l < PORT_LINES; l++) begin
+    for (int l = 0; l < LINES; l++) begin
       if (u_port.u_bresp.line_alloc[l] && !u_port.u_bresp.line_done[l] &&
-          !(cur_open && (cur_buf == BUF_W'(l)))) begin
+          !(cur_open && (cur_buf == LINE_IDX_W'(l)))) begin
         line_count[u_port.u_bresp.line_txn[l]] = line_count[u_port.u_bresp.line_txn[l]] + 1'b1;
       end
     end
@@ -827,9 +833,9 @@ module tdmc_port_wr_formal
   always_comb begin
     w_pending    = '0;
     w_drop_codes = RESP_OKAY;
-    for (int l = 0; l < PORT_LINES; l++) begin
+    for (int l = 0; l < LINES; l++) begin
       if (u_port.u_bresp.line_alloc[l] && !u_port.u_bresp.line_done[l] &&
-          (u_port.u_bresp.line_txn[l] == w_txn) && !(cur_open && (cur_buf == BUF_W'(l)))) begin
+          (u_port.u_bresp.line_txn[l] == w_txn) && !(cur_open && (cur_buf == LINE_IDX_W'(l)))) begin
         w_pending = w_pending + 1'b1;
         if (u_port.u_bresp.line_dropped[l]) w_drop_codes = w_drop_codes | u_port.u_bresp.line_code[l];
       end
@@ -913,10 +919,10 @@ module tdmc_port_wr_formal
     end
   end
 
-  for (genvar l = 0; l < PORT_LINES; l++) begin : g_line_w
+  for (genvar l = 0; l < LINES; l++) begin : g_line_w
     always_comb begin
       if (rst_n && u_port.u_bresp.line_alloc[l] && !u_port.u_bresp.line_done[l] &&
-          !(cur_open && (cur_buf == BUF_W'(l)))) begin
+          !(cur_open && (cur_buf == LINE_IDX_W'(l)))) begin
         a_inv_line_txn: assert (!(w_live && !w_loaded && (u_port.u_bresp.line_txn[l] == w_txn)) ||
                                 witness_line[l]);
         a_inv_line_code: assert (u_port.u_bresp.txn_valid[u_port.u_bresp.line_txn[l]] &&
