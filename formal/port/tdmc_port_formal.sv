@@ -3,7 +3,11 @@
 // ============================================================================
 module tdmc_port_formal
   import tdmc_pkg::*;
-(
+#(
+    parameter  int unsigned OUTSTANDING = PORT_OUTSTANDING,
+    parameter  int unsigned LINES       = PORT_LINES,
+    localparam int unsigned LINE_IDX_W  = $clog2(LINES)
+) (
     input logic clk,
 
     // AXI read master
@@ -17,10 +21,10 @@ module tdmc_port_formal
     // Admission and read path
     input logic                  req_ready,
     input logic                  drop_valid,
-    input logic [     BUF_W-1:0] drop_slot,
+    input logic [LINE_IDX_W-1:0] drop_slot,
     input axi_resp_e             drop_code,
     input logic                  fill_valid,
-    input logic [     BUF_W-1:0] fill_slot,
+    input logic [LINE_IDX_W-1:0] fill_slot,
     input rd_status_e            fill_status,
     input logic [    LINE_W-1:0] fill_data,
 
@@ -34,6 +38,7 @@ module tdmc_port_formal
   localparam int unsigned IDS = 2;
   localparam int unsigned CNT_W = 8;
   localparam int unsigned LINE_HALF = LINE_W / 2;
+  localparam int unsigned RESPONSE_BOUND = 96;
 
   // ==========================================================================
   // Reset
@@ -107,7 +112,9 @@ module tdmc_port_formal
   end
 
   tdmc_port #(
-      .PORT_INDEX(0)
+      .PORT_INDEX (0),
+      .OUTSTANDING(OUTSTANDING),
+      .LINES      (LINES)
   ) u_port (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -222,7 +229,7 @@ module tdmc_port_formal
   // Admission and read path rules
   // ==========================================================================
   // Each line request handshake owes its slot exactly one fill or drop.
-  logic [PORT_LINES-1:0] owed;
+  logic [LINES-1:0] owed;
   logic                  req_fire;
 
   assign req_fire = rst_n && rd_req.valid && rd_req.ready;
@@ -231,10 +238,10 @@ module tdmc_port_formal
     if (!rst_n) begin
       owed <= '0;
     end else begin
-      for (int s = 0; s < PORT_LINES; s++) begin
-        if (fill_valid && (fill_slot == BUF_W'(s))) owed[s] <= 1'b0;
-        if (drop_valid && (drop_slot == BUF_W'(s))) owed[s] <= 1'b0;
-        if (req_fire && (rd_req.req.buf_idx == BUF_W'(s))) owed[s] <= 1'b1;
+      for (int s = 0; s < LINES; s++) begin
+        if (fill_valid && (fill_slot == LINE_IDX_W'(s))) owed[s] <= 1'b0;
+        if (drop_valid && (drop_slot == LINE_IDX_W'(s))) owed[s] <= 1'b0;
+        if (req_fire && (rd_req.req.buf_idx == LINE_IDX_W'(s))) owed[s] <= 1'b1;
       end
     end
   end
@@ -246,6 +253,46 @@ module tdmc_port_formal
       assume (!(fill_valid && drop_valid && (fill_slot == drop_slot)));
     end
   end
+
+`ifdef PORT_FAIR
+  // ==========================================================================
+  // Fair environment
+  // ==========================================================================
+  // RREADY and admission's ready are never low in two cycles in a row, and
+  // each line request handshake is answered within ANSWER_LAT cycles.
+  localparam int unsigned ANSWER_LAT = 3;
+
+  logic                  rready_low;
+  logic                  admit_low;
+  logic [LINES-1:0][1:0] owed_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rready_low <= 1'b0;
+      admit_low  <= 1'b0;
+      owed_age   <= '0;
+    end else begin
+      rready_low <= rvalid && !rready;
+      admit_low  <= rd_req.valid && !req_ready;
+      for (int s = 0; s < LINES; s++) begin
+        owed_age[s] <= owed[s] ? owed_age[s] + 2'd1 : 2'd0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (rready_low) assume (rready);
+      if (admit_low) assume (req_ready);
+      for (int s = 0; s < LINES; s++) begin
+        if (owed[s] && (owed_age[s] == 2'(ANSWER_LAT - 1))) begin
+          assume ((fill_valid && (fill_slot == LINE_IDX_W'(s))) ||
+                  (drop_valid && (drop_slot == LINE_IDX_W'(s))));
+        end
+      end
+    end
+  end
+`endif
 
   // ==========================================================================
   // Counts of the read stream and of the R beats of each ID
@@ -286,7 +333,7 @@ module tdmc_port_formal
   logic [           6:0] w_line;
   logic                  w_half;
   logic                  w_slot_known;
-  logic [     BUF_W-1:0] w_slot;
+  logic [LINE_IDX_W-1:0] w_slot;
   logic                  w_data_known;
   logic [BEAT_DATA_W-1:0] w_data;
   logic [           1:0] w_resp;
@@ -297,6 +344,19 @@ module tdmc_port_formal
   assign w_pick     = ar_fire && pick && !w_live && !w_done && (9'(pick_beat) <= 9'(arlen));
   assign w_line_req = w_live && req_fire && (w_lines_ahead == '0) && (w_lines_seen < w_lines);
   assign w_beat_out = w_live && r_fire && (rid == AXI_ID_W'(w_id)) && (w_beats_ahead == '0);
+
+  // Cycles since the witness AR handshake
+  logic [7:0] w_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_age <= '0;
+    end else if (w_pick) begin
+      w_age <= 8'd1;
+    end else if (w_live && (w_age != '1)) begin
+      w_age <= w_age + 8'd1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -353,6 +413,454 @@ module tdmc_port_formal
     end
   end
 
+`ifdef PORT_RD_INV
+  // ==========================================================================
+  // Invariants of the read line stream
+  // ==========================================================================
+  localparam int unsigned TXNS = OUTSTANDING;
+  localparam int unsigned TXN_W = $clog2(OUTSTANDING);
+  localparam logic [1:0] BURST_INCR = 2'b01;
+
+  logic [ TXNS-1:0]            in_queue;
+  logic [ TXNS-1:0][CNT_W-1:0] lines_before;
+  logic [CNT_W-1:0]            queued_lines;
+  logic [CNT_W-1:0]            split_lines;
+  logic [IDS-1:0][CNT_W-1:0]   beats_held;
+  logic [TXN_W-1:0]            w_qpos;
+  logic [TXN_W-1:0]            w_txn;
+  logic                        w_popped;
+  logic                        w_split_done;
+
+  // Phase of the witness in the split queue and the split register
+  always_ff @(posedge clk) begin
+    if (w_pick) begin
+      w_qpos       <= u_port.u_rd.queue_wr_ptr;
+      w_txn        <= u_port.ar_txn;
+      w_popped     <= 1'b0;
+      w_split_done <= 1'b0;
+    end else if (w_live) begin
+      if (u_port.u_rd.queue_pop && (u_port.u_rd.queue_rd_ptr == w_qpos)) w_popped <= 1'b1;
+      if (w_popped && u_port.u_rd.split_emit && u_port.u_rd.split_last) w_split_done <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    queued_lines = '0;
+    for (int i = 0; i < TXNS; i++) begin
+      in_queue[i] = {1'b0, TXN_W'(TXN_W'(i) - u_port.u_rd.queue_rd_ptr)} < u_port.u_rd.queue_count;
+      if (in_queue[i]) queued_lines = queued_lines + CNT_W'(u_port.u_rd.queue_mem[i].lines);
+    end
+    for (int i = 0; i < TXNS; i++) begin
+      lines_before[i] = '0;
+      for (int j = 0; j < TXNS; j++) begin
+        if (in_queue[j] && (TXN_W'(TXN_W'(j) - u_port.u_rd.queue_rd_ptr) <
+                            TXN_W'(TXN_W'(i) - u_port.u_rd.queue_rd_ptr))) begin
+          lines_before[i] = lines_before[i] + CNT_W'(u_port.u_rd.queue_mem[j].lines);
+        end
+      end
+    end
+    split_lines = (u_port.u_rd.split_active ? CNT_W'(u_port.u_rd.split.lines) : '0)
+                + CNT_W'(u_port.u_rd.req_valid);
+  end
+
+  // Place of each open read in the R order of its ID, kept by the port's
+  // transaction index
+  logic [TXNS-1:0][TXN_W:0]  rank;
+  logic [ IDS-1:0][TXN_W:0]  open_reads;
+  logic                      rob_done;
+  logic [  TXN_W-1:0]        rob_done_txn;
+
+  assign rob_done     = u_port.u_rob.txn_done;
+  assign rob_done_txn = u_port.u_rob.txn_done_idx;
+
+  always_comb begin
+    for (int i = 0; i < IDS; i++) begin
+      open_reads[i] = '0;
+      for (int t = 0; t < TXNS; t++) begin
+        if (u_port.u_rob.txn_valid[t] && (u_port.u_rob.txn_id[t] == AXI_ID_W'(i))) begin
+          open_reads[i] = open_reads[i] + (TXN_W + 1)'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < TXNS; t++) begin
+      if (rob_done && (u_port.u_rob.txn_id[t] == u_port.u_rob.txn_id[rob_done_txn]) &&
+          (rank[t] != '0)) begin
+        rank[t] <= rank[t] - 1'b1;
+      end
+    end
+    if (ar_fire) begin
+      rank[u_port.ar_txn] <= open_reads[arid] -
+          (TXN_W + 1)'(rob_done && (u_port.u_rob.txn_id[rob_done_txn] == AXI_ID_W'(arid)));
+    end
+  end
+
+  // Read slots each open read holds in its slot list, from its current slot
+  logic [TXNS-1:0][1:0]                  held_slots;
+  logic [TXNS-1:0][2:0][LINE_IDX_W-1:0] chain_slot;
+  logic [LINES-1:0][TXNS-1:0]            slot_owner;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_slots <= '0;
+    end else begin
+      for (int t = 0; t < TXNS; t++) begin
+        held_slots[t] <= held_slots[t]
+            + 2'(u_port.u_rd.slot_alloc && (u_port.u_rd.slot_alloc_txn == TXN_W'(t)))
+            - 2'(u_port.u_rob.line_consume && (u_port.u_rob.seq_txn == TXN_W'(t)));
+      end
+    end
+  end
+
+  always_comb begin
+    slot_owner = '0;
+    for (int t = 0; t < TXNS; t++) begin
+      chain_slot[t][0] = u_port.u_rob.txn_cur_slot[t];
+      chain_slot[t][1] = u_port.u_rob.slot_next[chain_slot[t][0]];
+      chain_slot[t][2] = u_port.u_rob.slot_next[chain_slot[t][1]];
+      for (int k = 0; k < 3; k++) begin
+        for (int l = 0; l < LINES; l++) begin
+          if ((2'(k) < held_slots[t]) && (chain_slot[t][k] == LINE_IDX_W'(l))) begin
+            slot_owner[l][t] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Lines each open read still has to consume, counted and as its address
+  // and beats left give them
+  logic [TXNS-1:0][2:0] lines_left;
+  logic [TXNS-1:0][2:0] lines_span;
+  logic [TXNS-1:0][2:0] lines_unsplit;
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < TXNS; t++) begin
+      if (u_port.u_rob.line_consume && (u_port.u_rob.seq_txn == TXN_W'(t))) begin
+        lines_left[t] <= lines_left[t] - 3'd1;
+      end
+    end
+    if (ar_fire) lines_left[u_port.ar_txn] <= ar_legal ? 3'(ar_lines) : 3'd0;
+  end
+
+  always_comb begin
+    for (int t = 0; t < TXNS; t++) begin
+      logic [11:0] addr;
+      logic [ 8:0] left;
+      logic [ 2:0] size;
+      logic [12:0] last;
+      if (u_port.u_rob.seq_active && (u_port.u_rob.seq_txn == TXN_W'(t))) begin
+        addr = u_port.u_rob.seq_addr;
+        left = u_port.u_rob.seq_left;
+      end else begin
+        addr = u_port.u_rob.txn_addr[t];
+        left = u_port.u_rob.txn_left[t];
+      end
+      size = u_port.u_rob.txn_size[t];
+      last = 13'(addr & ~12'((13'd1 << size) - 13'd1)) + (13'(left) << size) - 13'd1;
+      lines_span[t] = 3'(7'(last[12:6]) - 7'(addr[11:6]) + 7'd1);
+      lines_unsplit[t] = '0;
+      for (int i = 0; i < TXNS; i++) begin
+        if (in_queue[i] && (u_port.u_rd.queue_mem[i].txn == TXN_W'(t))) begin
+          lines_unsplit[t] = 3'(u_port.u_rd.queue_mem[i].lines);
+        end
+      end
+      if (u_port.u_rd.split_active && (u_port.u_rd.split.txn == TXN_W'(t))) begin
+        lines_unsplit[t] = 3'(u_port.u_rd.split.lines);
+      end
+    end
+  end
+
+  // Witness beats in the R output queue, marked by physical entry, and the
+  // beats of its ID ahead of it as the reorder buffer holds them
+  logic [1:0]       out_witness;
+  logic             w_issued;
+  logic [1:0]       out_valid;
+  logic [1:0]       out_pos;
+  logic [1:0]       w_out_beats;
+  logic [CNT_W-1:0] w_ahead_held;
+  logic [8:0]       w_left_held;
+
+  always_ff @(posedge clk) begin
+    if (w_pick) begin
+      out_witness <= '0;
+    end else if (u_port.u_rob.out_push) begin
+      out_witness[u_port.u_rob.out_tail] <= w_live && !w_issued &&
+                                            (u_port.u_rob.seq_txn == w_txn);
+    end
+    if (w_pick) begin
+      w_issued <= 1'b0;
+    end else if (w_live && u_port.u_rob.txn_done && (u_port.u_rob.txn_done_idx == w_txn)) begin
+      w_issued <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    w_out_beats  = '0;
+    w_ahead_held = '0;
+    for (int p = 0; p < 2; p++) begin
+      out_pos[p]   = u_port.u_rob.out_head + 1'(p);
+      out_valid[p] = 2'(p) < u_port.u_rob.out_count;
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (out_valid[p] && out_witness[out_pos[p]]) w_out_beats = w_out_beats + 2'd1;
+      if (out_valid[p] && !out_witness[out_pos[p]] &&
+          (u_port.u_rob.out_id[out_pos[p]] == AXI_ID_W'(w_id)) &&
+          (!w_issued || ((p == 0) && out_valid[1] && out_witness[out_pos[1]]))) begin
+        w_ahead_held = w_ahead_held + CNT_W'(1);
+      end
+    end
+    for (int t = 0; t < TXNS; t++) begin
+      if (!w_issued && u_port.u_rob.txn_valid[t] && (TXN_W'(t) != w_txn) &&
+          (u_port.u_rob.txn_id[t] == AXI_ID_W'(w_id)) && (rank[t] < rank[w_txn])) begin
+        w_ahead_held = w_ahead_held + ((u_port.u_rob.seq_active &&
+                                        (u_port.u_rob.seq_txn == TXN_W'(t)))
+                                     ? CNT_W'(u_port.u_rob.seq_left)
+                                     : CNT_W'(u_port.u_rob.txn_left[t]));
+      end
+    end
+    w_left_held = (u_port.u_rob.seq_active && (u_port.u_rob.seq_txn == w_txn))
+                ? u_port.u_rob.seq_left : u_port.u_rob.txn_left[w_txn];
+  end
+
+  // Beats each ID still owes R, as the reorder buffer holds them
+  always_comb begin
+    for (int i = 0; i < IDS; i++) begin
+      beats_held[i] = '0;
+      for (int t = 0; t < TXNS; t++) begin
+        if (u_port.u_rob.txn_valid[t] && (u_port.u_rob.txn_id[t] == AXI_ID_W'(i))) begin
+          beats_held[i] = beats_held[i] + ((u_port.u_rob.seq_active &&
+                                            (u_port.u_rob.seq_txn == TXN_W'(t)))
+                                         ? CNT_W'(u_port.u_rob.seq_left)
+                                         : CNT_W'(u_port.u_rob.txn_left[t]));
+        end
+      end
+      for (int k = 0; k < 2; k++) begin
+        if ((2'(k) < u_port.u_rob.out_count) &&
+            (u_port.u_rob.out_id[u_port.u_rob.out_head+1'(k)] == AXI_ID_W'(i))) begin
+          beats_held[i] = beats_held[i] + CNT_W'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // Split queue
+      a_inv_q_count: assert (u_port.u_rd.queue_count <= (TXN_W + 1)'(TXNS));
+      a_inv_q_ptr: assert (u_port.u_rd.queue_wr_ptr ==
+                           u_port.u_rd.queue_rd_ptr + TXN_W'(u_port.u_rd.queue_count));
+      a_inv_lines_owed: assert (lines_owed == queued_lines + split_lines);
+
+      // Split and request registers
+      a_inv_split: assert (!u_port.u_rd.split_active ||
+                           ((u_port.u_rd.split.lines != '0) &&
+                            (u_port.u_rd.split.lines <= 9'd3) &&
+                            (7'(u_port.u_rd.split.line[5:0]) +
+                             7'(u_port.u_rd.split.lines) <= 7'd64) &&
+                            (u_port.u_rd.split.burst == BURST_INCR) &&
+                            (u_port.u_rd.split.id < AXI_ID_W'(IDS)) &&
+                            !u_port.u_rd.txn_free[u_port.u_rd.split.txn]));
+      a_inv_req: assert (!u_port.u_rd.req_valid ||
+                         ((u_port.u_rd.req.buf_idx < BUF_W'(LINES)) &&
+                          !u_port.u_rd.slot_free[u_port.u_rd.req.buf_idx[LINE_IDX_W-1:0]] &&
+                          !owed[u_port.u_rd.req.buf_idx[LINE_IDX_W-1:0]] &&
+                          !u_port.u_rob.slot_ready[u_port.u_rd.req.buf_idx[LINE_IDX_W-1:0]] &&
+                          (u_port.u_rd.req.op == OP_READ)));
+
+      // Reorder buffer
+      a_inv_txn_free: assert (u_port.u_rd.txn_free == ~u_port.u_rob.txn_valid);
+      a_inv_out: assert ((u_port.u_rob.out_count <= 2'd2) &&
+                         (u_port.u_rob.out_tail == u_port.u_rob.out_head +
+                          1'(u_port.u_rob.out_count)));
+      a_inv_out_id: assert (((u_port.u_rob.out_count == '0) ||
+                             (u_port.u_rob.out_id[u_port.u_rob.out_head] < AXI_ID_W'(IDS))) &&
+                            ((u_port.u_rob.out_count < 2'd2) ||
+                             (u_port.u_rob.out_id[~u_port.u_rob.out_head] < AXI_ID_W'(IDS))));
+      a_inv_seq: assert (!u_port.u_rob.seq_active ||
+                         (u_port.u_rob.txn_valid[u_port.u_rob.seq_txn] &&
+                          (rank[u_port.u_rob.seq_txn] == '0) &&
+                          (u_port.u_rob.seq_left != '0) &&
+                          (u_port.u_rob.seq_left <= 9'd4) &&
+                          (u_port.u_rob.seq_id == u_port.u_rob.txn_id[u_port.u_rob.seq_txn])));
+      a_inv_seq_slot: assert (!(u_port.u_rob.seq_active && !u_port.u_rob.seq_illegal) ||
+                              (!owed[u_port.u_rob.seq_slot] &&
+                               u_port.u_rob.slot_ready[u_port.u_rob.seq_slot] &&
+                               u_port.u_rob.txn_cur_valid[u_port.u_rob.seq_txn] &&
+                               (u_port.u_rob.seq_slot ==
+                                u_port.u_rob.txn_cur_slot[u_port.u_rob.seq_txn])));
+      a_inv_beats_0: assert (beats_owed[0] == beats_held[0]);
+      a_inv_beats_1: assert (beats_owed[1] == beats_held[1]);
+
+      // Witness lines
+      a_inv_w_queued: assert (!(w_live && w_legal && !w_popped) ||
+                              (in_queue[w_qpos] && (w_lines_seen == '0) &&
+                               (u_port.u_rd.queue_mem[w_qpos].txn == w_txn) &&
+                               (u_port.u_rd.queue_mem[w_qpos].line == w_first_line) &&
+                               (u_port.u_rd.queue_mem[w_qpos].lines == 9'(w_lines)) &&
+                               (u_port.u_rd.queue_mem[w_qpos].id == AXI_ID_W'(w_id)) &&
+                               (w_lines_ahead == lines_before[w_qpos] + split_lines)));
+      a_inv_w_split: assert (!(w_live && w_legal && w_popped && !w_split_done) ||
+                             (u_port.u_rd.split_active &&
+                              (u_port.u_rd.split.txn == w_txn) &&
+                              (u_port.u_rd.split.id == AXI_ID_W'(w_id)) &&
+                              (u_port.u_rd.split.line == w_first_line +
+                               LINE_ADDR_W'(9'(w_lines) - u_port.u_rd.split.lines)) &&
+                              (w_lines_ahead <= CNT_W'(1))));
+      a_inv_w_split_behind: assert (!(w_live && w_legal && w_popped && !w_split_done &&
+                                      (w_lines_ahead != '0)) ||
+                                    (u_port.u_rd.req_valid && (w_lines_seen == '0) &&
+                                     (u_port.u_rd.split.lines == 9'(w_lines))));
+      a_inv_w_split_seen: assert (!(w_live && w_legal && w_popped && !w_split_done &&
+                                    (w_lines_ahead == '0)) ||
+                                  (9'(w_lines_seen) + u_port.u_rd.split.lines +
+                                   9'(u_port.u_rd.req_valid) == 9'(w_lines)));
+      a_inv_w_split_done: assert (!(w_live && w_legal && w_split_done) ||
+                                  ((w_lines_ahead == '0) &&
+                                   ((w_lines_seen == w_lines) ||
+                                    ((w_lines_seen + 7'd1 == w_lines) &&
+                                     u_port.u_rd.req_valid))));
+      a_inv_w_req: assert (!(w_live && w_legal && (w_lines_ahead == '0) &&
+                             (w_lines_seen < w_lines) && u_port.u_rd.req_valid) ||
+                           ((u_port.u_rd.req.line_addr ==
+                             w_first_line + LINE_ADDR_W'(w_lines_seen)) &&
+                            (u_port.u_rd.req.axi_id == AXI_ID_W'(w_id))));
+      // Witness beats
+      a_inv_w_txn: assert (!(w_live && !w_issued) ||
+                           (u_port.u_rob.txn_valid[w_txn] &&
+                            (u_port.u_rob.txn_id[w_txn] == AXI_ID_W'(w_id)) &&
+                            (u_port.u_rob.txn_len[w_txn] == w_len) &&
+                            (u_port.u_rob.txn_illegal[w_txn] == !w_legal) &&
+                            (9'(w_beats_seen) + 9'(w_out_beats) + w_left_held ==
+                             9'(w_len) + 9'd1)));
+      a_inv_w_issued: assert (!(w_live && w_issued) ||
+                              ((w_out_beats != '0) &&
+                               (9'(w_beats_seen) + 9'(w_out_beats) == 9'(w_len) + 9'd1)));
+      a_inv_w_ahead: assert (!w_live || (w_beats_ahead == w_ahead_held));
+      a_inv_w_idle: assert (w_live || (w_out_beats == '0));
+      a_inv_w_started: assert (!(w_live && !w_issued &&
+                                 ((w_out_beats != '0) || (w_beats_seen != '0))) ||
+                               (rank[w_txn] == '0));
+      a_inv_w_out_first: assert (!(w_live && out_valid[1] && out_witness[out_pos[0]] &&
+                                   !out_witness[out_pos[1]] &&
+                                   (u_port.u_rob.out_id[out_pos[1]] == AXI_ID_W'(w_id))) ||
+                                 w_issued);
+      a_inv_w_lines: assert (!w_live ||
+                             ((w_len <= 8'd3) && (w_first_line[LINE_ADDR_W-1:7] == '0) &&
+                              (w_legal ? ((w_lines != '0) && (w_lines <= 7'd3) &&
+                                          (7'(w_first_line[5:0]) + w_lines <= 7'd64))
+                                       : (w_lines == '0))));
+    end
+  end
+
+  for (genvar i = 0; i < TXNS; i++) begin : g_queue
+    always_comb begin
+      if (rst_n && in_queue[i]) begin
+        a_inv_q_entry: assert ((u_port.u_rd.queue_mem[i].lines != '0) &&
+                               (u_port.u_rd.queue_mem[i].lines <= 9'd3) &&
+                               (7'(u_port.u_rd.queue_mem[i].line[5:0]) +
+                                7'(u_port.u_rd.queue_mem[i].lines) <= 7'd64) &&
+                               (u_port.u_rd.queue_mem[i].burst == BURST_INCR) &&
+                               (u_port.u_rd.queue_mem[i].id < AXI_ID_W'(IDS)) &&
+                               !u_port.u_rd.txn_free[u_port.u_rd.queue_mem[i].txn] &&
+                               !(u_port.u_rd.split_active &&
+                                 (u_port.u_rd.split.txn == u_port.u_rd.queue_mem[i].txn)));
+      end
+    end
+
+    for (genvar j = i + 1; j < TXNS; j++) begin : g_other
+      always_comb begin
+        if (rst_n && in_queue[i] && in_queue[j]) begin
+          a_inv_q_distinct: assert (u_port.u_rd.queue_mem[i].txn != u_port.u_rd.queue_mem[j].txn);
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < TXNS; t++) begin : g_txn
+    always_comb begin
+      if (rst_n && !u_port.u_rob.txn_valid[t]) begin
+        a_inv_txn_idle: assert ((held_slots[t] == '0) && !u_port.u_rob.txn_cur_valid[t]);
+      end
+      if (rst_n && u_port.u_rob.txn_valid[t]) begin
+        a_inv_txn: assert ((u_port.u_rob.txn_id[t] < AXI_ID_W'(IDS)) &&
+                           (u_port.u_rob.txn_left[t] != '0) &&
+                           (u_port.u_rob.txn_left[t] <= 9'd4));
+        a_inv_lines_left: assert ((u_port.u_rob.txn_size[t] <= 3'd5) &&
+                                  (u_port.u_rob.txn_burst[t] == BURST_INCR) &&
+                                  (u_port.u_rob.txn_illegal[t]
+                                   ? ((lines_left[t] == '0) && (held_slots[t] == '0) &&
+                                      (lines_unsplit[t] == '0))
+                                   : ((lines_left[t] == lines_span[t]) &&
+                                      (lines_left[t] == 3'(held_slots[t]) + lines_unsplit[t]))));
+        a_inv_seq_txn: assert (!(u_port.u_rob.seq_active &&
+                                 (u_port.u_rob.seq_txn == TXN_W'(t))) ||
+                               ((u_port.u_rob.seq_size == u_port.u_rob.txn_size[t]) &&
+                                (u_port.u_rob.seq_burst == u_port.u_rob.txn_burst[t]) &&
+                                (u_port.u_rob.seq_len == u_port.u_rob.txn_len[t]) &&
+                                (u_port.u_rob.seq_illegal == u_port.u_rob.txn_illegal[t])));
+        a_inv_chain_distinct: assert ((held_slots[t] < 2'd2) ||
+                                      ((chain_slot[t][0] != chain_slot[t][1]) &&
+                                       ((held_slots[t] < 2'd3) ||
+                                        ((chain_slot[t][0] != chain_slot[t][2]) &&
+                                         (chain_slot[t][1] != chain_slot[t][2])))));
+        a_inv_held: assert (
+                            (u_port.u_rob.txn_cur_valid[t] == (held_slots[t] != '0)) &&
+                            ((held_slots[t] == '0) ||
+                             (chain_slot[t][held_slots[t]-2'd1] ==
+                              u_port.u_rob.txn_last_slot[t])));
+        a_inv_rank: assert ((rank[t] < open_reads[u_port.u_rob.txn_id[t][0]]) &&
+                            (u_port.u_rob.txn_has_pred[t] == (rank[t] != '0)) &&
+                            (u_port.u_rob.txn_tail[t] ==
+                             (rank[t] + 1'b1 == open_reads[u_port.u_rob.txn_id[t][0]])) &&
+                            (u_port.u_rob.txn_succ_valid[t] == !u_port.u_rob.txn_tail[t]));
+        if (u_port.u_rob.txn_succ_valid[t]) begin
+          a_inv_succ: assert (u_port.u_rob.txn_valid[u_port.u_rob.txn_succ[t]] &&
+                              (u_port.u_rob.txn_id[u_port.u_rob.txn_succ[t]] ==
+                               u_port.u_rob.txn_id[t]) &&
+                              (rank[u_port.u_rob.txn_succ[t]] == rank[t] + 1'b1));
+        end
+      end
+    end
+
+    for (genvar u = t + 1; u < TXNS; u++) begin : g_other
+      always_comb begin
+        if (rst_n && u_port.u_rob.txn_valid[t] && u_port.u_rob.txn_valid[u] &&
+            (u_port.u_rob.txn_id[t] == u_port.u_rob.txn_id[u])) begin
+          a_inv_rank_distinct: assert (rank[t] != rank[u]);
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_out
+    logic [AXI_LEN_W-1:0] index;
+
+    assign index = w_beats_seen + AXI_LEN_W'((p == 1) && out_witness[out_pos[0]]);
+
+    always_comb begin
+      if (rst_n && w_live && out_valid[p] && out_witness[out_pos[p]]) begin
+        a_inv_w_out: assert ((u_port.u_rob.out_id[out_pos[p]] == AXI_ID_W'(w_id)) &&
+                             (u_port.u_rob.out_last[out_pos[p]] == (index == w_len)) &&
+                             (w_legal || (u_port.u_rob.out_resp[out_pos[p]] == RESP_SLVERR)));
+      end
+    end
+  end
+
+  for (genvar l = 0; l < LINES; l++) begin : g_slot
+    always_comb begin
+      if (rst_n) begin
+        a_inv_slot_owner: assert ($countones(slot_owner[l]) ==
+                                  (u_port.u_rd.slot_free[l] ? 0 : 1));
+        a_inv_owed_free: assert (!owed[l] || (!u_port.u_rd.slot_free[l] &&
+                                              !u_port.u_rob.slot_ready[l]));
+      end
+    end
+  end
+`endif
+
   // ==========================================================================
   // Properties
   // ==========================================================================
@@ -371,6 +879,10 @@ module tdmc_port_formal
       // The witness beats leave at their place in the order of the ID
       a_w_last: assert (!w_beat_out || (rlast == (w_beats_seen == w_len)));
       a_w_illegal: assert (!w_beat_out || w_legal || (rresp == RESP_SLVERR));
+`ifdef PORT_FAIR
+      // The witness ends within RESPONSE_BOUND cycles of its AR handshake
+      a_w_bound: assert (!w_live || (w_age <= 8'(RESPONSE_BOUND)));
+`endif
 `ifndef PORT_ORDER_ONLY
       a_w_data: assert (!(w_beat_out && (w_beats_seen == AXI_LEN_W'(w_beat)) && w_legal) ||
                         (w_data_known &&
