@@ -168,6 +168,20 @@ module tdmc_port_formal
   // ==========================================================================
   // Burst geometry, computed from the AXI rules
   // ==========================================================================
+  function automatic logic [5:0] ar_line_of(logic [11:0] addr, logic [11:0] start,
+                                            logic [2:0] size, logic [1:0] beat);
+    logic [11:0] beat_addr;
+    beat_addr  = (beat == 2'd0) ? addr : start + (12'(beat) << size);
+    ar_line_of = beat_addr[11:6];
+  endfunction
+
+  function automatic logic ar_half_of(logic [11:0] addr, logic [11:0] start, logic [2:0] size,
+                                      logic [1:0] beat);
+    logic [11:0] beat_addr;
+    beat_addr  = (beat == 2'd0) ? addr : start + (12'(beat) << size);
+    ar_half_of = beat_addr[5];
+  endfunction
+
   logic [12:0] ar_start;
   logic [12:0] ar_end;
   logic [ 8:0] ar_beats;
@@ -497,6 +511,13 @@ module tdmc_port_formal
     end
   end
 
+  // Transaction of the pending line request
+  logic [TXN_W-1:0] req_txn;
+
+  always_ff @(posedge clk) begin
+    if (u_port.u_rd.split_emit) req_txn <= u_port.u_rd.split.txn;
+  end
+
   // Read slots each open read holds in its slot list, from its current slot
   logic [TXNS-1:0][1:0]                  held_slots;
   logic [TXNS-1:0][2:0][LINE_IDX_W-1:0] chain_slot;
@@ -719,6 +740,8 @@ module tdmc_port_formal
                                    9'(u_port.u_rd.req_valid) == 9'(w_lines)));
       a_inv_w_split_done: assert (!(w_live && w_legal && w_split_done) ||
                                   ((w_lines_ahead == '0) &&
+                                   (w_issued || !(u_port.u_rd.split_active &&
+                                                  (u_port.u_rd.split.txn == w_txn))) &&
                                    ((w_lines_seen == w_lines) ||
                                     ((w_lines_seen + 7'd1 == w_lines) &&
                                      u_port.u_rd.req_valid))));
@@ -766,7 +789,12 @@ module tdmc_port_formal
                                (u_port.u_rd.queue_mem[i].id < AXI_ID_W'(IDS)) &&
                                !u_port.u_rd.txn_free[u_port.u_rd.queue_mem[i].txn] &&
                                !(u_port.u_rd.split_active &&
-                                 (u_port.u_rd.split.txn == u_port.u_rd.queue_mem[i].txn)));
+                                 (u_port.u_rd.split.txn == u_port.u_rd.queue_mem[i].txn)) &&
+                               (held_slots[u_port.u_rd.queue_mem[i].txn] == '0) &&
+                               (lines_left[u_port.u_rd.queue_mem[i].txn] ==
+                                3'(u_port.u_rd.queue_mem[i].lines)) &&
+                               !(w_live && w_legal && w_popped && !w_issued &&
+                                 (u_port.u_rd.queue_mem[i].txn == w_txn)));
       end
     end
 
@@ -785,7 +813,7 @@ module tdmc_port_formal
         a_inv_txn_idle: assert ((held_slots[t] == '0) && !u_port.u_rob.txn_cur_valid[t]);
       end
       if (rst_n && u_port.u_rob.txn_valid[t]) begin
-        a_inv_txn: assert ((u_port.u_rob.txn_id[t] < AXI_ID_W'(IDS)) &&
+        a_inv_txn: assert ((u_port.u_rob.txn_id[t] < AXI_ID_W'(IDS)) && !u_port.u_rob.txn_excl[t] &&
                            (u_port.u_rob.txn_left[t] != '0) &&
                            (u_port.u_rob.txn_left[t] <= 9'd4));
         a_inv_lines_left: assert ((u_port.u_rob.txn_size[t] <= 3'd5) &&
@@ -797,7 +825,8 @@ module tdmc_port_formal
                                       (lines_left[t] == 3'(held_slots[t]) + lines_unsplit[t]))));
         a_inv_seq_txn: assert (!(u_port.u_rob.seq_active &&
                                  (u_port.u_rob.seq_txn == TXN_W'(t))) ||
-                               ((u_port.u_rob.seq_size == u_port.u_rob.txn_size[t]) &&
+                               (!u_port.u_rob.seq_excl &&
+                                (u_port.u_rob.seq_size == u_port.u_rob.txn_size[t]) &&
                                 (u_port.u_rob.seq_burst == u_port.u_rob.txn_burst[t]) &&
                                 (u_port.u_rob.seq_len == u_port.u_rob.txn_len[t]) &&
                                 (u_port.u_rob.seq_illegal == u_port.u_rob.txn_illegal[t])));
@@ -848,6 +877,109 @@ module tdmc_port_formal
       end
     end
   end
+
+`ifndef PORT_ORDER_ONLY
+  // ==========================================================================
+  // Invariants of the witness data
+  // ==========================================================================
+  logic [           11:0] w_addr;
+  logic [           11:0] w_start;
+  logic [            2:0] w_size;
+  logic [AXI_LEN_W-1:0]   w_index;
+  logic [           11:0] w_index_addr;
+  logic [            2:0] w_consumed;
+  logic                   w_line_held;
+  logic [ LINE_IDX_W-1:0] w_list_slot;
+  logic [BEAT_DATA_W-1:0] w_ram_word;
+  logic [BEAT_DATA_W-1:0] w_seq_word;
+
+  always_ff @(posedge clk) begin
+    if (w_pick) begin
+      w_addr  <= araddr[11:0];
+      w_start <= ar_start[11:0];
+      w_size  <= arsize;
+    end
+  end
+
+  // Next beat of the witness and its address, from the AXI rules
+  always_comb begin
+    w_index      = AXI_LEN_W'(9'(w_len) + 9'd1 - w_left_held);
+    w_index_addr = (w_index == '0) ? w_addr : w_start + (12'(w_index) << w_size);
+    w_consumed   = 3'(w_lines) - lines_left[w_txn];
+    w_line_held  = w_live && w_legal && !w_issued && w_slot_known &&
+                   (w_consumed <= 3'(w_line));
+    w_list_slot  = chain_slot[w_txn][2'(3'(w_line) - w_consumed)];
+    w_ram_word   = w_half ? u_port.u_rob.u_odd.g_array.mem[w_slot][BEAT_DATA_W*w_word+:BEAT_DATA_W]
+                          : u_port.u_rob.u_even.g_array.mem[w_slot][BEAT_DATA_W*w_word+:BEAT_DATA_W];
+    if (u_port.u_rob.line_bypass) begin
+      w_seq_word = u_port.u_rob.bypass_data[LINE_HALF*w_half+BEAT_DATA_W*w_word+:BEAT_DATA_W];
+    end else if (w_half) begin
+      w_seq_word = u_port.u_rob.odd_rdata[BEAT_DATA_W*w_word+:BEAT_DATA_W];
+    end else begin
+      w_seq_word = u_port.u_rob.even_rdata[BEAT_DATA_W*w_word+:BEAT_DATA_W];
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_inv_w_geometry: assert (!w_live ||
+                                ((w_first_line[5:0] == w_addr[11:6]) &&
+                                 (w_start == (w_addr & ~12'((13'd1 << w_size) - 13'd1))) &&
+                                 (w_size <= 3'd5)));
+      a_inv_w_consumed: assert (!(w_live && w_legal && !w_issued) ||
+                                ((3'(w_lines) >= lines_left[w_txn]) &&
+                                 (w_consumed <= 3'(w_lines_seen))));
+      a_inv_req_txn: assert (!u_port.u_rd.req_valid ||
+                             (u_port.u_rob.txn_valid[req_txn] &&
+                              u_port.u_rob.txn_cur_valid[req_txn] &&
+                              (u_port.u_rob.txn_last_slot[req_txn] ==
+                               u_port.u_rd.req.buf_idx[LINE_IDX_W-1:0]) &&
+                              (!(w_live && w_legal && (w_lines_ahead == '0) &&
+                                 (w_lines_seen < w_lines)) || (req_txn == w_txn))));
+      a_inv_w_seen: assert (!(w_live && w_legal && !w_issued) ||
+                            (3'(w_lines_seen) + 3'(u_port.u_rd.req_valid && (w_lines_ahead == '0) &&
+                                                   (w_lines_seen < w_lines)) ==
+                             w_consumed + 3'(held_slots[w_txn])));
+      a_inv_w_known: assert (!(w_live && w_legal) ||
+                             ((w_slot_known == (w_lines_seen > w_line)) &&
+                              (w_data_known -> w_slot_known)));
+      a_inv_w_addr: assert (!(w_live && w_legal && !w_issued) ||
+                            ((w_size == u_port.u_rob.txn_size[w_txn]) &&
+                             (w_index_addr ==
+                              ((u_port.u_rob.seq_active && (u_port.u_rob.seq_txn == w_txn))
+                               ? u_port.u_rob.seq_addr : u_port.u_rob.txn_addr[w_txn])) &&
+                             (3'(w_index_addr[11:6] - w_first_line[5:0]) == w_consumed)));
+      a_inv_w_beat: assert (!w_live || ((w_line == 7'(7'(ar_line_of(w_addr, w_start, w_size,
+                                                                   w_beat)) -
+                                                    7'(w_first_line[5:0]))) &&
+                                        (w_half == ar_half_of(w_addr, w_start, w_size, w_beat))));
+      a_inv_w_held: assert (!w_line_held ||
+                            ((w_list_slot == w_slot) &&
+                             (w_data_known
+                              ? (!owed[w_slot] && u_port.u_rob.slot_ready[w_slot] &&
+                                 (u_port.u_rob.slot_resp[w_slot] == w_resp) &&
+                                 ((w_resp != RESP_OKAY) || (w_ram_word == w_data)))
+                              : owed[w_slot])));
+      a_inv_w_seq: assert (!(w_line_held && (w_consumed == 3'(w_line)) &&
+                             u_port.u_rob.seq_active && (u_port.u_rob.seq_txn == w_txn)) ||
+                           (w_data_known && (u_port.u_rob.seq_slot_resp == w_resp) &&
+                            ((w_resp != RESP_OKAY) || (w_seq_word == w_data))));
+    end
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_out_data
+    always_comb begin
+      if (rst_n && w_live && w_legal && out_valid[p] && out_witness[out_pos[p]] &&
+          (g_out[p].index == w_beat)) begin
+        a_inv_w_out_data: assert (w_data_known &&
+                                  (u_port.u_rob.out_resp[out_pos[p]] == w_resp) &&
+                                  ((w_resp != RESP_OKAY) ||
+                                   (u_port.u_rob.out_data[out_pos[p]][BEAT_DATA_W*w_word+:
+                                                                      BEAT_DATA_W] == w_data)));
+      end
+    end
+  end
+`endif
 
   for (genvar l = 0; l < LINES; l++) begin : g_slot
     always_comb begin
