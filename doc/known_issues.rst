@@ -326,25 +326,29 @@ requirements ask.
    * - Completion proof
      - The requirement is proved by parts (formal/README, section Completion
        by parts). The chain, the scheduler entries, the write buffer, the
-       data path, admission and the write side of the port front end (W beats
-       into the buffer, write lines in order, no write to a held line) are
-       proved by k-induction, the last two (``admit_kind``, ``port_wr_kind``)
-       in ``make formal-prove``. Of the B order of the write side,
-       ``port_b_chain_kind`` proves that the port keeps one chain per ID in
-       AW order, but the induction step of ``port_b_kind`` (B after the last
-       line of the write is settled, in AW order per ID, with its response)
-       was undecided after 44 minutes with bitwuzla, so the task fails. It
-       passes in a copy of the sources reduced to 4 transactions and 8 buffer
-       lines. Exclusive, WRAP and FIXED writes are outside that harness. The
-       read order and data of the port are checked only to depth 10, which
-       ends before the port's queues can fill. That a line keeps its region
-       attributes is proved only while the region table is unchanged. That
-       every accepted transaction is answered (the liveness half of the
-       requirement) is not proved, as the age cap is not. Of the bounded
-       responses only the data path's are proved (a write CAS releases its
-       buffer line and a read burst gives its result a fixed number of cycles
-       later). No bound from a settled write line to its B or from a read
-       result to its R beats is proved.
+       data path and admission are proved by k-induction, admission
+       (``admit_kind``) in ``make formal-prove``. The port front end is
+       proved by k-induction at 4 transactions and 8 lines only: read
+       order, R data, write lines and B order per ID. At the product size
+       (16 transactions, 32 lines) its write lines are proved
+       (``port_wr_kind``), the induction step of its B properties
+       (``port_b_kind``) was undecided after 44 minutes with bitwuzla, so
+       that task fails, and its read side is checked only to depth 10.
+       Exclusive accesses and WRAP and FIXED bursts are outside both port
+       harnesses. The port's read data is proved against the fill it was
+       given, and the link to the last write of the line rests on the data
+       path proofs, not on a memory model in the port harness. That a line
+       keeps its region attributes is proved only while the region table is
+       unchanged. That every accepted transaction is answered (the liveness
+       half of the requirement) is not proved. Behind the port it needs the
+       age cap, which is not proved either. At the port the bounded read
+       response (``port_rd_bound_bmc``, 96 cycles with RREADY and
+       admission's ready never low twice in a row and every line answered
+       within 3 cycles) reached depth 10 of the 97 it needs, so it shows
+       nothing, and the write side has no bounded response task. Of the
+       other bounded responses only the data path's are proved (a write
+       CAS releases its buffer line and a read burst gives its result a
+       fixed number of cycles later).
    * - Timing proof
      - ``make formal`` proves every scheduler timing rule unbounded by
        k-induction in all three two-bank layouts of the proof harness, each

@@ -13,6 +13,7 @@ port_rd_bound_bmc    bmc read_fair_small
 bmc: mode bmc
 short: depth 10
 read_fair_small: depth 100
+read_fair_small: timeout 3600
 cover: mode cover
 cover: depth 10
 kind: mode prove

@@ -186,7 +186,7 @@ gives each harness, its abstractions and every task.
 | Property | Status | Command |
 | --- | --- | --- |
 | Every command meets every programmed timing | Proved unbounded by k-induction in three two-bank layouts (21 scheduler rules), and to depth 32 and 20. The maintenance and power rules (tRFC, tXS, tXSDLL, tXP, tXPR, tCKE, tCKESR, tMOD, tMRD, the ZQ times) are proved by k-induction at one and two ranks, with free maintenance sources and with the refresh and initialization units | `make formal`, two-rank unit sources in `make formal-prove` |
-| Completion and order of AXI transactions with their data | Proved in part. The same-line chain (with region attributes), a tagged scheduler entry from insert to retire and the write buffer are proved by k-induction, the data path behind a one-line memory model in four latency sets, the port's write side (W beats into the buffer, each line admitted once and in order, the buffer hold rule) and admission (a grant only with a free entry, each request granted once). Of the port's B order per ID the chain of each ID is proved (`port_b_chain_kind`) and the B properties are undecided at product size (`port_b_kind`, induction step open after 44 minutes, closed in 76 s at a reduced size run by hand), its read side is checked only to depth 10, and that every transaction is answered is not proved | `make formal` (chain, entry, buffer), `make formal-prove` (data path, port, admission) |
+| Completion and order of AXI transactions with their data | Proved in part, by parts. The same-line chain (with region attributes), a tagged scheduler entry from insert to retire and the write buffer are proved by k-induction, the data path behind a one-line memory model in four latency sets, and admission (a grant only with a free entry, each request granted once). The port front end is proved by k-induction at 4 transactions and 8 lines: read lines in AR order with their addresses, R beats in per-ID AR order with RLAST on the last and no beat beyond those owed (`port_rd_small_kind`), each beat with the data and response of its line (`port_rd_data_small_kind`), W beats into the buffer and write lines once and in order (`port_wr_small_kind`), and B in AW order per ID after every line of its write is settled, with its response (`port_b_chain_small_kind`, `port_b_small_kind`). At the product size (16 transactions, 32 lines) the port's write lines are proved, its B properties are undecided (`port_b_kind`) and its read side is checked to depth 10. That every transaction is answered is not proved: the bounded read response (96 cycles, fair environment) reached depth 10 (`port_rd_bound_bmc`) | `make formal` (chain, entry, buffer, port at 4 transactions and 8 lines), `make formal-prove` (data path, port read data and product size, bounded response, admission) |
 | Decode of encode is the identity | Proved for every mode, polarity and read DBI setting | `make formal` |
 | No stored byte holds a majority of weak values in the inversion modes | Proved | `make formal` |
 | No entry waits past the age cap | Not proved. At the shortest timings bounded checking at two entries (cap 52 cycles) found a wait of 53 at step 58, because the margin holds no term for a partial write's read result and its row could be lost while the result returned. With the bank hold of a pressing RMW it reaches step 58 without a counterexample, and steps 59 and 60 did not finish (doc/known_issues.rst). At eight entries and the shortest timings (cap 112) the simulation `age-short-sim` passes, seeds 1 to 30 waiting 73 to 106 cycles. The queue invariants are proved | `make formal-prove` |
