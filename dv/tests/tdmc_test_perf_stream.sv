@@ -38,9 +38,11 @@ endclass
 class tdmc_test_perf_stream extends tdmc_perf_scenario;
 
   tdmc_direction_lines directions;
+  longint              port_offset   [PORTS];
 
-  function new(tdmc_tb_env env);
-    super.new(env, "perf_stream", 85);
+  function new(tdmc_tb_env env, string label = "perf_stream");
+    super.new(env, label, 85);
+    foreach (port_offset[p]) port_offset[p] = 0;
     directions = new(slots);
     foreach (env.axi[p]) env.axi[p].callbacks.push_back(directions);
   endfunction
@@ -62,7 +64,7 @@ class tdmc_test_perf_stream extends tdmc_perf_scenario;
 
   // Each port alternates 2 KB reads and writes on its own rank half
   virtual task traffic(int port);
-    longint base = ((longint'(port) % 2) << 34) + (longint'(port) << 24);
+    longint base = ((longint'(port) % 2) << 34) + (longint'(port) << 24) + port_offset[port];
     longint next = 0;
     while (!stop_traffic) begin
       if (env.axi[port].outstanding() < 8) begin
