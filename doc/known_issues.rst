@@ -34,9 +34,8 @@ failure and does not fail CI. The reason given is what the failing run showed.
    * - ``test_perf_stream_split``
      - The traffic of ``test_perf_stream`` with the two ports of each rank
        32 KB apart, so that they stream in different banks. Utilization is
-       80.2% at 8 Gb against the 85% target (seed 25, ``make -s -f dv/tb.mk
-       sim``), and the test stops at that first failing window, so the
-       16 Gb figure is not measured.
+       80.2% at 8 Gb and 78.5% at 16 Gb against the 85% target (seed 25,
+       ``make -s -f dv/tb.mk sim``).
    * - ``unit_sched_prep``
      - In the class-0 random mix 9.6% of the ACTs are closed by a PRE before
        any CAS to their row (210 of 2,180 at seed 1), against a limit of 2%.
