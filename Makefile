@@ -200,7 +200,7 @@ PNR_UTIL_profiler := 35
 PNR_UTIL_regs     := 25
 PNR_UTIL_wpath    := 4
 PNR_UTIL_admit    := 30
-PNR_UTIL_maint    := 25
+PNR_UTIL_maint    := 10
 
 PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK) \
