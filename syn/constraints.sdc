@@ -57,19 +57,27 @@ foreach port [get_ports *] {
   }
 }
 
+# The logic on the other side of a port is clocked by the same clock tree, so
+# each delay counts from the clock at one register of the block. With ideal
+# clocks that arrival is zero. After clock tree synthesis it is the tree's
+# insertion delay, which the launching or capturing register outside sees as
+# well. Counting from the ideal edge instead made thousands of input-to-register
+# paths fail hold by about the insertion delay.
 foreach {domain period} [list clk $clk_period pclk $pclk_period] {
   if {![llength [get_clocks -quiet $domain]]} {
     continue
   }
   set inputs  [set ${domain}_inputs]
   set outputs [set ${domain}_outputs]
+  set ref     [lindex [all_registers -clock $domain -clock_pins] 0]
+  set refer   [expr {[llength $ref] ? [list -reference_pin $ref] : {}}]
   if {[llength $inputs]} {
-    set_input_delay  -max [expr {$period * $io_max}]  -clock $domain $inputs
-    set_input_delay  -min [expr {$period * $io_min}]  -clock $domain $inputs
+    set_input_delay  -max [expr {$period * $io_max}]  -clock $domain {*}$refer $inputs
+    set_input_delay  -min [expr {$period * $io_min}]  -clock $domain {*}$refer $inputs
   }
   if {[llength $outputs]} {
-    set_output_delay -max [expr {$period * $io_max}]  -clock $domain $outputs
-    set_output_delay -min [expr {-$period * $io_min}] -clock $domain $outputs
+    set_output_delay -max [expr {$period * $io_max}]  -clock $domain {*}$refer $outputs
+    set_output_delay -min [expr {-$period * $io_min}] -clock $domain {*}$refer $outputs
   }
 }
 
