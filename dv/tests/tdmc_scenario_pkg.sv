@@ -122,10 +122,11 @@ package tdmc_scenario_pkg;
   // to other.
   class tdmc_slot_monitor extends tdmc_dram_observer;
 
-    localparam int     RANKS  = 2;
-    localparam int     GROUPS = 4;
-    localparam int     BANKS  = 16;
-    localparam longint NONE   = -(longint'(1) << 40);
+    localparam int     RANKS      = 2;
+    localparam int     GROUPS     = 4;
+    localparam int     BANKS      = 16;
+    localparam int     PHASE_BINS = 7;
+    localparam longint NONE       = -(longint'(1) << 40);
 
     tdmc_tb_env       env;
     tdmc_ddr4_timing  timing;
@@ -189,6 +190,17 @@ package tdmc_scenario_pkg;
     longint           lost         [SLOT_CAUSES];
     bit               no_work      [longint];
 
+    // Direction phases and ACTs at the pins
+    bit               phase_open;
+    bit               phase_write;
+    longint           phase_length;
+    longint           phase_last;
+    longint           act_count;
+    longint           phase_count  [2];
+    longint           phase_cas    [2];
+    longint           phase_max;
+    longint           phase_hist   [PHASE_BINS];
+
     function new(tdmc_tb_env env);
       super.new();
       this.env = env;
@@ -248,6 +260,18 @@ package tdmc_scenario_pkg;
       foreach (lost[c]) lost[c] = 0;
       no_work.delete();
       lines.clear();
+      phase_open = 1'b0;
+      clear_phases();
+    endfunction
+
+    local function void clear_phases();
+      act_count = 0;
+      phase_max = 0;
+      foreach (phase_count[d]) begin
+        phase_count[d] = 0;
+        phase_cas[d]   = 0;
+      end
+      foreach (phase_hist[b]) phase_hist[b] = 0;
     endfunction
 
     // ========================================================================
@@ -267,6 +291,7 @@ package tdmc_scenario_pkg;
       used         = 0;
       foreach (lost[c]) lost[c] = 0;
       no_work.delete();
+      clear_phases();
       lines.open_window(window_start, window_end);
       env.sched.open_window(window_start, window_end);
       if (!have_cas) begin
@@ -345,6 +370,7 @@ package tdmc_scenario_pkg;
       if (act_times[r].size() == 4 && act_times[r][0] + t_faw > by_rank)
         by_rank = act_times[r][0] + t_faw;
       act_held[r][b] = by_rank > by_bank && nck < by_rank + 4;
+      if (in_window(nck >> 2)) act_count++;
       act_times[r].push_back(nck);
       if (act_times[r].size() > 4) void'(act_times[r].pop_front());
       last_act_bg[r] = bg;
@@ -359,6 +385,14 @@ package tdmc_scenario_pkg;
       longint           cycle = nck >> 2;
 
       cas_count++;
+      if (phase_open && write != phase_write) close_phase();
+      if (!phase_open) begin
+        phase_open   = 1'b1;
+        phase_write  = write;
+        phase_length = 0;
+      end
+      phase_length++;
+      phase_last = cycle;
       if (have_cas) begin
         earliest_cas(r, bg, write);
         account_gap(cycle, bound_nck, bound_cause, !cas_pseudo && write != cas_write, r, b);
@@ -381,6 +415,40 @@ package tdmc_scenario_pkg;
       cas_cycle  = cycle;
       cas_nck    = nck;
       cas_write  = write;
+    endfunction
+
+    // A phase counts in the window that holds its last CAS, with every CAS of
+    // the phase, including those before the window opened
+    local function void close_phase();
+      int d = int'(phase_write);
+      phase_open = 1'b0;
+      if (!in_window(phase_last)) return;
+      phase_count[d]++;
+      phase_cas[d] += phase_length;
+      if (phase_length > phase_max) phase_max = phase_length;
+      phase_hist[phase_bin(phase_length)]++;
+    endfunction
+
+    static function int phase_bin(longint cas);
+      if (cas <= 1) return 0;
+      if (cas <= 4) return 1;
+      if (cas <= 8) return 2;
+      if (cas <= 16) return 3;
+      if (cas <= 32) return 4;
+      if (cas <= 64) return 5;
+      return 6;
+    endfunction
+
+    static function string phase_bin_name(int bin);
+      case (bin)
+        0: return "1";
+        1: return "2_4";
+        2: return "5_8";
+        3: return "9_16";
+        4: return "17_32";
+        5: return "33_64";
+        default: return "65_up";
+      endcase
     endfunction
 
     // Earliest nCK for a CAS from the CAS-to-CAS constraints, and the one that
@@ -463,6 +531,9 @@ package tdmc_scenario_pkg;
       longint idle  = 0;
       if (!window_open) return 1'b0;
       if (!reported && have_cas) account_gap(window_end - offset, cas_nck + 4, SLOT_OTHER, 1'b0, -1, 0);
+
+      // The phase still running is cut here, so the next one starts afresh
+      if (!reported && phase_open) close_phase();
       reported = 1'b1;
       foreach (lost[c]) idle += lost[c];
       $display("CAS slots %s: %0d cycles, %0d used (%0.1f%%), %0d lost", label, total, used,
@@ -471,8 +542,26 @@ package tdmc_scenario_pkg;
         $display("  %-28s %8d  %5.1f%%", cause_name(tdmc_slot_cause_e'(c)), lost[c],
                  100.0 * real'(lost[c]) / real'(total));
       if (used + idle != total) $display("  %0d cycles not accounted", total - used - idle);
+      report_phases(label);
       if (!env.sched.report(label)) env.error($sformatf("no scheduler monitor figures for %s", label));
       return used + idle == total;
+    endfunction
+
+    local function void report_phases(string label);
+      string key = tdmc_sched_stats::window_key(label);
+      tdmc_sched_stats::line(key, "dram_cas", $sformatf("%0d", used));
+      tdmc_sched_stats::line(key, "dram_act", $sformatf("%0d", act_count));
+      tdmc_sched_stats::line(key, "cas_per_act", tdmc_sched_stats::mean(used, act_count));
+      tdmc_sched_stats::line(key, "phases", $sformatf("%0d", phase_count[0] + phase_count[1]));
+      tdmc_sched_stats::line(key, "phases_rd", $sformatf("%0d", phase_count[0]));
+      tdmc_sched_stats::line(key, "phases_wr", $sformatf("%0d", phase_count[1]));
+      tdmc_sched_stats::line(key, "phase_cas_mean", tdmc_sched_stats::mean(phase_cas[0] + phase_cas[1],
+                                                                           phase_count[0] + phase_count[1]));
+      tdmc_sched_stats::line(key, "phase_cas_mean_rd", tdmc_sched_stats::mean(phase_cas[0], phase_count[0]));
+      tdmc_sched_stats::line(key, "phase_cas_mean_wr", tdmc_sched_stats::mean(phase_cas[1], phase_count[1]));
+      tdmc_sched_stats::line(key, "phase_cas_max", $sformatf("%0d", phase_max));
+      for (int b = 0; b < PHASE_BINS; b++)
+        tdmc_sched_stats::line(key, {"phase_hist_", phase_bin_name(b)}, $sformatf("%0d", phase_hist[b]));
     endfunction
 
   endclass
