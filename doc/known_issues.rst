@@ -78,6 +78,17 @@ failure and does not fail CI. The reason given is what the failing run showed.
        rule, that deficit for the turn, and owed writes of the other rank
        holding off the low watermark gave 41.1% and 46.4%. All figures are
        from builds without coverage.
+   * - ``test_dr31_stream_share``
+     - Port 2, guaranteed 0.199 lines a cycle (RATE_GUAR 51) and streaming
+       2 KB reads over rank 0, completes 0.143 lines a cycle at 8 Gb and
+       0.148 at 16 Gb (71.8% and 74.3% of its share) while port 0 floods row
+       misses into bank group 0 of rank 0 and ports 1 and 3 run as in
+       ``test_perf_share``, against 95% (seed 62, run on the RTL of main at
+       d8478b5). Ports 1 and 3 get 106.0% and 105.9% at 8 Gb, 95.8% and
+       99.1% at 16 Gb. Keeping 4 or 16 bursts outstanding on port 2 gave the
+       same figures, so the stream is not held back by its own issue limit.
+       A quarter of the stream's lines fall in bank group 0, which matches
+       review row R31, but where they wait has not been traced.
    * - ``test_rc5_refresh_zq_limit``
      - Top-class reads miss the latency-class bound when rank 0 may postpone
        eight refreshes and ZQCS falls due every 1,024 cycles (POSTPONE_MAX 8,
@@ -152,7 +163,9 @@ measured it.
        misses, ``test_perf_share_write``, and 0.187 lines a cycle against
        0.119 for partial writes, ``test_dr11_partial_share``. A port that
        only writes gets 49.3% (8 Gb) and 43.0% (16 Gb) of its share against
-       three read streams, ``test_dr26_write_only_share``.
+       three read streams, ``test_dr26_write_only_share``, and a port that
+       streams 2 KB reads at a guarantee of 0.2 lines a cycle under the flood
+       gets 71.8% and 74.3%, ``test_dr31_stream_share``.
    * - Latency-class bound
      - Missed with eight postponed refreshes and ZQCS due at 8 Gb, and at
        one seed of the owner stress outside CI, met in the other tests.
