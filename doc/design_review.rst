@@ -24,7 +24,8 @@ reading, R13 to R17 from the review of rank batching, the ZQCS limit, the
 run-time DBI switch and the PHY master rules, R18 to R22 from the review of
 batch preparation, the batch exits and admission, and R23 to R27 from the
 review of the bank owners, the announced next batch and admission without
-rounds. F1 and F2 are faults found by top-level tests, and F3 and F4 faults
+rounds, and R28 to R32 from the review of direction phases, row runs, the
+idle page close and the owner order by guaranteed rate. F1 and F2 are faults found by top-level tests, and F3 and F4 faults
 found by the age cap proof and its simulation, in rules that no review row
 covered.
 
@@ -524,6 +525,90 @@ covered.
        the known issues for their causes),
        scheduler monitor figures of ``test_perf_random`` (batches started on
        the announced pair and renamed ones)
+   * - R28
+     - Port 2 only writes, into the banks of port 0's read stream, while
+       three ports read. Inside a read phase the next batch is always the
+       other rank's reads, so port 2's writes never own a bank, and its
+       deficit, counted only while it has a ready entry, never grows. The
+       phase length cap announces writes on rank 0, but port 2's first write
+       is legal only about 28 cycles later (PRE, ACT and CAS), and the idle
+       exit turns back to reads first. Port 2 writes only at the age cap,
+       about 0.03 lines a cycle.
+     - high
+     - The idle exit never reverses a direction set by the guaranteed-rate
+       or phase-length rules before the batch's first CAS. A port's deficit
+       counts the cycles in which it has an issuable entry in the other
+       direction that does not wait behind an entry of its own port for the
+       same bank.
+     - ``test_dr26_write_only_share`` (port 2 writes at a guarantee of 0.2
+       lines a cycle against three 2 KB read streams, at 8 Gb and 16 Gb)
+       fails, see the known issues.
+   * - R29
+     - A class-3 read T holds bank k after its ACT. Port 3 then reads a line
+       queued behind port 1's write A, which is for another row of bank k,
+       so A inherits class 3 and its write batch starts. A cannot take the
+       bank, because pressing entries never take a bank from each other, T
+       cannot end the batch before its minimum, and the idle exit may not
+       reverse a direction set by an inheriting entry before the batch's
+       first CAS. A forced REF precharges bank k, T owns it again and the
+       same state returns, so ports 1 and 3 hang.
+     - high
+     - A batch that has issued no CAS, and has had none legal for two cycles
+       after its turnaround, ends in favour of any pressing entry with a
+       legal CAS, whatever set its direction.
+     - ``test_dr29_press_hand_over`` (this sequence in three orders, timed
+       across forced refreshes of the rank, with the testbench watchdog and
+       a bound on the read of port 3 and the write CAS of port 1, at 8 Gb
+       and 16 Gb) passes at seed 61. The read of port 3 took at most 214
+       cycles at 8 Gb and 287 at 16 Gb against the test's bound of 237 and
+       317, which adds the row change and turnaround behind A to the
+       latency-class bound (204 and 284). In 7 and 4 of the 24 samples a
+       write batch of rank 0 was current while T held the bank and the read
+       waited behind A.
+   * - R30
+     - Row protection (ROW_IDLE) applied between batches keeps a rank's last
+       row for 16 cycles after its last CAS, so every row change between
+       batches takes about 28 cycles instead of 14 after reads and 22 after
+       writes. In the shared-bank stream at 16 Gb, batches of 22 then give
+       82.6% and batches of 16 only 68.5%. The budget's figure of about 85%
+       for batches of 16 was wrong even without it (about 81%).
+     - medium
+     - Row protection holds only while the row's rank has the current batch
+       and lapses when that batch ends. The budget now gives 86.8%, 86%,
+       85.6% and 81% for batches of 25, 22, 20 and 16.
+     - ``test_perf_stream`` and ``test_perf_stream_split`` (both address
+       layouts, with the monitor's batch and direction-phase lengths and
+       CAS per ACT) fail, see the known issues. At seed 25 the shared-bank
+       layout gave 68.6% (8 Gb) and 67.8% (16 Gb) with 2.69 and 2.73 CAS per
+       ACT, batches of 9.6 and 10.0 CAS and direction phases of 25.6 and
+       26.0 CAS. The split layout gave 80.2% and 78.5% with 3.63 and 3.69 CAS
+       per ACT, batches of 15.6 and 15.8 CAS and direction phases of 27.8 CAS.
+   * - R31
+     - Port 0 floods row misses into bank group 0 while port 2 streams reads
+       across all four bank groups at a guarantee of 0.2 lines a cycle.
+       ROW_IDLE keeps each miss row, which serves one CAS, for 16 cycles,
+       and port 2's lines in bank group 0 wait behind about four older
+       port 0 misses of their bank, one for each batch of rank 0. Port 2 gets
+       about 0.08 lines a cycle.
+     - high
+     - Only rows that have served at least two CAS are protected. Within
+       each owner group, entries of a port below its guaranteed rate go
+       first, then the oldest.
+     - ``test_perf_share`` and ``test_perf_share_write`` pass at 8 Gb and
+       16 Gb. ``test_dr31_stream_share`` (port 2 streams 2 KB reads over
+       rank 0 at RATE_GUAR 51 under the flood, at 8 Gb and 16 Gb) fails,
+       see the known issues.
+   * - R32
+     - One rank carries two read streams on the same banks and no writes.
+       Port 0's hits keep owner precedence and the PRE exception, and once
+       port 2 is at its read quota admission gives port 0 every slot. After
+       ROW_RUN CAS nothing changes hands, and port 2's oldest entry waits
+       until it is urgent.
+     - medium
+     - Once a row has served ROW_RUN CAS since its ACT, its hits lose owner
+       precedence and the PRE exception, and the oldest entry for another
+       row takes the bank.
+     - No test in the repository covers it yet.
    * - F1
      - A REF, a ZQCS or the PREA ahead of them reaches the DFI while
        ``dfi_ctrlupd_req`` waits for ``dfi_ctrlupd_ack`` to fall, because the
