@@ -6,7 +6,7 @@ import tdmc_ref_codec_pkg::*;
 import tdmc_ref_pkg::*;
 import tdmc_scenario_pkg::*;
 
-// ACT and column commands of one bank of rank 0, and the REFs of rank 0
+// First ACT and column commands of one bank of rank 0, and its REFs
 class tdmc_bank_watch extends tdmc_dram_observer;
 
   tdmc_tb_env env;
@@ -21,40 +21,35 @@ class tdmc_bank_watch extends tdmc_dram_observer;
   longint     read_cas;
   longint     write_cas;
   longint     line_read_cas;
-  longint     last_ref;
   int         refs;
 
-  function new(tdmc_tb_env env);
+  function new(tdmc_tb_env test_env);
     super.new();
-    this.env = env;
-    last_ref = -1;
+    env = test_env;
     env.dram.observers.push_back(this);
   endfunction
 
   function void watch(int watch_bg, int watch_ba, int row_t, int col_t, int row_a, int col_a);
-    bg        = watch_bg;
-    ba        = watch_ba;
-    read_row  = row_t;
-    read_col  = col_t * 8;
-    write_row = row_a;
-    write_col = col_a * 8;
-    read_act  = -1;
-    read_cas  = -1;
-    write_cas = -1;
-    refs      = 0;
+    bg            = watch_bg;
+    ba            = watch_ba;
+    read_row      = row_t;
+    read_col      = col_t * 8;
+    write_row     = row_a;
+    write_col     = col_a * 8;
+    read_act      = -1;
+    read_cas      = -1;
+    write_cas     = -1;
     line_read_cas = -1;
-    armed     = 1'b1;
+    refs          = 0;
+    armed         = 1'b1;
   endfunction
 
   virtual function void command(tdmc_dram_cmd cmd);
     if (cmd.rank != 0) return;
-    if (cmd.kind == DRAM_REF) begin
-      last_ref = env.cycle();
-      if (armed) refs++;
-    end
+    if (cmd.kind == DRAM_REF && armed) refs++;
     if (!armed || cmd.bg != bg || cmd.ba != ba) return;
     case (cmd.kind)
-      DRAM_ACT: if (cmd.row == read_row && read_cas < 0) read_act = env.cycle();
+      DRAM_ACT: if (cmd.row == read_row && read_act < 0) read_act = env.cycle();
       DRAM_RD, DRAM_RDA: begin
         if (cmd.row == read_row && cmd.col == read_col && read_cas < 0) read_cas = env.cycle();
         if (cmd.row == write_row && cmd.col == write_col && line_read_cas < 0) line_read_cas = env.cycle();
