@@ -2910,6 +2910,8 @@ module tdmc_sched_tb
           "start state: the announced batch never changed direction");
   endtask
 
+  `include "tdmc_sched_tb_rules.svh"
+
   initial begin
     void'($value$plusargs("dump=%d", dump_at));
     if (!$value$plusargs("seed=%d", seed)) begin
@@ -2933,6 +2935,11 @@ module tdmc_sched_tb
 
     apply_reset(4);
     bring_up();
+
+    // Phase, row-run and page rules alone, as their own test
+    if ($test$plusargs("rules")) begin
+      rules_run();
+    end
 
     // Bank owner rules alone, as their own test
     if ($test$plusargs("owner")) begin

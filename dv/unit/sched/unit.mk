@@ -17,12 +17,13 @@ SCHED_VFLAGS := --binary --timing --assert -j 2 --x-assign fast --x-initial uniq
                 --unroll-count 8 -fno-dfg-peephole --output-split 4000 --output-split-cfuncs 2000 --output-groups 0 \
                 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" --top-module tdmc_sched_tb \
                 -Wno-fatal -Wno-lint -Wno-style \
-                dv/unit/tdmc_unit_watchdog.sv +define+TDMC_WATCHDOG_TB=tdmc_sched_tb \
+                -Idv/unit/sched dv/unit/tdmc_unit_watchdog.sv +define+TDMC_WATCHDOG_TB=tdmc_sched_tb \
                 +define+TDMC_WATCHDOG_CYCLES=$(SCHED_WATCHDOG) $(COV_VFLAGS)
 
-SCHED_SRCS := $(shell grep -v '^//' $(SCHED_FILES)) dv/unit/sched/unit.mk dv/unit/tdmc_unit_watchdog.sv dv/cov/cov.mk
+SCHED_SRCS := $(shell grep -v '^//' $(SCHED_FILES)) dv/unit/sched/tdmc_sched_tb_rules.svh \
+              dv/unit/sched/unit.mk dv/unit/tdmc_unit_watchdog.sv dv/cov/cov.mk
 
-.PHONY: run run-full run-prep run-owner build clean
+.PHONY: run run-full run-prep run-owner run-rules build clean
 
 build: $(SCHED_BUILD)/full/sim $(SCHED_BUILD)/proof/sim
 
@@ -98,6 +99,22 @@ run-owner: build
 	      $(call cov_file,owner_proof$$s) > $(SCHED_BUILD)/owner_proof_$$s.log 2>&1 || true; \
 	  grep -E '^\[tb\] (PASS|FAIL)|Error' $(SCHED_BUILD)/owner_proof_$$s.log | head -5; \
 	  grep -q '^\[tb\] PASS' $(SCHED_BUILD)/owner_proof_$$s.log || fail=1; \
+	done; test $$fail -eq 0
+
+# Direction phase, row run and page close phases, at product size and at the
+# proof size, every run before the target fails
+run-rules: build
+	@fail=0; for s in $(SCHED_SEEDS); do \
+	  $(call cov_prepare,rules$$s); \
+	  $(SCHED_BUILD)/full/sim +seed=$$s +rules +verilator+rand+reset+2 +verilator+seed+$$s \
+	      $(call cov_file,rules$$s) > $(SCHED_BUILD)/rules_$$s.log 2>&1 || true; \
+	  grep -E '^\[tb\] (PASS|FAIL)|Error' $(SCHED_BUILD)/rules_$$s.log | head -5; \
+	  grep -q '^\[tb\] PASS' $(SCHED_BUILD)/rules_$$s.log || fail=1; \
+	  $(call cov_prepare,rules_proof$$s); \
+	  $(SCHED_BUILD)/proof/sim +seed=$$s +short +rules +verilator+rand+reset+2 +verilator+seed+$$s \
+	      $(call cov_file,rules_proof$$s) > $(SCHED_BUILD)/rules_proof_$$s.log 2>&1 || true; \
+	  grep -E '^\[tb\] (PASS|FAIL)|Error' $(SCHED_BUILD)/rules_proof_$$s.log | head -5; \
+	  grep -q '^\[tb\] PASS' $(SCHED_BUILD)/rules_proof_$$s.log || fail=1; \
 	done; test $$fail -eq 0
 
 clean:
