@@ -49,10 +49,10 @@ failure and does not fail CI. The reason given is what the failing run showed.
        earlier rule that made the idle exit wait for held rows gave 3.6%
        with ``test_perf_random`` at 47.9% and 47.3%.
    * - ``unit_sched_rules``
-     - Six of the eight phases fail at product size and five at the proof
-       size (``make -f dv/unit/sched/unit.mk run-rules``, seeds 1 and 2,
-       which give the same result because the phases draw no random
-       stimulus). Direction phases held 352 to 380 read CAS and 29 to 84
+     - Seven of the eight phases fail at product size and four of the seven
+       run at the proof size (``make -f dv/unit/sched/unit.mk run-rules``,
+       seeds 1 and 2, which give the same result because the phases draw no
+       random stimulus). Direction phases held 352 to 380 read CAS and 29 to 84
        write CAS with the other direction working, against SCHED_PHASE 64
        and 16. A write batch that ended by its length inside a phase was
        followed by reads instead of the other rank's writes. A row that had
@@ -66,8 +66,9 @@ failure and does not fail CI. The reason given is what the failing run showed.
        went on until an entry waited 420 cycles. Two streams on one bank
        kept their rows for 35 CAS or more with the other row waiting
        (ROW_RUN 32), and an entry waited 423 cycles against AGE_THRESH 400.
-       The phase for rows that served one CAS passes at both sizes, and the
-       phase-cap phase passes at the proof size.
+       The phase for rows that served one CAS passes at both sizes, and at
+       the proof size the phase with SCHED_PHASE 64 and the phase cap into
+       writes pass.
    * - ``test_dr26_write_only_share``
      - Port 2, guaranteed 0.199 lines a cycle and writing only, completes
        0.098 lines a cycle at 8 Gb and 0.086 at 16 Gb (49.3% and 43.0% of
