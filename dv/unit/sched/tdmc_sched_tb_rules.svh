@@ -201,8 +201,8 @@
   // ==========================================================================
   // Per-cycle trace
   // ==========================================================================
-  // Direction runs are closed by the first CAS of the other direction. The
-  // phase tasks read the run before this update through rules_run_closed.
+  // A direction run is closed by the first CAS of the other direction, and
+  // the phase tasks read the closed run (run_closed_*) in that cycle
   bit          run_closed;
   bit          run_closed_write;
   int unsigned run_closed_length;
@@ -461,8 +461,9 @@
   // ==========================================================================
   // Reads and writes of both ranks stay queued throughout, all row hits in
   // their own banks, and no watermark, pressing or guaranteed-rate rule
-  // applies. Every direction phase then holds SCHED_PHASE CAS and turns
-  // (section Scheduling of the specification, direction phases).
+  // applies. Every direction phase then holds SCHED_PHASE CAS and turns,
+  // because a phase keeps its direction until a rule turns it and holds at
+  // most SCHED_PHASE CAS while the other direction has work.
   task automatic test_rules_phase_length(int unsigned phase_cas, int unsigned batch);
     int unsigned feed_cycles;
     int unsigned n;
