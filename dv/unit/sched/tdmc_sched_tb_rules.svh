@@ -1095,7 +1095,7 @@
   // port 2 is at its read quota with reads of row 20. Once a row has served
   // ROW_RUN CAS with the other row waiting, the oldest entry for the other
   // row takes the bank, and no entry waits until it is urgent.
-  task automatic test_rules_row_run();
+  task automatic test_rules_row_run(string setting = "");
     int          fb;
     int unsigned quota;
     int unsigned runs_seen;
@@ -1105,7 +1105,7 @@
     int          due_next;
     longint      worst_wait;
     int unsigned first;
-    rules_begin("rules: the bank changes hands after ROW_RUN CAS");
+    rules_begin({"rules: the bank changes hands after ROW_RUN CAS", setting});
     fb        = (BANKS > 4) ? 6 : 1;
     quota     = (ENTRIES > 8) ? 4 : 2;
     first     = next_serial;
@@ -1199,6 +1199,24 @@
         "an entry waited %0d cycles, to AGE_THRESH %0d", worst_wait, cfg_bus.cfg.sched.age_thresh));
   endtask
 
+  // The row run phase again with one rank configured. GEOM.TWO_RANKS is
+  // written only while the scheduler is in reset, as the register allows.
+  task automatic test_rules_row_run_one_rank();
+    if (!cfg_bus.cfg.geom.two_ranks) begin
+      begin_phase("rules: the bank changes hands after ROW_RUN CAS, one rank configured");
+      $display("[tb]   not run: one rank is configured already, as in the phase before");
+      phase_skipped = 1'b1;
+      return;
+    end
+    @(negedge clk);
+    rst_n = 1'b0;
+    cfg_bus.cfg.geom.two_ranks = 1'b0;
+    apply_reset(4);
+    bring_up();
+    repeat (span_of(cfg_bus.cfg.timing.t_zqinit, PHASE_MNT, PHASE_ACT) + 16) @(negedge clk);
+    test_rules_row_run(", one rank configured");
+  endtask
+
   // ==========================================================================
   // Entry
   // ==========================================================================
@@ -1210,7 +1228,7 @@
     end
     ref_period = 0;
     repeat (span_of(cfg_bus.cfg.timing.t_zqinit, PHASE_MNT, PHASE_ACT) + 16) @(negedge clk);
-    for (int k = 1; k <= 8; k++) begin
+    for (int k = 1; k <= 9; k++) begin
       if ((only != 0) && (only != k)) begin
         continue;
       end
@@ -1222,7 +1240,8 @@
         5: test_rules_one_cas();
         6: test_rules_page_idle();
         7: test_rules_cap_to_writes();
-        default: test_rules_row_run();
+        8: test_rules_row_run();
+        default: test_rules_row_run_one_rank();
       endcase
       rules_end();
     end
