@@ -54,7 +54,7 @@ failure and does not fail CI. The reason given is what the failing run showed.
        earlier rule that made the idle exit wait for held rows gave 3.6%
        with ``test_perf_random`` at 47.9% and 47.3%.
    * - ``unit_sched_rules``
-     - Seven of the eight phases fail at product size and four of the seven
+     - Eight of the nine phases fail at product size and four of the seven
        run at the proof size (``make -f dv/unit/sched/unit.mk run-rules``,
        seeds 1 and 2, which give the same result because the phases draw no
        random stimulus). Direction phases held 352 to 380 read CAS and 29 to 84
@@ -70,7 +70,8 @@ failure and does not fail CI. The reason given is what the failing run showed.
        a read phase reached SCHED_PHASE with port 2's writes waiting, reads
        went on until an entry waited 420 cycles. Two streams on one bank
        kept their rows for 35 CAS or more with the other row waiting
-       (ROW_RUN 32), and an entry waited 423 cycles against AGE_THRESH 400.
+       (ROW_RUN 32), and an entry waited 423 cycles against AGE_THRESH 400,
+       with one rank or two configured.
        The phase for rows that served one CAS passes at both sizes, and at
        the proof size the phase with SCHED_PHASE 64 and the phase cap into
        writes pass.
