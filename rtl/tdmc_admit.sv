@@ -475,15 +475,24 @@ module tdmc_admit
   // ==========================================================================
   // Exclusive monitor snoop
   // ==========================================================================
-  logic snoop_valid;
+  // The snoop is registered to keep the arbitration off the paths to the four
+  // ports. The monitors see a write one cycle after its grant and apply it to
+  // every decision of that cycle. The address is the grant register's.
+  logic snoop_valid_q;
 
-  assign snoop_valid = granted & is_write_op(win_line.op) & (win_src != SRC_W'(SRC_SCRUB));
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snoop_valid_q <= 1'b0;
+    end else begin
+      snoop_valid_q <= granted & is_write_op(win_line.op) & (win_src != SRC_W'(SRC_SCRUB));
+    end
+  end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_snoop
-    assign port_rd[p].snoop_valid     = snoop_valid;
-    assign port_rd[p].snoop_line_addr = win_line.line_addr;
-    assign port_wr[p].snoop_valid     = snoop_valid;
-    assign port_wr[p].snoop_line_addr = win_line.line_addr;
+    assign port_rd[p].snoop_valid     = snoop_valid_q;
+    assign port_rd[p].snoop_line_addr = grant.req.line_addr;
+    assign port_wr[p].snoop_valid     = snoop_valid_q;
+    assign port_wr[p].snoop_line_addr = grant.req.line_addr;
   end
 
   assign scrub.snoop_valid     = 1'b0;

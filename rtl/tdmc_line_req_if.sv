@@ -21,7 +21,8 @@ interface tdmc_line_req_if;
   logic      [      BUF_W-1:0] resp_buf_idx;
   axi_resp_e                   resp_code;
 
-  // Every admitted write line, broadcast to the exclusive monitors
+  // Every admitted write line, broadcast to the exclusive monitors one cycle
+  // after its grant
   logic                        snoop_valid;
   logic      [LINE_ADDR_W-1:0] snoop_line_addr;
 

@@ -14,7 +14,7 @@ module tdmc_port_excl
     input logic [   AXI_ID_W-1:0] set_id,
     input logic [LINE_ADDR_W-2:0] set_block,
 
-    // Write lines admitted anywhere
+    // Write lines admitted anywhere, one cycle after the grant
     input logic                   snoop_a_valid,
     input logic [LINE_ADDR_W-2:0] snoop_a_block,
     input logic                   snoop_b_valid,
@@ -34,8 +34,9 @@ module tdmc_port_excl
   logic [RESERVATIONS-1:0][RESERVATIONS-1:0] older;
   logic [       IDX_W-1:0]                   oldest;
 
-  logic [RESERVATIONS-1:0]                   id_hit;
   logic [RESERVATIONS-1:0]                   snoop_hit;
+  logic [RESERVATIONS-1:0]                   rsv_live;
+  logic [RESERVATIONS-1:0]                   id_hit;
   logic [       IDX_W-1:0]                   set_idx;
 
   // ==========================================================================
@@ -54,17 +55,26 @@ module tdmc_port_excl
     end
   end
 
+  // A snoop arrives one cycle after its write was admitted, so every decision
+  // of this cycle reads the reservations with the snoop already applied. A
+  // reservation taken in this cycle came after that write and is kept.
+  always_comb begin
+    for (int r = 0; r < RESERVATIONS; r++) begin
+      snoop_hit[r] = (snoop_a_valid && (rsv_block[r] == snoop_a_block))
+                  || (snoop_b_valid && (rsv_block[r] == snoop_b_block));
+      rsv_live[r] = rsv_valid[r] && !snoop_hit[r];
+    end
+  end
+
   always_comb begin
     check_ok = 1'b0;
     set_idx  = oldest;
     for (int r = RESERVATIONS - 1; r >= 0; r--) begin
-      id_hit[r] = rsv_valid[r] && (rsv_id[r] == set_id);
-      snoop_hit[r] = (snoop_a_valid && (rsv_block[r] == snoop_a_block))
-                  || (snoop_b_valid && (rsv_block[r] == snoop_b_block));
-      if (rsv_valid[r] && (rsv_id[r] == check_id) && (rsv_block[r] == check_block)) begin
+      id_hit[r] = rsv_live[r] && (rsv_id[r] == set_id);
+      if (rsv_live[r] && (rsv_id[r] == check_id) && (rsv_block[r] == check_block)) begin
         check_ok = 1'b1;
       end
-      if (!rsv_valid[r]) begin
+      if (!rsv_live[r]) begin
         set_idx = IDX_W'(r);
       end
     end
@@ -78,13 +88,6 @@ module tdmc_port_excl
   // ==========================================================================
   // Update
   // ==========================================================================
-  // A snoop in the cycle of a set also clears the new reservation, which can
-  // only fail an exclusive, never pass one wrongly.
-  logic set_snooped;
-
-  assign set_snooped = (snoop_a_valid && (set_block == snoop_a_block))
-                    || (snoop_b_valid && (set_block == snoop_b_block));
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rsv_valid <= '0;
@@ -96,7 +99,7 @@ module tdmc_port_excl
     end else begin
       for (int r = 0; r < RESERVATIONS; r++) begin
         if (set_valid && (IDX_W'(r) == set_idx)) begin
-          rsv_valid[r] <= !set_snooped;
+          rsv_valid[r] <= 1'b1;
           rsv_id[r]    <= set_id;
           rsv_block[r] <= set_block;
         end else if (snoop_hit[r]) begin

@@ -324,6 +324,10 @@ module tdmc_admit_tb;
   // ==========================================================================
   // Checks at the clock edge
   // ==========================================================================
+  bit                     exp_snoop_q = 0;
+  logic [LINE_ADDR_W-1:0] exp_snoop_addr_q;
+  longint                 snoops = 0;
+
   task automatic check_accept();
     int accepted;
     int winner;
@@ -343,26 +347,22 @@ module tdmc_admit_tb;
     if (winner >= 0 && lock_owner >= 0 && winner != lock_owner)
       fail($sformatf("requester %0d granted while %0d holds the lock", winner, lock_owner));
 
-    // Snoop expectation for this cycle
-    begin
-      bit                     exp_snoop;
-      logic [LINE_ADDR_W-1:0] addr;
-      exp_snoop = 0;
-      addr      = '0;
-      if (winner >= 0) begin
-        line_req_t l;
-        bit        discard;
-        l         = req_line[winner];
-        discard   = winner >= REQ_WR && winner < REQ_SCRUB && l.excl && !req_excl_ok[winner];
-        exp_snoop = write_op(l.op) && winner != REQ_SCRUB && !discard;
-        addr      = l.line_addr;
-      end
-      for (int r = 0; r < 2 * NUM_PORTS; r++) begin
-        if (snoop_valid[r] != exp_snoop)
-          fail($sformatf("snoop_valid %0b on requester %0d", snoop_valid[r], r));
-        else if (exp_snoop && snoop_line_addr[r] != addr) fail("snoop address");
-      end
-      if (snoop_valid[REQ_SCRUB] || snoop_valid[REQ_PROF]) fail("snoop on scrubber or profiler");
+    // Snoop of the last cycle's grant, and the expectation for the next
+    for (int r = 0; r < 2 * NUM_PORTS; r++) begin
+      if (snoop_valid[r] != exp_snoop_q)
+        fail($sformatf("snoop_valid %0b on requester %0d", snoop_valid[r], r));
+      else if (exp_snoop_q && snoop_line_addr[r] != exp_snoop_addr_q) fail("snoop address");
+    end
+    if (snoop_valid[REQ_SCRUB] || snoop_valid[REQ_PROF]) fail("snoop on scrubber or profiler");
+    exp_snoop_q = 0;
+    if (winner >= 0) begin
+      line_req_t l;
+      bit        discard;
+      l                = req_line[winner];
+      discard          = winner >= REQ_WR && winner < REQ_SCRUB && l.excl && !req_excl_ok[winner];
+      exp_snoop_q      = write_op(l.op) && winner != REQ_SCRUB && !discard;
+      exp_snoop_addr_q = l.line_addr;
+      if (exp_snoop_q) snoops++;
     end
 
     if (winner < 0) return;
@@ -576,6 +576,7 @@ module tdmc_admit_tb;
       // Registered outputs clear at the first reset edge, and the requesters
       // reset at that same edge.
       if (req_ready != '0) fail("request accepted in reset");
+      exp_snoop_q = 0;
       if (in_reset_q && (resp_valid != '0 || insert_valid))
         fail("response or insert after a reset edge");
     end
@@ -1865,10 +1866,10 @@ module tdmc_admit_tb;
 
     $display("tdmc_admit_tb: %0d inserts, %0d drops, %0d exclusive discards, %0d chained", inserts,
              drops, discards, chained);
-    $display("tdmc_admit_tb: %0d offline drops, %0d profiler lines to an offline rank",
-             offline_drops, profiler_offline);
+    $display("tdmc_admit_tb: %0d offline drops, %0d profiler lines to an offline rank, %0d snoops",
+             offline_drops, profiler_offline, snoops);
     if (inserts == 0 || drops == 0 || discards == 0 || chained == 0 || offline_drops == 0 ||
-        profiler_offline == 0)
+        profiler_offline == 0 || snoops == 0)
       fail("a check class never ran");
     if (errors == 0) $display("TEST PASSED tdmc_admit_tb ENTRIES=%0d seed=%0d", ENTRIES, seed);
     else

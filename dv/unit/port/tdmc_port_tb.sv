@@ -272,6 +272,8 @@ module tdmc_port_tb;
   int     n_merge;
   int     n_cancel;
   int     n_exokay_r;
+  int     n_race_wr;
+  int     n_race_rd;
 
   rd_txn  ar_pending     [ $];
   wr_txn  aw_pending     [ $];
@@ -321,7 +323,15 @@ module tdmc_port_tb;
   int     p_foreign;
   int     p_wpath;
   int     p_valid;
+  int     p_race;
   bit     w_first;
+
+  // Races of a foreign write with an exclusive head: armed for the next head,
+  // and holding the head for the cycle of the foreign write
+  bit     race_wr_armed;
+  bit     race_rd_armed;
+  bit     race_wr_hold;
+  bit     race_rd_hold;
 
   function automatic void fail(string msg);
     errors++;
@@ -455,12 +465,21 @@ module tdmc_port_tb;
   bit snoop_own;
   bit foreign_valid;
   bit [LINE_ADDR_W-1:0] foreign_line;
+  bit admit_snoop_valid;
+  bit [LINE_ADDR_W-1:0] admit_snoop_line;
 
+  // The model applies each write in the cycle it is admitted, and the port
+  // sees it a cycle later, as admission drives its snoop from a register
   assign snoop_own             = wr_if.valid && wr_if.ready && (!wr_if.req.excl || wr_if.excl_ok);
-  assign wr_if.snoop_valid     = snoop_own || foreign_valid;
-  assign wr_if.snoop_line_addr = snoop_own ? wr_if.req.line_addr : foreign_line;
+  assign admit_snoop_valid     = snoop_own || foreign_valid;
+  assign admit_snoop_line      = snoop_own ? wr_if.req.line_addr : foreign_line;
   assign rd_if.snoop_valid     = wr_if.snoop_valid;
   assign rd_if.snoop_line_addr = wr_if.snoop_line_addr;
+
+  always @(posedge clk) begin
+    wr_if.snoop_valid     <= rst_n && admit_snoop_valid;
+    wr_if.snoop_line_addr <= admit_snoop_line;
+  end
 
   task automatic step();
     // Readiness outside operation
@@ -566,10 +585,10 @@ module tdmc_port_tb;
       end
     end
 
-    // Snoops clear reservations
-    if (wr_if.snoop_valid) begin
+    // Admitted writes clear reservations
+    if (admit_snoop_valid) begin
       for (int i = 0; i < 64; i++) begin
-        if (rsv_valid[i] && rsv_block[i] == (longint'(wr_if.snoop_line_addr) >> 1))
+        if (rsv_valid[i] && rsv_block[i] == (longint'(admit_snoop_line) >> 1))
           rsv_valid[i] = 0;
       end
     end
@@ -698,6 +717,36 @@ module tdmc_port_tb;
       foreign_line <= rsv_valid[i] ? LINE_ADDR_W'((rsv_block[i] << 1) | $urandom_range(
           1
       )) : LINE_ADDR_W'($urandom);
+    end
+
+    // A head left waiting last cycle is held for one more, while a foreign
+    // write to its block is admitted, and accepted as that write's snoop lands.
+    // An armed race holds its stream until the exclusive head arrives.
+    if (race_wr_armed) wr_if.ready <= 1'b0;
+    if (race_rd_armed) rd_if.ready <= 1'b0;
+    if (race_wr_hold || race_rd_hold) begin
+      wr_if.ready  <= race_wr_hold;
+      rd_if.ready  <= race_rd_hold;
+      race_wr_hold = 0;
+      race_rd_hold = 0;
+    end else if (wr_if.valid && !wr_if.ready && wr_if.req.excl && exp_wr_txn.size() != 0 &&
+                 exp_wr_txn[0].lines_granted == 0 &&
+                 (race_wr_armed || $urandom_range(99) < p_race)) begin
+      wr_if.ready   <= 1'b0;
+      foreign_valid <= 1'b1;
+      foreign_line  <= wr_if.req.line_addr ^ LINE_ADDR_W'($urandom_range(1));
+      race_wr_armed = 0;
+      race_wr_hold  = 1;
+      n_race_wr++;
+    end else if (rd_if.valid && !rd_if.ready && rd_if.req.excl && exp_rd_k.size() != 0 &&
+                 exp_rd_k[0] == 0 && (race_rd_armed || $urandom_range(99) < p_race)) begin
+      rd_if.ready   <= 1'b0;
+      wr_if.ready   <= 1'b0;
+      foreign_valid <= 1'b1;
+      foreign_line  <= rd_if.req.line_addr ^ LINE_ADDR_W'($urandom_range(1));
+      race_rd_armed = 0;
+      race_rd_hold  = 1;
+      n_race_rd++;
     end
 
     // Read results, out of order
@@ -916,6 +965,8 @@ module tdmc_port_tb;
     wd_if.rd_en      <= 1'b0;
     wd_if.release_en <= 1'b0;
     foreign_valid    <= 1'b0;
+    race_wr_hold = 0;
+    race_rd_hold = 0;
   endtask
 
   task automatic apply_reset(int cycles);
@@ -960,9 +1011,13 @@ module tdmc_port_tb;
     p_foreign = 20;
     p_wpath   = 40;
     p_valid   = 75;
+    p_race    = 25;
   endtask
 
   task automatic directed();
+    int passed;
+    p_race = 0;
+
     // Streaming and narrow INCR
     new_read(1, 36'h1_0000_0000, 63, 5, 1, 0);
     new_read(1, 36'h0_0000_1003, 20, 0, 1, 0);
@@ -1006,6 +1061,26 @@ module tdmc_port_tb;
     wait_drained("exclusive write of another ID");
     new_write(3, 36'h0_0001_0100, 1, 5, 1, 1, 0);
     wait_drained("exclusive write of the reserving ID");
+
+    // A write to the block admitted the cycle before the exclusive write
+    // fails it, and one admitted the cycle before the exclusive read does not
+    p_foreign = 0;
+    new_read(4, 36'h0_0001_0200, 1, 5, 1, 1);
+    wait_drained("exclusive read 4");
+    passed = n_excl_pass;
+    race_wr_armed = 1;
+    new_write(4, 36'h0_0001_0200, 1, 5, 1, 1, 0);
+    wait_drained("exclusive write after a foreign write");
+    check(n_excl_pass == passed, "exclusive write passed the write admitted the cycle before");
+    race_rd_armed = 1;
+    new_read(5, 36'h0_0001_0300, 1, 5, 1, 1);
+    wait_drained("exclusive read after a foreign write");
+    new_write(5, 36'h0_0001_0300, 1, 5, 1, 1, 0);
+    wait_drained("exclusive write of a block written before its read");
+    check(n_excl_pass == passed + 1, "reservation set as the foreign write's snoop landed was lost");
+    check(n_race_wr == 1 && n_race_rd == 1, $sformatf(
+          "directed races ran %0d and %0d times", n_race_wr, n_race_rd));
+    knobs_random();
   endtask
 
   task automatic random_traffic(int count, bit with_reset);
@@ -1131,6 +1206,9 @@ module tdmc_port_tb;
     $display(
         "exclusive writes passed %0d failed %0d, EXOKAY R beats %0d, drops %0d, merges %0d, cancels %0d",
         n_excl_pass, n_excl_fail, n_exokay_r, n_drop, n_merge, n_cancel);
+    $display("foreign writes the cycle before an exclusive write %0d, before an exclusive read %0d",
+             n_race_wr, n_race_rd);
+    check(n_race_wr > 1 && n_race_rd > 1, "no random race of a foreign write and an exclusive head");
     $display("port unit test seed %0d: %0d checks, %0d R beats, %0d B, %0d errors", seed, checks,
              r_beats, b_count, errors);
     if (errors == 0) $display("PASS");
