@@ -3,7 +3,9 @@
 // ============================================================================
 module tdmc_port_chk
   import tdmc_pkg::*;
-(
+#(
+    parameter int unsigned RESERVATIONS = 4
+) (
     input logic clk,
     input logic rst_n,
     input logic enable,
@@ -35,6 +37,18 @@ module tdmc_port_chk
     input logic      wr_valid,
     input logic      wr_ready,
     input line_req_t wr_req,
+
+    // Exclusive monitor
+    input logic                                     wr_excl_ok,
+    input logic                                     wr_first,
+    input logic                                     snoop_valid,
+    input logic [ LINE_ADDR_W-1:0]                  snoop_line_addr,
+    input logic                                     set_valid,
+    input logic [    AXI_ID_W-1:0]                  set_id,
+    input logic [ LINE_ADDR_W-2:0]                  set_block,
+    input logic [RESERVATIONS-1:0]                  rsv_valid,
+    input logic [RESERVATIONS-1:0][   AXI_ID_W-1:0] rsv_id,
+    input logic [RESERVATIONS-1:0][LINE_ADDR_W-2:0] rsv_block,
 
     // Read buffer
     input logic [PORT_LINES-1:0] slot_free,
@@ -110,6 +124,40 @@ module tdmc_port_chk
   a_wr_req_stable :
   assert property (wr_valid && !wr_ready |=> wr_valid && $stable(wr_req))
   else $error("write line request changed while stalled");
+
+  // ==========================================================================
+  // Exclusive monitor
+  // ==========================================================================
+  // A snoop lands one cycle after its write was admitted. An exclusive write
+  // admitted in that cycle comes after the write and must fail, and a
+  // reservation set in that cycle comes after it and must stand.
+  logic                   set_valid_q;
+  logic [   AXI_ID_W-1:0] set_id_q;
+  logic [LINE_ADDR_W-2:0] set_block_q;
+  logic                   set_held;
+
+  always_ff @(posedge clk) begin
+    set_valid_q <= rst_n && set_valid;
+    set_id_q    <= set_id;
+    set_block_q <= set_block;
+  end
+
+  always_comb begin
+    set_held = 1'b0;
+    for (int r = 0; r < RESERVATIONS; r++) begin
+      if (rsv_valid[r] && rsv_id[r] == set_id_q && rsv_block[r] == set_block_q) set_held = 1'b1;
+    end
+  end
+
+  a_excl_after_snoop :
+  assert property (wr_valid && wr_ready && wr_req.excl && wr_first && snoop_valid &&
+                   snoop_line_addr[LINE_ADDR_W-1:1] == wr_req.line_addr[LINE_ADDR_W-1:1] |->
+                   !wr_excl_ok)
+  else $error("exclusive write passed the write to its block admitted a cycle before");
+
+  a_set_holds :
+  assert property (set_valid_q |-> set_held)
+  else $error("reservation missing in the cycle after it was set");
 
   // ==========================================================================
   // Read buffer slots
