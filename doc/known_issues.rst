@@ -366,6 +366,16 @@ requirements ask.
        pressing RMW, the turn for owed writes and the mask of an
        unconfigured rank, which are therefore not timed. The owner choice
        had +235.3 ps in that run.
+   * - Admission ready outputs
+     - ``make synth SYNTH_TOP=tdmc_pnr_admit`` times the ten ready outputs of
+       the admission wrapper (``port_rd_ready``, ``port_wr_ready``,
+       ``scrub_ready`` and ``prof_ready``) at -255.8 ps to -107.3 ps before
+       placement against the port budget of 30% of the period. Every other
+       path of the wrapper has at least +198.5 ps. A ready is the grant of
+       the arbitration, which a head's line address reaches through its rank
+       and batch match, so it cannot be registered without an input stage in
+       admission or a rank computed in the ports. The wrapper has not been
+       laid out with this RTL.
    * - Review rows without a full top-level run
      - ``test_rc5_refresh_latency_bound``, the test of rows R10 and S5, runs
        at 8 Gb and at 16 Gb (``test_rc5_refresh_latency_bound_16gb``), worst

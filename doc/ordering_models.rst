@@ -388,9 +388,14 @@ The rules of the exclusive monitor are listed below.
   and its B is OKAY.
 * A successful partial exclusive write returns EXOKAY once merged, or
   SLVERR when its write phase is cancelled.
-* With one admission a cycle, a snoop driven in the cycle of a write's
-  handshake must be visible to the excl_ok sampled in the next cycle.
-  Admission is atomic in the message model, so this timing is not checked.
+* Admission drives the snoop from a register, so a monitor sees a write
+  one cycle after its handshake. In that cycle the monitor applies the
+  snoop before its exclusive check and before it picks the slot of a new
+  reservation, and a reservation set in that cycle is kept. An exclusive
+  write admitted in the cycle after a write to its block therefore fails,
+  and an exclusive read admitted then keeps its reservation. Admission is
+  atomic in the message model, so this timing is checked only by the port
+  checker's assertions and the port unit test.
 
 The model's monitor is exact. With four reservations a port, the RTL may
 also fail an exclusive write whose reservation was replaced, but it must
