@@ -394,8 +394,8 @@ The rules of the exclusive monitor are listed below.
   reservation, and a reservation set in that cycle is kept. An exclusive
   write admitted in the cycle after a write to its block therefore fails,
   and an exclusive read admitted then keeps its reservation. Admission is
-  atomic in the message model, so this timing is checked only by the port
-  checker's assertions and the port unit test.
+  atomic in the message model, so this timing is checked by the port
+  checker's assertions, the port unit test and ``test_excl_write_race``.
 
 The model's monitor is exact. With four reservations a port, the RTL may
 also fail an exclusive write whose reservation was replaced, but it must
