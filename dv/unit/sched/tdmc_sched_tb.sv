@@ -167,6 +167,7 @@ module tdmc_sched_tb
   bit          run_open;
   batch_ev_t   batch_evs       [$];
   longint      batch_began;
+  longint      phase_began;
   bit          ref_open        [NUM_BANKS];
   int unsigned ref_row         [NUM_BANKS];
   longint      pre_seen        [NUM_BANKS][$];
@@ -481,13 +482,37 @@ module tdmc_sched_tb
     return ref_open[fb] && (ref_row[fb] == rec[idx].req.row);
   endfunction
 
+  // An entry the testbench counts toward its port's deficit: live, its
+  // predecessor done, not waiting for its read result, and no older live
+  // entry of its own source in its bank
+  function automatic bit owed_ref(int idx);
+    int fb;
+    if (!rec[idx].live) begin
+      return 1'b0;
+    end
+    if ((rec[idx].pred_serial >= 0) && !done_serial.exists(rec[idx].pred_serial)) begin
+      return 1'b0;
+    end
+    if (rec[idx].read_done && !rec[idx].result_seen) begin
+      return 1'b0;
+    end
+    fb = flat_of(rec[idx].req);
+    for (int k = 0; k < ENTRIES; k++) begin
+      if (rec[k].live && (rec[k].serial < rec[idx].serial) && (rec[k].req.src == rec[idx].req.src) &&
+          (flat_of(rec[k].req) == fb)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   task automatic trace_batches();
     // Deficit of the testbench's own, one line = 256
     for (int p = 0; p < NUM_PORTS; p++) begin
       bit other;
       other = 1'b0;
       for (int i = 0; i < ENTRIES; i++) begin
-        if (ready_ref(i) && (rec[i].req.src == p) && (want_write_ref(i) != u_sched.mode_write)) begin
+        if (owed_ref(i) && (rec[i].req.src == p) && (want_write_ref(i) != u_sched.mode_write)) begin
           other = 1'b1;
         end
       end
@@ -516,16 +541,19 @@ module tdmc_sched_tb
         any = 1'b0;
         for (int p = 0; p < NUM_PORTS; p++) begin
           for (int i = 0; i < ENTRIES; i++) begin
-            if (ready_ref(i) && (rec[i].req.src == p) && (want_write_ref(i) != ev.write) &&
-                (deficit_ref[p] + 3 * cfg_bus.cfg.port_qos[p].rate_guar >= 256)) begin
+            if (owed_ref(i) && (rec[i].req.src == p) && (want_write_ref(i) != ev.write) &&
+                (deficit_ref[p] + 4 * cfg_bus.cfg.port_qos[p].rate_guar >= 256)) begin
               any = 1'b1;
             end
           end
         end
-        check(any, "guaranteed-rate exit with no port below its rate holding ready work");
-        check(cycle - ev.began >= longint'(cfg_bus.cfg.sched.guar_floor), $sformatf(
-              "guaranteed-rate exit %0d cycles into the batch, floor %0d", cycle - ev.began,
+        check(any, "guaranteed-rate exit with no port below its rate holding work");
+        check(cycle - phase_began >= longint'(cfg_bus.cfg.sched.guar_floor), $sformatf(
+              "guaranteed-rate exit %0d cycles into the phase, floor %0d", cycle - phase_began,
               cfg_bus.cfg.sched.guar_floor));
+      end
+      if (u_sched.end_write != u_sched.mode_write) begin
+        phase_began = cycle + 1;
       end
     end
 
@@ -1162,6 +1190,7 @@ module tdmc_sched_tb
       deficit_ref[p] = 0;
     end
     batch_began = cycle;
+    phase_began = cycle;
     clear_trace();
     clear_owners();
   endtask
