@@ -1100,8 +1100,8 @@ issuable entry of its direction. The announced batch is the one of section
        first rank of the new direction (below)
    * - GUAR
      - the phase is GUAR_FLOOR cycles old, the batch is past its settle
-       time, and a port below its guaranteed rate that has had no CAS in the
-       phase has an entry counted toward its deficit
+       time, and a port below its guaranteed rate has an entry counted
+       toward its deficit (section 10.5.1)
      - the other direction, on a rank where such a port has such an entry,
        preferring the batch's rank after a read phase and the other rank
        after a write phase
@@ -1269,7 +1269,8 @@ The age cap margin is ``(ENTRIES + 2 x MIN_BATCH) x slot + 2 x ceil(tRFC/4) +
 ceil(max(tXS, tXSDLL)/4) + 8`` cycles, where ``slot = ceil((max(tRAS, AL + CWL
 + 4 + tWR) + tRP + tRCD + tFAW + T_RTW + AL + CWL + 4 + tWTR_L)/4) + 4``. At
 DDR4-3200 with 8 Gb devices, 48 entries and MIN_BATCH 8 the slot is 50 cycles
-and the margin 3744 cycles. Rank batches leave the margin unchanged. An urgent
+and the margin 3744 cycles. Direction phases and rank batches leave the
+margin unchanged, because the pressing exit is never held off. An urgent
 entry is pressing, so it ends the current batch as soon as it is ready with
 its row open unless the batch has a ready urgent entry of its own, and ACT
 and PRE serve it ahead of every preparation. A rank switch

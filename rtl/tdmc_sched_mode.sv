@@ -344,13 +344,16 @@ module tdmc_sched_mode
   // ==========================================================================
   // Phase and batch state
   // ==========================================================================
-  // A phase opened by a rule keeps its direction against the idle exit until
+  // A phase whose direction a rule chose keeps it against the idle exit until
   // its first CAS, because its entries may still wait on rows that the last
-  // phase held.
+  // phase held. A phase turned by a watermark or pressing rule may also turn
+  // back by the watermarks at once, one turned by the guaranteed-rate or
+  // phase-length exit only after MIN_BATCH CAS.
   typedef enum logic [1:0] {
-    PHASE_FREE = 2'd0,
-    PHASE_HELD = 2'd1,
-    PHASE_SET  = 2'd2
+    PHASE_FREE   = 2'd0,
+    PHASE_HELD   = 2'd1,
+    PHASE_MARKED = 2'd2,
+    PHASE_KEPT   = 2'd3
   } phase_state_e;
 
   phase_state_e                 phase_state;
@@ -358,7 +361,6 @@ module tdmc_sched_mode
   logic         [          7:0] phase_cas;
   logic         [          7:0] phase_cycles;
   logic         [MAX_RANKS-1:0] phase_ranks;
-  logic         [NUM_PORTS-1:0] phase_served;
   logic         [          7:0] wr_idle;
   logic         [          1:0] idle;
   logic         [ SETTLE_W-1:0] settle;
@@ -394,7 +396,8 @@ module tdmc_sched_mode
   logic rule_read;
 
   always_comb begin
-    mark_ok = (phase_state != PHASE_FREE) || (batch_count >= 9'(min_batch)) || !has_work[cur_pair];
+    mark_ok = (phase_state == PHASE_HELD) || (phase_state == PHASE_MARKED) ||
+        (batch_count >= 9'(min_batch)) || !has_work[cur_pair];
     rule_write = wr_any && (!rd_any || high_mark);
     rule_read = (rd_any && low_mark && !wr_urgent[1] && !wr_blocking[1]) ||
         (!wr_any && (wr_idle >= wr_idle_exit));
@@ -473,16 +476,13 @@ module tdmc_sched_mode
   logic                       idle_pick_valid;
   logic       [   PAIR_W-1:0] idle_pick;
 
-  // Ranks where a port below its rate, and not served in the phase, has work
-  // in the other direction. A port that the phase serves is not shut out by
-  // it, and with guaranteed rates that add up to more than the bus carries
-  // it would cut every phase short. Reads after a write phase go to the
-  // other rank when they can, to skip the write-to-read gap, and writes
-  // after reads stay on the rank.
+  // Ranks where a port below its rate has work in the other direction.
+  // Reads after a write phase go to the other rank when they can, to skip
+  // the write-to-read gap, and writes after reads stay on the rank.
   always_comb begin
     guar_ranks = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (below_rate[p] && !phase_served[p] && (port_other_rank[p] != '0)) begin
+      if (below_rate[p]) begin
         guar_ranks = guar_ranks | port_other_rank[p];
       end
     end
@@ -533,7 +533,7 @@ module tdmc_sched_mode
       order[2]   = pair(~last_wr_rank, 1'b1);
       order[3]   = pair(last_wr_rank, 1'b1);
       sibling    = pair(other_rank, mode_write);
-      turn_ok    = (phase_state != PHASE_HELD);
+      turn_ok    = (phase_state != PHASE_HELD) && (phase_state != PHASE_KEPT);
       best       = '0;
       pick       = '0;
       pick_valid = 1'b0;
@@ -622,10 +622,12 @@ module tdmc_sched_mode
   batch_end_e              end_cause;
   logic       [PAIR_W-1:0] end_pair;
   logic                    end_rule;
+  logic                    end_kept;
 
   always_comb begin
     end_valid = 1'b1;
     end_rule  = 1'b1;
+    end_kept  = 1'b0;
     end_pair  = next_pair;
     end_cause = BATCH_END_NONE;
 
@@ -642,9 +644,11 @@ module tdmc_sched_mode
       end_cause = BATCH_END_LENGTH;
     end else if (exit_phase) begin
       end_pair  = phase_pair;
+      end_kept  = 1'b1;
       end_cause = BATCH_END_PHASE;
     end else if (exit_guar) begin
       end_pair  = pair(guar_rank, !mode_write);
+      end_kept  = 1'b1;
       end_cause = BATCH_END_GUAR;
     end else if (exit_idle) begin
       end_pair  = idle_pick;
@@ -673,9 +677,9 @@ module tdmc_sched_mode
   // A batch that starts by an exit other than into the announced batch
   // leaves the announcement in place while it has work, so the rows opened
   // for it stay in use. Only a pressing entry renames it, preferring the
-  // direction of the batch on the other rank. An announcement equal to the
-  // current batch, as after reset or with one rank, is planned again every
-  // cycle.
+  // direction of the batch on the other rank. An announcement without work,
+  // or equal to the current batch as after reset or with one rank, is
+  // planned again every cycle.
   logic [PAIR_W-1:0] start_pair;
 
   assign start_pair = pair(end_rank, end_write);
@@ -688,7 +692,7 @@ module tdmc_sched_mode
       if ((start_pair == next_pair) || !next_work) begin
         {next_rank_q, next_write} <= plans[start_pair];
       end
-    end else if (next_pair == cur_pair) begin
+    end else if (!next_work) begin
       {next_rank_q, next_write} <= plans[cur_pair];
     end else if (!lead_work[next_pair]) begin
       if (two_ranks && lead_work[pair(other_rank, mode_write)]) begin
@@ -726,18 +730,24 @@ module tdmc_sched_mode
   // Phase state after this cycle's CAS
   phase_state_e phase_now;
 
-  assign phase_now = (cas_issued && (phase_state == PHASE_HELD)) ? PHASE_SET : phase_state;
+  always_comb begin
+    phase_now = phase_state;
+    if (cas_issued && (phase_state == PHASE_HELD)) begin
+      phase_now = PHASE_MARKED;
+    end else if (cas_issued && (phase_state == PHASE_KEPT)) begin
+      phase_now = PHASE_FREE;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mode_write     <= 1'b0;
       cur_rank_q     <= '0;
-      phase_state    <= PHASE_SET;
+      phase_state    <= PHASE_MARKED;
       batch_cas      <= '0;
       phase_cas      <= '0;
       phase_cycles   <= '0;
       phase_ranks    <= MAX_RANKS'(1);
-      phase_served   <= '0;
       wr_idle        <= '0;
       idle           <= '0;
       settle         <= '0;
@@ -765,17 +775,11 @@ module tdmc_sched_mode
 
       // A new phase starts its counts, a batch inside the phase keeps them
       if (end_valid && (end_write != mode_write)) begin
-        phase_state <= end_rule ? PHASE_HELD : PHASE_FREE;
+        phase_state <= end_kept ? PHASE_KEPT : end_rule ? PHASE_HELD : PHASE_FREE;
         phase_cas <= '0;
         phase_cycles <= '0;
         phase_ranks <= MAX_RANKS'(1) << end_rank;
-        phase_served <= '0;
       end else begin
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          if (cas_issued && (cas_src == SRC_W'(p))) begin
-            phase_served[p] <= 1'b1;
-          end
-        end
         phase_state <= phase_now;
         if (cas_issued && (phase_cas != '1)) begin
           phase_cas <= phase_cas + 8'd1;

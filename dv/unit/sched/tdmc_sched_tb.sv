@@ -1771,6 +1771,9 @@ module tdmc_sched_tb
     longint      first_pre;
     int          fb;
     begin_phase("no PRE under a queued next-batch hit");
+    // Inside a read phase the writes are announced as the next batch only
+    // once the phase is due to turn, here by WM_HIGH at the three writes
+    cfg_bus.cfg.sched.wm_high = 6'd3;
     insert_gap_pct = 0;
     clear_trace();
     fb = 1;
@@ -1809,6 +1812,7 @@ module tdmc_sched_tb
            (wait_of[miss_serial] >= longint'(cfg_bus.cfg.sched.age_thresh))),
           "PRE closed a row with queued next-batch hits for a non-urgent entry");
     check(wait_of.exists(miss_serial), "read miss never issued");
+    cfg_bus.cfg.sched.wm_high = 6'(ENTRIES * 7 / 8);
   endtask
 
   // ==========================================================================
