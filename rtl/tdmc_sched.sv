@@ -34,7 +34,7 @@ module tdmc_sched
   localparam int unsigned KEY_W = CLASS_W + 1;
   localparam logic [KEY_W-1:0] KEY_URGENT = {1'b1, {CLASS_W{1'b0}}};
 
-  localparam int unsigned GROUP_W = 3;
+  localparam int unsigned GROUP_W = 4;
 
   // ==========================================================================
   // Entry state
@@ -193,6 +193,7 @@ module tdmc_sched
   logic [ENTRIES-1:0][GROUP_W-1:0] s1_group;
   logic [ENTRIES-1:0]              s1_ap;
   logic [ENTRIES-1:0]              s1_final;
+  logic [NUM_BANKS-1:0]            s1_close;
 
   logic [ENTRIES-1:0][  KEY_W-1:0] key;
   logic [ENTRIES-1:0]              pressing;
@@ -231,6 +232,7 @@ module tdmc_sched
   logic [  ENTRIES-1:0]              pre_elig;
   logic [  ENTRIES-1:0]              cas_withheld;
   logic [  ENTRIES-1:0]              other_hit;
+  logic [  ENTRIES-1:0]              other_cand;
   logic [  ENTRIES-1:0]              row_held;
   logic [  ENTRIES-1:0][GROUP_W-1:0] owner_group;
   logic [  ENTRIES-1:0]              act_picked;
@@ -244,6 +246,66 @@ module tdmc_sched
   logic [NUM_BANKS-1:0][ENTRY_W-1:0] owner_idx;
   logic [NUM_BANKS-1:0]              owner_hold;
   // verilator lint_on UNUSEDSIGNAL
+
+  // ==========================================================================
+  // Row runs and page policy
+  // ==========================================================================
+  logic [NUM_BANKS-1:0] bank_kept;
+  logic [NUM_BANKS-1:0] bank_kept_after;
+  logic [NUM_BANKS-1:0] bank_run_over;
+  logic [NUM_BANKS-1:0] bank_idle_over;
+  logic [NUM_BANKS-1:0] bank_hit;
+  logic [NUM_BANKS-1:0] idle_close;
+
+  tdmc_sched_rows u_rows (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .row_idle  (csr.cfg.sched.row_idle),
+      .row_run   (csr.cfg.sched.row_run),
+      .page_idle (csr.cfg.sched.page_idle),
+      .cur_rank  (cur_rank),
+      .bank_open (bank.open),
+      .act_valid (cmd.act.valid),
+      .act_bank  (flat_bank(cmd.act.rank, cmd.act.bg, cmd.act.ba)),
+      .cas_valid (cmd.cas.valid),
+      .cas_bank  (flat_bank(cmd.cas.rank, cmd.cas.bg, cmd.cas.ba)),
+      .kept      (bank_kept),
+      .kept_after(bank_kept_after),
+      .run_over  (bank_run_over),
+      .idle_over (bank_idle_over)
+  );
+
+  // Every queued entry counts as a hit, whether or not it can issue
+  always_comb begin
+    bank_hit = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (row_hit[i]) begin
+        bank_hit[entry_bank[i]] = 1'b1;
+      end
+    end
+  end
+
+  // Adaptive policy: a CAS auto-precharges only when no other entry hits its
+  // row and either another entry of an owner group waits for the bank or
+  // PAGE_IDLE is 0, and never inside a protected run. With no other hit, that
+  // entry owns the bank once the CAS has issued. The idle close is a PRE of
+  // no entry.
+  // Under the closed policy a CAS to a row that another entry holds the bank
+  // for leaves the row open, because that owner has not yet issued its CAS.
+  always_comb begin
+    logic adaptive;
+    adaptive = (csr.cfg.sched.page_policy == PAGE_ADAPTIVE);
+    for (int i = 0; i < ENTRIES; i++) begin
+      case (csr.cfg.sched.page_policy)
+        PAGE_CLOSED: auto_pre[i] = !row_held[i];
+        PAGE_ADAPTIVE:
+        auto_pre[i] = !other_hit[i] && !rmw_read[i] && !bank_kept_after[entry_bank[i]] &&
+            (other_cand[i] || (csr.cfg.sched.page_idle == '0));
+        default: auto_pre[i] = 1'b0;
+      endcase
+    end
+    idle_close = adaptive ? (bank_idle_over & ~bank_kept & ~bank_hit) : '0;
+  end
 
   tdmc_sched_owner #(
       .ENTRIES(ENTRIES),
@@ -263,6 +325,8 @@ module tdmc_sched
       .pre_need    (pre_need),
       .entry_bank  (entry_bank),
       .older       (older),
+      .bank_kept   (bank_kept),
+      .bank_run_over(bank_run_over),
       .act_picked  (act_picked),
       .owns        (owns),
       .lose        (lose),
@@ -270,6 +334,7 @@ module tdmc_sched
       .pre_elig    (pre_elig),
       .cas_withheld(cas_withheld),
       .other_hit   (other_hit),
+      .other_cand (other_cand),
       .row_held    (row_held),
       .group       (owner_group),
       .pressed     (owner_pressed),
@@ -279,18 +344,6 @@ module tdmc_sched
       .owner_idx   (owner_idx),
       .owner_hold  (owner_hold)
   );
-
-  // A CAS to a row that another entry holds the bank for leaves the row
-  // open, because that owner has not yet issued its own CAS.
-  always_comb begin
-    for (int i = 0; i < ENTRIES; i++) begin
-      case (csr.cfg.sched.page_policy)
-        PAGE_CLOSED:   auto_pre[i] = !row_held[i];
-        PAGE_ADAPTIVE: auto_pre[i] = !other_hit[i] && !rmw_read[i];
-        default:       auto_pre[i] = 1'b0;
-      endcase
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -302,6 +355,7 @@ module tdmc_sched
       s1_group <= '0;
       s1_ap    <= '0;
       s1_final <= '0;
+      s1_close <= '0;
     end else begin
       s1_cas   <= cas_ready & ~cas_withheld;
       s1_act   <= act_elig;
@@ -311,6 +365,7 @@ module tdmc_sched
       s1_group <= owner_group;
       s1_ap    <= auto_pre;
       s1_final <= final_cas;
+      s1_close <= idle_close;
     end
   end
 
@@ -435,6 +490,7 @@ module tdmc_sched
       .s1_group    (s1_group),
       .s1_ap       (s1_ap),
       .s1_final    (s1_final),
+      .s1_close    (s1_close),
       .entry       (entry),
       .older       (older),
       .lose        (lose),

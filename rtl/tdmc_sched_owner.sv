@@ -5,7 +5,7 @@ module tdmc_sched_owner
   import tdmc_pkg::*;
 #(
     parameter int unsigned ENTRIES = NUM_ENTRIES,
-    parameter int unsigned GROUP_W = 3
+    parameter int unsigned GROUP_W = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,6 +24,10 @@ module tdmc_sched_owner
     input logic [ENTRIES-1:0][FLAT_BANK_W-1:0] entry_bank,
     input logic [ENTRIES-1:0][    ENTRIES-1:0] older,
 
+    // Row runs per bank
+    input logic [NUM_BANKS-1:0] bank_kept,
+    input logic [NUM_BANKS-1:0] bank_run_over,
+
     // ACT picked this cycle, one-hot or zero
     input logic [ENTRIES-1:0] act_picked,
 
@@ -34,6 +38,7 @@ module tdmc_sched_owner
     output logic [ENTRIES-1:0]              pre_elig,
     output logic [ENTRIES-1:0]              cas_withheld,
     output logic [ENTRIES-1:0]              other_hit,
+    output logic [ENTRIES-1:0]              other_cand,
     output logic [ENTRIES-1:0]              row_held,
     output logic [ENTRIES-1:0][GROUP_W-1:0] group,
     output logic [ENTRIES-1:0]              pressed,
@@ -46,37 +51,57 @@ module tdmc_sched_owner
     output logic [NUM_BANKS-1:0]              owner_hold
 );
 
-  localparam logic [GROUP_W-1:0] GROUP_URGENT = GROUP_W'(0);
-  localparam logic [GROUP_W-1:0] GROUP_PRESSING = GROUP_W'(1);
-  localparam logic [GROUP_W-1:0] GROUP_CUR_HIT = GROUP_W'(2);
-  localparam logic [GROUP_W-1:0] GROUP_CUR = GROUP_W'(3);
-  localparam logic [GROUP_W-1:0] GROUP_NEXT = GROUP_W'(4);
-  localparam logic [GROUP_W-1:0] GROUP_OWED = GROUP_W'(5);
+  // Group ranks, highest first. The low bit of the group orders a port below
+  // its guaranteed rate ahead of the others of the same group.
+  localparam int unsigned RANK_GROUP_W = GROUP_W - 1;
+  localparam logic [RANK_GROUP_W-1:0] GROUP_URGENT = RANK_GROUP_W'(0);
+  localparam logic [RANK_GROUP_W-1:0] GROUP_PRESSING = RANK_GROUP_W'(1);
+  localparam logic [RANK_GROUP_W-1:0] GROUP_CUR_HIT = RANK_GROUP_W'(2);
+  localparam logic [RANK_GROUP_W-1:0] GROUP_CUR = RANK_GROUP_W'(3);
+  localparam logic [RANK_GROUP_W-1:0] GROUP_NEXT = RANK_GROUP_W'(4);
+  localparam logic [RANK_GROUP_W-1:0] GROUP_OWED = RANK_GROUP_W'(5);
   localparam logic [GROUP_W-1:0] GROUP_NONE = '1;
+
+  logic [ENTRIES-1:0] run_over;
+  logic [ENTRIES-1:0] kept;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      run_over[i] = bank_run_over[entry_bank[i]];
+      kept[i]     = bank_kept[entry_bank[i]];
+    end
+  end
 
   // ==========================================================================
   // Stage A: owner group per entry
   // ==========================================================================
   logic [ENTRIES-1:0][GROUP_W-1:0] group_d;
 
+  // Hits of a row past its run rank with the other current-batch entries
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      if (!ready[i]) begin
-        group_d[i] = GROUP_NONE;
-      end else if (urgent[i]) begin
-        group_d[i] = GROUP_URGENT;
+      logic [RANK_GROUP_W-1:0] rank_group;
+      logic                    in_group;
+      in_group   = 1'b1;
+      rank_group = GROUP_OWED;
+      if (urgent[i]) begin
+        rank_group = GROUP_URGENT;
       end else if (pressing[i]) begin
-        group_d[i] = GROUP_PRESSING;
-      end else if (in_cur[i] && row_hit[i]) begin
-        group_d[i] = GROUP_CUR_HIT;
+        rank_group = GROUP_PRESSING;
+      end else if (in_cur[i] && row_hit[i] && !run_over[i]) begin
+        rank_group = GROUP_CUR_HIT;
       end else if (in_cur[i]) begin
-        group_d[i] = GROUP_CUR;
+        rank_group = GROUP_CUR;
       end else if (in_next[i]) begin
-        group_d[i] = GROUP_NEXT;
-      end else if (owed[i]) begin
-        group_d[i] = GROUP_OWED;
-      end else begin
+        rank_group = GROUP_NEXT;
+      end else if (!owed[i]) begin
+        in_group = 1'b0;
+      end
+
+      if (!ready[i] || !in_group) begin
         group_d[i] = GROUP_NONE;
+      end else begin
+        group_d[i] = {rank_group, !owed[i]};
       end
     end
   end
@@ -110,6 +135,8 @@ module tdmc_sched_owner
   logic [ENTRIES-1:0]              takes;
   logic [ENTRIES-1:0]              displaced;
   logic [ENTRIES-1:0]              cur_hit_other;
+  logic [ENTRIES-1:0]              press_other;
+  logic [ENTRIES-1:0]              other_owner;
   logic [ENTRIES-1:0]              own_d;
   logic [ENTRIES-1:0]              hold_d;
 
@@ -144,8 +171,11 @@ module tdmc_sched_owner
     assign held_member[i]   = |(same_bank[i] & held & member);
     assign cur_hit_other[i] = |(same_bank[i] & in_cur & row_hit);
     assign other_hit[i]     = |(same_bank[i] & row_hit);
+    assign other_cand[i]    = |(same_bank[i] & cand);
     assign row_held[i]      = |(same_bank[i] & held & row_hit);
-    assign cas_withheld[i]  = |(same_bank[i] & owns & pressing & pre_need);
+    assign other_owner[i]   = |(same_bank[i] & owns & pre_need);
+    assign press_other[i]   = |(same_bank[i] & owns & pressing & pre_need);
+    assign cas_withheld[i]  = press_other[i] || (run_over[i] && other_owner[i]);
   end
 
   // Takeover rules
@@ -164,7 +194,9 @@ module tdmc_sched_owner
 
   assign lose     = owns & ~own_d;
   assign act_elig = own_d & act_need;
-  assign pre_elig = own_d & pre_need & (pressing | ~cur_hit_other);
+  // A row in its protected run, or with current-batch hits before its run
+  // is over, closes only for a pressing owner
+  assign pre_elig = own_d & pre_need & (pressing | (~(cur_hit_other & ~run_over) & ~kept));
 
   // ==========================================================================
   // Owner registers

@@ -6,7 +6,7 @@ module tdmc_sched_pick
 #(
     parameter int unsigned ENTRIES = NUM_ENTRIES,
     parameter int unsigned KEY_W   = CLASS_W + 1,
-    parameter int unsigned GROUP_W = 3
+    parameter int unsigned GROUP_W = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,6 +20,9 @@ module tdmc_sched_pick
     input logic [ENTRIES-1:0][GROUP_W-1:0] s1_group,
     input logic [ENTRIES-1:0]              s1_ap,
     input logic [ENTRIES-1:0]              s1_final,
+
+    // Banks the adaptive policy closes for idleness
+    input logic [NUM_BANKS-1:0] s1_close,
 
     // Entry payload
     input entry_t [ENTRIES-1:0]              entry,
@@ -79,6 +82,8 @@ module tdmc_sched_pick
   logic                                    act_go;
   logic                                    pre_go;
   logic                                    cas_go;
+  pre_cmd_t                                idle_d;
+  logic                                    idle_go;
 
   function automatic logic beats(logic [KEY_W-1:0] key_a, logic [KEY_W-1:0] key_b, logic bonus_a,
                                  logic bonus_b, logic a_older);
@@ -200,6 +205,27 @@ module tdmc_sched_pick
   end
 
   // ==========================================================================
+  // Idle close
+  // ==========================================================================
+  // The lowest legal bank is taken. The close uses the PRE slot only when no
+  // owner has a PRE picked, because an owner's PRE also opens the way for a
+  // row.
+  always_comb begin
+    logic [NUM_BANKS-1:0] close_cand;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      close_cand[b] = s1_close[b] && pre_ok[b] && !rank_block[RANK_W'(b >> BANK_W)];
+    end
+
+    idle_d = '0;
+    for (int b = NUM_BANKS - 1; b >= 0; b--) begin
+      if (close_cand[b]) begin
+        idle_d.valid = 1'b1;
+        {idle_d.rank, idle_d.bg, idle_d.ba} = FLAT_BANK_W'(b);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Picks of one cycle against each other
   // ==========================================================================
   // Maintenance and PREA win their rank for the cycle. A PRE is dropped when
@@ -223,6 +249,10 @@ module tdmc_sched_pick
     pre_go = pre_d.valid && !pre_lost && !prea_sel && !(mnt_sel && mnt_sel_cmd.rank_mask[pre_d.rank]) &&
         !(act_d.valid && ({act_d.rank, act_d.bg, act_d.ba} == {pre_d.rank, pre_d.bg, pre_d.ba})) &&
         !(cas_d.valid && ({cas_d.rank, cas_d.bg, cas_d.ba} == {pre_d.rank, pre_d.bg, pre_d.ba}));
+    idle_go = idle_d.valid && !pre_d.valid && !prea_sel &&
+        !(mnt_sel && mnt_sel_cmd.rank_mask[idle_d.rank]) &&
+        !(act_d.valid && ({act_d.rank, act_d.bg, act_d.ba} == {idle_d.rank, idle_d.bg, idle_d.ba})) &&
+        !(cas_d.valid && ({cas_d.rank, cas_d.bg, cas_d.ba} == {idle_d.rank, idle_d.bg, idle_d.ba}));
   end
 
   assign cas_picked = cas_go ? cas_win : '0;
@@ -251,9 +281,12 @@ module tdmc_sched_pick
         pre_q.valid <= 1'b1;
         pre_q.all   <= 1'b1;
         pre_q.rank  <= prea_rank;
-      end else begin
+      end else if (pre_d.valid) begin
         pre_q       <= pre_d;
         pre_q.valid <= pre_go;
+      end else begin
+        pre_q       <= idle_d;
+        pre_q.valid <= idle_go;
       end
 
       cas_q        <= cas_d;

@@ -66,6 +66,7 @@ rtl/tdmc_sched_entry.sv
 rtl/tdmc_sched_maint.sv
 rtl/tdmc_sched_mode.sv
 rtl/tdmc_sched_owner.sv
+rtl/tdmc_sched_rows.sv
 rtl/tdmc_sched_pick.sv
 rtl/tdmc_scrub.sv
 rtl/tdmc_sync2.sv

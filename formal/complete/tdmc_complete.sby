@@ -24,9 +24,9 @@ complete_directed_bmc: abc bmc3
 complete_cover: smtbmc yices
 
 [script]
-free:     read_slang -D FORMAL tdmc_pkg.sv tdmc_admit_if.sv tdmc_bank_if.sv tdmc_cfg_if.sv tdmc_cmd_if.sv tdmc_line_req_if.sv tdmc_maint_if.sv tdmc_queue_if.sv tdmc_rd_result_if.sv tdmc_wdata_if.sv tdmc_ram_1r1w.sv tdmc_port_step.sv tdmc_port_burst.sv tdmc_port_rd.sv tdmc_port_rob.sv tdmc_port_wr.sv tdmc_port_wbuf.sv tdmc_port_bresp.sv tdmc_port_excl.sv tdmc_port.sv tdmc_qos_bucket.sv tdmc_admit_arb.sv tdmc_admit_quota.sv tdmc_admit.sv tdmc_map_decode.sv tdmc_region_lut.sv tdmc_hazard.sv tdmc_addr_map.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_owner.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_cas_delay.sv tdmc_phase_align.sv tdmc_popcount.sv tdmc_enc_secded.sv tdmc_enc_sec.sv tdmc_enc_byteinv.sv tdmc_enc_wordinv.sv tdmc_enc_check.sv tdmc_dbi_wr.sv tdmc_dbi_rd.sv tdmc_enc_apply.sv tdmc_wpath.sv tdmc_dec_secded.sv tdmc_dec_byteinv.sv tdmc_dec_wordinv.sv tdmc_dec_syndrome.sv tdmc_dec_correct.sv tdmc_rpath_capture.sv tdmc_rpath.sv tdmc_complete_formal.sv --top tdmc_complete_formal
-directed: read_slang -D FORMAL -D DIRECTED_STIMULUS tdmc_pkg.sv tdmc_admit_if.sv tdmc_bank_if.sv tdmc_cfg_if.sv tdmc_cmd_if.sv tdmc_line_req_if.sv tdmc_maint_if.sv tdmc_queue_if.sv tdmc_rd_result_if.sv tdmc_wdata_if.sv tdmc_ram_1r1w.sv tdmc_port_step.sv tdmc_port_burst.sv tdmc_port_rd.sv tdmc_port_rob.sv tdmc_port_wr.sv tdmc_port_wbuf.sv tdmc_port_bresp.sv tdmc_port_excl.sv tdmc_port.sv tdmc_qos_bucket.sv tdmc_admit_arb.sv tdmc_admit_quota.sv tdmc_admit.sv tdmc_map_decode.sv tdmc_region_lut.sv tdmc_hazard.sv tdmc_addr_map.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_owner.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_cas_delay.sv tdmc_phase_align.sv tdmc_popcount.sv tdmc_enc_secded.sv tdmc_enc_sec.sv tdmc_enc_byteinv.sv tdmc_enc_wordinv.sv tdmc_enc_check.sv tdmc_dbi_wr.sv tdmc_dbi_rd.sv tdmc_enc_apply.sv tdmc_wpath.sv tdmc_dec_secded.sv tdmc_dec_byteinv.sv tdmc_dec_wordinv.sv tdmc_dec_syndrome.sv tdmc_dec_correct.sv tdmc_rpath_capture.sv tdmc_rpath.sv tdmc_complete_formal.sv --top tdmc_complete_formal
-witness:  read_slang -D FORMAL -D DIRECTED_STIMULUS -D WITNESS tdmc_pkg.sv tdmc_admit_if.sv tdmc_bank_if.sv tdmc_cfg_if.sv tdmc_cmd_if.sv tdmc_line_req_if.sv tdmc_maint_if.sv tdmc_queue_if.sv tdmc_rd_result_if.sv tdmc_wdata_if.sv tdmc_ram_1r1w.sv tdmc_port_step.sv tdmc_port_burst.sv tdmc_port_rd.sv tdmc_port_rob.sv tdmc_port_wr.sv tdmc_port_wbuf.sv tdmc_port_bresp.sv tdmc_port_excl.sv tdmc_port.sv tdmc_qos_bucket.sv tdmc_admit_arb.sv tdmc_admit_quota.sv tdmc_admit.sv tdmc_map_decode.sv tdmc_region_lut.sv tdmc_hazard.sv tdmc_addr_map.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_owner.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_cas_delay.sv tdmc_phase_align.sv tdmc_popcount.sv tdmc_enc_secded.sv tdmc_enc_sec.sv tdmc_enc_byteinv.sv tdmc_enc_wordinv.sv tdmc_enc_check.sv tdmc_dbi_wr.sv tdmc_dbi_rd.sv tdmc_enc_apply.sv tdmc_wpath.sv tdmc_dec_secded.sv tdmc_dec_byteinv.sv tdmc_dec_wordinv.sv tdmc_dec_syndrome.sv tdmc_dec_correct.sv tdmc_rpath_capture.sv tdmc_rpath.sv tdmc_complete_formal.sv --top tdmc_complete_formal
+free:     read_slang -D FORMAL tdmc_pkg.sv tdmc_admit_if.sv tdmc_bank_if.sv tdmc_cfg_if.sv tdmc_cmd_if.sv tdmc_line_req_if.sv tdmc_maint_if.sv tdmc_queue_if.sv tdmc_rd_result_if.sv tdmc_wdata_if.sv tdmc_ram_1r1w.sv tdmc_port_step.sv tdmc_port_burst.sv tdmc_port_rd.sv tdmc_port_rob.sv tdmc_port_wr.sv tdmc_port_wbuf.sv tdmc_port_bresp.sv tdmc_port_excl.sv tdmc_port.sv tdmc_qos_bucket.sv tdmc_admit_arb.sv tdmc_admit_quota.sv tdmc_admit.sv tdmc_map_decode.sv tdmc_region_lut.sv tdmc_hazard.sv tdmc_addr_map.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_owner.sv tdmc_sched_rows.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_cas_delay.sv tdmc_phase_align.sv tdmc_popcount.sv tdmc_enc_secded.sv tdmc_enc_sec.sv tdmc_enc_byteinv.sv tdmc_enc_wordinv.sv tdmc_enc_check.sv tdmc_dbi_wr.sv tdmc_dbi_rd.sv tdmc_enc_apply.sv tdmc_wpath.sv tdmc_dec_secded.sv tdmc_dec_byteinv.sv tdmc_dec_wordinv.sv tdmc_dec_syndrome.sv tdmc_dec_correct.sv tdmc_rpath_capture.sv tdmc_rpath.sv tdmc_complete_formal.sv --top tdmc_complete_formal
+directed: read_slang -D FORMAL -D DIRECTED_STIMULUS tdmc_pkg.sv tdmc_admit_if.sv tdmc_bank_if.sv tdmc_cfg_if.sv tdmc_cmd_if.sv tdmc_line_req_if.sv tdmc_maint_if.sv tdmc_queue_if.sv tdmc_rd_result_if.sv tdmc_wdata_if.sv tdmc_ram_1r1w.sv tdmc_port_step.sv tdmc_port_burst.sv tdmc_port_rd.sv tdmc_port_rob.sv tdmc_port_wr.sv tdmc_port_wbuf.sv tdmc_port_bresp.sv tdmc_port_excl.sv tdmc_port.sv tdmc_qos_bucket.sv tdmc_admit_arb.sv tdmc_admit_quota.sv tdmc_admit.sv tdmc_map_decode.sv tdmc_region_lut.sv tdmc_hazard.sv tdmc_addr_map.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_owner.sv tdmc_sched_rows.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_cas_delay.sv tdmc_phase_align.sv tdmc_popcount.sv tdmc_enc_secded.sv tdmc_enc_sec.sv tdmc_enc_byteinv.sv tdmc_enc_wordinv.sv tdmc_enc_check.sv tdmc_dbi_wr.sv tdmc_dbi_rd.sv tdmc_enc_apply.sv tdmc_wpath.sv tdmc_dec_secded.sv tdmc_dec_byteinv.sv tdmc_dec_wordinv.sv tdmc_dec_syndrome.sv tdmc_dec_correct.sv tdmc_rpath_capture.sv tdmc_rpath.sv tdmc_complete_formal.sv --top tdmc_complete_formal
+witness:  read_slang -D FORMAL -D DIRECTED_STIMULUS -D WITNESS tdmc_pkg.sv tdmc_admit_if.sv tdmc_bank_if.sv tdmc_cfg_if.sv tdmc_cmd_if.sv tdmc_line_req_if.sv tdmc_maint_if.sv tdmc_queue_if.sv tdmc_rd_result_if.sv tdmc_wdata_if.sv tdmc_ram_1r1w.sv tdmc_port_step.sv tdmc_port_burst.sv tdmc_port_rd.sv tdmc_port_rob.sv tdmc_port_wr.sv tdmc_port_wbuf.sv tdmc_port_bresp.sv tdmc_port_excl.sv tdmc_port.sv tdmc_qos_bucket.sv tdmc_admit_arb.sv tdmc_admit_quota.sv tdmc_admit.sv tdmc_map_decode.sv tdmc_region_lut.sv tdmc_hazard.sv tdmc_addr_map.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_owner.sv tdmc_sched_rows.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_cas_delay.sv tdmc_phase_align.sv tdmc_popcount.sv tdmc_enc_secded.sv tdmc_enc_sec.sv tdmc_enc_byteinv.sv tdmc_enc_wordinv.sv tdmc_enc_check.sv tdmc_dbi_wr.sv tdmc_dbi_rd.sv tdmc_enc_apply.sv tdmc_wpath.sv tdmc_dec_secded.sv tdmc_dec_byteinv.sv tdmc_dec_wordinv.sv tdmc_dec_syndrome.sv tdmc_dec_correct.sv tdmc_rpath_capture.sv tdmc_rpath.sv tdmc_complete_formal.sv --top tdmc_complete_formal
 prep -top tdmc_complete_formal
 
 [files]
@@ -63,6 +63,7 @@ prep -top tdmc_complete_formal
 ../../rtl/tdmc_sched_maint.sv
 ../../rtl/tdmc_sched_mode.sv
 ../../rtl/tdmc_sched_owner.sv
+../../rtl/tdmc_sched_rows.sv
 ../../rtl/tdmc_sched_pick.sv
 ../../rtl/tdmc_sched.sv
 ../../rtl/tdmc_timing_conv.sv

@@ -21,7 +21,7 @@ smtbmc yices
 [script]
 chain: read_slang -D FORMAL tdmc_pkg.sv tdmc_cfg_if.sv tdmc_admit_if.sv tdmc_queue_if.sv tdmc_map_decode.sv tdmc_region_lut.sv tdmc_hazard.sv tdmc_addr_map.sv tdmc_chain_formal.sv --top tdmc_chain_formal
 chain: prep -top tdmc_chain_formal
-entry: read_slang -D FORMAL tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched_owner.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_entry_formal.sv --top tdmc_entry_formal
+entry: read_slang -D FORMAL tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_pick.sv tdmc_sched_owner.sv tdmc_sched_rows.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_entry_formal.sv --top tdmc_entry_formal
 entry: prep -top tdmc_entry_formal
 
 [files]
@@ -43,6 +43,7 @@ entry: prep -top tdmc_entry_formal
 ../../rtl/tdmc_sched_mode.sv
 ../../rtl/tdmc_sched_pick.sv
 ../../rtl/tdmc_sched_owner.sv
+../../rtl/tdmc_sched_rows.sv
 ../../rtl/tdmc_sched.sv
 ../../rtl/tdmc_timing_conv.sv
 ../../rtl/tdmc_timing_bank.sv

@@ -11,7 +11,7 @@ SCHED_DIR := $(ROOT)/formal/sched
 SCHED_RTL := $(addprefix $(ROOT)/rtl/,tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv \
                tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv \
                tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv \
-               tdmc_sched_owner.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv \
+               tdmc_sched_owner.sv tdmc_sched_rows.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv \
                tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_refresh_zq.sv \
                tdmc_refresh_rank.sv tdmc_refresh.sv tdmc_init_seq.sv tdmc_dbi_switch.sv \
                tdmc_phy_hs.sv tdmc_init.sv)

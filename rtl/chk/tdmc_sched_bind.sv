@@ -48,6 +48,8 @@ bind tdmc_sched tdmc_sched_chk #(
     .owner_idx        (owner_idx),
     .owner_hold       (owner_hold),
     .open_row         (bank.open_row),
+    .bank_open        (bank.open),
+    .pressing         (pressing),
     .init_req         (maint_init.req),
     .init_cmd         (maint_init.cmd),
     .init_gnt         (maint_init.gnt),

@@ -58,6 +58,8 @@ module tdmc_sched_chk
     input logic [NUM_BANKS-1:0][ENTRY_W-1:0] owner_idx,
     input logic [NUM_BANKS-1:0]              owner_hold,
     input logic [NUM_BANKS-1:0][  ROW_W-1:0] open_row,
+    input logic [NUM_BANKS-1:0]              bank_open,
+    input logic [  ENTRIES-1:0]              pressing,
 
     // Maintenance sources
     input logic                     init_req,
@@ -500,6 +502,98 @@ module tdmc_sched_chk
   ).addr.row == act.row)))
   else $error("ACT for a row other than the owner's");
 
+  // ==========================================================================
+  // Row runs and the adaptive page policy
+  // ==========================================================================
+  // A PRE or auto-precharge issued in cycle T was decided from the state of
+  // cycle T-2, so the model below is compared two cycles late. The model
+  // counts CAS since ACT and cycles since the last ACT or CAS per bank from
+  // the commands on the interface.
+  localparam int unsigned MODEL_W = 10;
+
+  logic [NUM_BANKS-1:0][MODEL_W-1:0] model_cas;
+  logic [NUM_BANKS-1:0][MODEL_W-1:0] model_idle;
+  logic [NUM_BANKS-1:0]              model_kept;
+  logic [NUM_BANKS-1:0]              model_kept_after;
+  logic [NUM_BANKS-1:0]              bank_hit;
+  logic [NUM_BANKS-1:0]              bank_press;
+  logic [NUM_BANKS-1:0]              bank_other;
+  logic [1:0][NUM_BANKS-1:0]         kept_q;
+  logic [1:0][NUM_BANKS-1:0]         kept_after_q;
+  logic [1:0][NUM_BANKS-1:0]         hit_q;
+  logic [1:0][NUM_BANKS-1:0]         press_q;
+  logic [1:0][NUM_BANKS-1:0]         other_q;
+
+  always_comb begin
+    bank_hit   = '0;
+    bank_press = '0;
+    bank_other = '0;
+    for (int j = 0; j < ENTRIES; j++) begin
+      if (valid[j] && bank_open[bank_of(entry[j])] &&
+          (entry[j].addr.row == open_row[bank_of(entry[j])])) begin
+        bank_hit[bank_of(entry[j])] = 1'b1;
+      end
+      if (valid[j] && pressing[j] && (entry[j].addr.row != open_row[bank_of(entry[j])])) begin
+        bank_press[bank_of(entry[j])] = 1'b1;
+      end
+      if (ready[j] && (entry[j].addr.row != open_row[bank_of(entry[j])])) begin
+        bank_other[bank_of(entry[j])] = 1'b1;
+      end
+    end
+
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic [MODEL_W-1:0] served;
+      logic [MODEL_W-1:0] quiet;
+      logic               cas_here;
+      cas_here = cas.valid && (flat_bank(cas.rank, cas.bg, cas.ba) == FLAT_BANK_W'(b));
+      served   = model_cas[b] + MODEL_W'(cas_here);
+      quiet    = cas_here ? '0 : model_idle[b];
+      model_kept[b] = bank_open[b] && (FLAT_BANK_W'(b) >> BANK_W == FLAT_BANK_W'(batch_rank)) &&
+          (cfg.sched.row_idle != '0) && (served >= MODEL_W'(2)) &&
+          (quiet < MODEL_W'(cfg.sched.row_idle)) &&
+          ((cfg.sched.row_run == '0) || (served < MODEL_W'(cfg.sched.row_run)));
+      model_kept_after[b] = (cfg.sched.row_idle != '0) && (served + MODEL_W'(1) >= MODEL_W'(2)) &&
+          ((cfg.sched.row_run == '0) || (served + MODEL_W'(1) < MODEL_W'(cfg.sched.row_run)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_cas     <= '0;
+      model_idle    <= '0;
+      kept_q        <= '0;
+      kept_after_q  <= '0;
+      hit_q         <= '0;
+      press_q       <= '0;
+      other_q <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        logic act_here;
+        logic cas_here;
+        act_here = act.valid && (flat_bank(act.rank, act.bg, act.ba) == FLAT_BANK_W'(b));
+        cas_here = cas.valid && (flat_bank(cas.rank, cas.bg, cas.ba) == FLAT_BANK_W'(b));
+        if (act_here) begin
+          model_cas[b] <= '0;
+        end else if (cas_here && (model_cas[b] != '1)) begin
+          model_cas[b] <= model_cas[b] + MODEL_W'(1);
+        end
+        if (act_here || cas_here) begin
+          model_idle[b] <= '0;
+        end else if (model_idle[b] != '1) begin
+          model_idle[b] <= model_idle[b] + MODEL_W'(1);
+        end
+      end
+      kept_q        <= {kept_q[0], model_kept};
+      kept_after_q  <= {kept_after_q[0], model_kept_after};
+      hit_q         <= {hit_q[0], bank_hit};
+      press_q       <= {press_q[0], bank_press};
+      other_q <= {other_q[0], bank_other};
+    end
+  end
+
+  // A PRE closes a row for an owner that needs another row, or under the
+  // adaptive policy once the row has had no ACT or CAS for PAGE_IDLE cycles
+  // with no queued entry hitting it
   a_pre_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(pre.valid && !pre.all) || (owner_valid[flat_bank(
@@ -508,8 +602,41 @@ module tdmc_sched_chk
       owner_idx[flat_bank(pre.rank, pre.bg, pre.ba)]
   ).addr.row != open_row[flat_bank(
       pre.rank, pre.bg, pre.ba
-  )])))
-  else $error("PRE of the owner's row or of a bank without an owner");
+  )])) || ((cfg.sched.page_policy == PAGE_ADAPTIVE) && !hit_q[1][flat_bank(
+      pre.rank, pre.bg, pre.ba
+  )] && (model_idle[flat_bank(
+      pre.rank, pre.bg, pre.ba
+  )] >= MODEL_W'(cfg.sched.page_idle) + MODEL_W'(2))))
+  else $error("PRE of the owner's row, of a bank without an owner or of a row not idle");
+
+  a_pre_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(pre.valid && !pre.all) || !kept_q[1][flat_bank(
+      pre.rank, pre.bg, pre.ba
+  )] || press_q[1][flat_bank(
+      pre.rank, pre.bg, pre.ba
+  )])
+  else $error("PRE inside a protected row run without a pressing entry for another row");
+
+  a_ap_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(cas.valid && cas.ap && (cfg.sched.page_policy == PAGE_ADAPTIVE)) ||
+      !kept_after_q[1][flat_bank(
+      cas.rank, cas.bg, cas.ba
+  )] || press_q[1][flat_bank(
+      cas.rank, cas.bg, cas.ba
+  )])
+  else $error("auto-precharge inside a protected row run without a pressing entry for another row");
+
+  // Under the adaptive policy a CAS precharges only while an entry for
+  // another row of the bank can issue, or at once with PAGE_IDLE 0
+  a_ap_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(cas.valid && cas.ap && (cfg.sched.page_policy == PAGE_ADAPTIVE)) ||
+      (cfg.sched.page_idle == '0) || other_q[1][flat_bank(
+      cas.rank, cas.bg, cas.ba
+  )])
+  else $error("auto-precharge under the adaptive policy with no entry for another row");
 
   // ==========================================================================
   // Batch changes

@@ -17,6 +17,7 @@ rtl/tdmc_age_matrix.sv
 rtl/tdmc_sched_mode.sv
 rtl/tdmc_sched_maint.sv
 rtl/tdmc_sched_owner.sv
+rtl/tdmc_sched_rows.sv
 rtl/tdmc_sched_pick.sv
 rtl/tdmc_sched.sv
 rtl/chk/tdmc_timing_chk.sv
