@@ -193,7 +193,6 @@ module tdmc_sched
   logic [ENTRIES-1:0][GROUP_W-1:0] s1_group;
   logic [ENTRIES-1:0]              s1_ap;
   logic [ENTRIES-1:0]              s1_final;
-  logic [NUM_BANKS-1:0]            s1_close;
 
   logic [ENTRIES-1:0][  KEY_W-1:0] key;
   logic [ENTRIES-1:0]              pressing;
@@ -250,12 +249,13 @@ module tdmc_sched
   // ==========================================================================
   // Row runs and page policy
   // ==========================================================================
-  logic [NUM_BANKS-1:0] bank_kept;
-  logic [NUM_BANKS-1:0] bank_kept_after;
-  logic [NUM_BANKS-1:0] bank_run_over;
-  logic [NUM_BANKS-1:0] bank_idle_over;
-  logic [NUM_BANKS-1:0] bank_hit;
-  logic [NUM_BANKS-1:0] idle_close;
+  logic [NUM_BANKS-1:0]              bank_kept;
+  logic [NUM_BANKS-1:0]              bank_kept_after;
+  logic [NUM_BANKS-1:0]              bank_run_over;
+  logic [NUM_BANKS-1:0]              bank_idle_over;
+  logic [NUM_BANKS-1:0]              bank_hit;
+  logic [NUM_BANKS-1:0]              idle_close;
+  logic [NUM_BANKS-1:0]              s1_close;
 
   tdmc_sched_rows u_rows (
       .clk       (clk),
@@ -311,38 +311,38 @@ module tdmc_sched
       .ENTRIES(ENTRIES),
       .GROUP_W(GROUP_W)
   ) u_owner (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .ready       (ready),
-      .waiting     (waiting),
-      .urgent      (urgent),
-      .pressing    (pressing),
-      .in_cur      (in_cur),
-      .in_next     (in_next),
-      .owed        (owed),
-      .row_hit     (row_hit),
-      .act_need    (act_need),
-      .pre_need    (pre_need),
-      .entry_bank  (entry_bank),
-      .older       (older),
-      .bank_kept   (bank_kept),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ready        (ready),
+      .waiting      (waiting),
+      .urgent       (urgent),
+      .pressing     (pressing),
+      .in_cur       (in_cur),
+      .in_next      (in_next),
+      .owed         (owed),
+      .row_hit      (row_hit),
+      .act_need     (act_need),
+      .pre_need     (pre_need),
+      .entry_bank   (entry_bank),
+      .older        (older),
+      .bank_kept    (bank_kept),
       .bank_run_over(bank_run_over),
-      .act_picked  (act_picked),
-      .owns        (owns),
-      .lose        (lose),
-      .act_elig    (act_elig),
-      .pre_elig    (pre_elig),
-      .cas_withheld(cas_withheld),
-      .other_hit   (other_hit),
-      .other_cand (other_cand),
-      .row_held    (row_held),
-      .group       (owner_group),
-      .pressed     (owner_pressed),
-      .member      (owner_member),
-      .current     (owner_current),
-      .owner_valid (owner_valid),
-      .owner_idx   (owner_idx),
-      .owner_hold  (owner_hold)
+      .act_picked   (act_picked),
+      .owns         (owns),
+      .lose         (lose),
+      .act_elig     (act_elig),
+      .pre_elig     (pre_elig),
+      .cas_withheld (cas_withheld),
+      .other_hit    (other_hit),
+      .other_cand   (other_cand),
+      .row_held     (row_held),
+      .group        (owner_group),
+      .pressed      (owner_pressed),
+      .member       (owner_member),
+      .current      (owner_current),
+      .owner_valid  (owner_valid),
+      .owner_idx    (owner_idx),
+      .owner_hold   (owner_hold)
   );
 
   always_ff @(posedge clk) begin

@@ -213,7 +213,7 @@ module tdmc_sched_pick
   always_comb begin
     logic [NUM_BANKS-1:0] close_cand;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      close_cand[b] = s1_close[b] && pre_ok[b] && !rank_block[RANK_W'(b >> BANK_W)];
+      close_cand[b] = s1_close[b] && pre_ok[b] && !rank_block[RANK_W'(b>>BANK_W)];
     end
 
     idle_d = '0;

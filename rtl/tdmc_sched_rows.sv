@@ -86,21 +86,21 @@ module tdmc_sched_rows
       logic limit_after;
       logic recent;
 
-      current     = (RANK_W'(b >> BANK_W) == cur_rank);
+      current = (RANK_W'(b >> BANK_W) == cur_rank);
 
-      ran_one     = (cas_count[b] >= COUNT_W'(1)) || cas_now[b];
-      ran_two     = (cas_count[b] >= COUNT_W'(2)) || (cas_now[b] && (cas_count[b] == COUNT_W'(1)));
+      ran_one = (cas_count[b] >= COUNT_W'(1)) || cas_now[b];
+      ran_two = (cas_count[b] >= COUNT_W'(2)) || (cas_now[b] && (cas_count[b] == COUNT_W'(1)));
       limit_now   = (row_run != '0) && ((cas_count[b] >= row_run) ||
                                         (cas_now[b] && (cas_count[b] == row_run - COUNT_W'(1))));
       limit_after = (row_run != '0) && ((cas_count[b] >= row_run - COUNT_W'(1)) ||
                                         (cas_now[b] && (cas_count[b] == row_run - COUNT_W'(2))));
-      recent      = cas_now[b] || (idle_count[b] < row_idle);
+      recent = cas_now[b] || (idle_count[b] < row_idle);
 
-      run_over[b]   = bank_open[b] && !act_now[b] && limit_now;
+      run_over[b] = bank_open[b] && !act_now[b] && limit_now;
       kept[b]       = bank_open[b] && !act_now[b] && current && (row_idle != '0) && ran_two &&
           recent && !limit_now;
       kept_after[b] = (row_idle != '0) && ran_one && !limit_after;
-      idle_over[b]  = bank_open[b] && !act_now[b] && !cas_now[b] && (idle_count[b] >= page_idle);
+      idle_over[b] = bank_open[b] && !act_now[b] && !cas_now[b] && (idle_count[b] >= page_idle);
     end
   end
 

@@ -511,26 +511,29 @@ module tdmc_sched_chk
   // the commands on the interface.
   localparam int unsigned MODEL_W = 10;
 
-  logic [NUM_BANKS-1:0][MODEL_W-1:0] model_cas;
-  logic [NUM_BANKS-1:0][MODEL_W-1:0] model_idle;
-  logic [NUM_BANKS-1:0]              model_kept;
-  logic [NUM_BANKS-1:0]              model_kept_after;
-  logic [NUM_BANKS-1:0]              bank_hit;
-  logic [NUM_BANKS-1:0]              bank_press;
-  logic [NUM_BANKS-1:0]              bank_other;
-  logic [1:0][NUM_BANKS-1:0]         kept_q;
-  logic [1:0][NUM_BANKS-1:0]         kept_after_q;
-  logic [1:0][NUM_BANKS-1:0]         hit_q;
-  logic [1:0][NUM_BANKS-1:0]         press_q;
-  logic [1:0][NUM_BANKS-1:0]         other_q;
+  logic [NUM_BANKS-1:0][  MODEL_W-1:0] model_cas;
+  logic [NUM_BANKS-1:0][  MODEL_W-1:0] model_idle;
+  logic [NUM_BANKS-1:0]                model_kept;
+  logic [NUM_BANKS-1:0]                model_kept_after;
+  logic [NUM_BANKS-1:0]                bank_hit;
+  logic [NUM_BANKS-1:0]                bank_press;
+  logic [NUM_BANKS-1:0]                bank_other;
+  logic [          1:0][NUM_BANKS-1:0] kept_q;
+  logic [          1:0][NUM_BANKS-1:0] kept_after_q;
+  logic [          1:0][NUM_BANKS-1:0] hit_q;
+  logic [          1:0][NUM_BANKS-1:0] press_q;
+  logic [          1:0][NUM_BANKS-1:0] other_q;
 
   always_comb begin
     bank_hit   = '0;
     bank_press = '0;
     bank_other = '0;
     for (int j = 0; j < ENTRIES; j++) begin
-      if (valid[j] && bank_open[bank_of(entry[j])] &&
-          (entry[j].addr.row == open_row[bank_of(entry[j])])) begin
+      if (valid[j] && bank_open[bank_of(
+              entry[j]
+          )] && (entry[j].addr.row == open_row[bank_of(
+              entry[j]
+          )])) begin
         bank_hit[bank_of(entry[j])] = 1'b1;
       end
       if (valid[j] && pressing[j] && (entry[j].addr.row != open_row[bank_of(entry[j])])) begin
@@ -546,8 +549,8 @@ module tdmc_sched_chk
       logic [MODEL_W-1:0] quiet;
       logic               cas_here;
       cas_here = cas.valid && (flat_bank(cas.rank, cas.bg, cas.ba) == FLAT_BANK_W'(b));
-      served   = model_cas[b] + MODEL_W'(cas_here);
-      quiet    = cas_here ? '0 : model_idle[b];
+      served = model_cas[b] + MODEL_W'(cas_here);
+      quiet = cas_here ? '0 : model_idle[b];
       model_kept[b] = bank_open[b] && (FLAT_BANK_W'(b) >> BANK_W == FLAT_BANK_W'(batch_rank)) &&
           (cfg.sched.row_idle != '0) && (served >= MODEL_W'(2)) &&
           (quiet < MODEL_W'(cfg.sched.row_idle)) &&
@@ -559,13 +562,13 @@ module tdmc_sched_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      model_cas     <= '0;
-      model_idle    <= '0;
-      kept_q        <= '0;
-      kept_after_q  <= '0;
-      hit_q         <= '0;
-      press_q       <= '0;
-      other_q <= '0;
+      model_cas    <= '0;
+      model_idle   <= '0;
+      kept_q       <= '0;
+      kept_after_q <= '0;
+      hit_q        <= '0;
+      press_q      <= '0;
+      other_q      <= '0;
     end else begin
       for (int b = 0; b < NUM_BANKS; b++) begin
         logic act_here;
@@ -583,11 +586,11 @@ module tdmc_sched_chk
           model_idle[b] <= model_idle[b] + MODEL_W'(1);
         end
       end
-      kept_q        <= {kept_q[0], model_kept};
-      kept_after_q  <= {kept_after_q[0], model_kept_after};
-      hit_q         <= {hit_q[0], bank_hit};
-      press_q       <= {press_q[0], bank_press};
-      other_q <= {other_q[0], bank_other};
+      kept_q       <= {kept_q[0], model_kept};
+      kept_after_q <= {kept_after_q[0], model_kept_after};
+      hit_q        <= {hit_q[0], bank_hit};
+      press_q      <= {press_q[0], bank_press};
+      other_q      <= {other_q[0], bank_other};
     end
   end
 
