@@ -980,9 +980,9 @@ Scheduling
 The scheduler issues CAS in batches. A batch is a rank and a direction, and
 every CAS comes from the current batch. ACT and PRE are not bound to the
 batch. They open rows for the next batch while the current one runs, so both
-ranks activate at once. Pages are kept open with auto-precharge chosen by
-CTRL.PAGE_POLICY, except that no CAS precharges a row while another entry
-holds the bank for that row (section 10.5.3).
+ranks activate at once. Rows are closed by the PRE of a bank owner that needs
+another row, by PREA for maintenance, and otherwise as CTRL.PAGE_POLICY
+selects (section 10.5.4).
 
 Within the current batch the CAS pick prefers, in order: urgent entries oldest
 first, a higher class, the rank and direction of the last CAS with a different
@@ -1166,8 +1166,9 @@ or when one rank is configured.
 
 Each bank has at most one owner, and an ACT opens only the owner's row. While
 the bank is not held, the owner is chosen again in every cycle as the bank's
-first entry in the order of the groups below, and within a group the older
-entry comes first. An entry that waits on a predecessor
+first entry in the order of the groups below. Within a group an entry of a
+port below its guaranteed rate comes first, and among those of equal standing
+the older entry comes first. An entry that waits on a predecessor
 or a read result, or that is in none of the groups, never becomes the owner.
 
 The owner groups are listed below, highest first.
@@ -1184,7 +1185,8 @@ The owner groups are listed below, highest first.
      - class-3 entries, including a write, RMW or scrub that has inherited
        class 3 from a read waiting on it
    * - 3
-     - entries of the current batch that hit the open row
+     - entries of the current batch that hit the open row, while that row
+       has served fewer than ROW_RUN CAS since its ACT (section 10.5.4)
    * - 4
      - other entries of the current batch
    * - 5
@@ -1216,10 +1218,14 @@ other. An urgent write that holds the bank of an urgent read ends the read
 batch through the pressing exit once its row is open, and the read takes the
 bank after the write's CAS.
 
-A PRE closes the open row only when it is not the owner's row and either no
-entry of the current batch hits that row or the owner is urgent or of class
-3. When such an owner needs another row, the CASs of the other entries to the
-open row wait until its PRE has issued. A bank with no work of the current
+A PRE closes the open row only when it is not the owner's row and the owner
+is urgent or of class 3, or when it is not the owner's row, the row is not in
+a protected run (section 10.5.4) and no entry of the current batch hits it.
+Hits of a row that has served ROW_RUN CAS since its ACT do not count in this
+rule, so the oldest entry of the current batch takes the bank whether or not
+it hits. While the owner needs another row and is urgent or of class 3, or
+the open row has served ROW_RUN CAS, the CASs of the other entries to the open
+row wait until the owner's PRE has issued. A bank with no work of the current
 batch is owned by an entry of the next batch, so rows for the next batch open
 while the current batch runs, on either rank.
 
@@ -1230,6 +1236,85 @@ it is queued.
 
 The current and next batch are offered to admission on ``batch_hint``
 (``cur_write``, ``cur_rank``, ``next_write``, ``next_rank``).
+
+Row runs and page policy
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+For each bank the scheduler counts the CAS issued to the open row since its
+ACT and the cycles since the bank's last ACT or CAS. A row is in a protected
+run while each of the following holds:
+
+* its rank has the current batch,
+* it has served at least two CAS since its ACT,
+* its last CAS was issued fewer than SCHED_ROW.ROW_IDLE cycles ago,
+* it has served fewer than SCHED_ROW.ROW_RUN CAS since its ACT.
+
+A row in a protected run is closed by neither a PRE nor an auto-precharge
+unless the bank's owner is urgent or of class 3. A row that has served one
+CAS is never protected, so the rows of a flood of row misses are not kept.
+The protection lapses when the rank's batch ends, so rows change while the
+other rank carries the bus. Once a row has served ROW_RUN CAS, its hits rank
+in group 4 of the owner order and no longer hold off a PRE (section 10.5.3),
+so a stream cannot keep a bank from another row's entries until the age cap.
+Two streams that share a bank with different rows are therefore served in
+runs of about ROW_RUN lines.
+
+CTRL.PAGE_POLICY selects when a row is closed besides the PRE of an owner and
+PREA. The three policies are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 36
+
+   * - Policy
+     - Auto-precharge on a CAS
+     - Idle close
+   * - open (0)
+     - never
+     - never
+   * - closed (1)
+     - on every CAS, except while another entry holds the bank for that row
+     - never
+   * - adaptive (2)
+     - when no other queued entry hits the row, the row is not in a
+       protected run once the CAS has issued, and either the bank's owner
+       needs another row or PAGE_IDLE is 0
+     - a PRE once the row has had no ACT or CAS for PAGE_IDLE cycles, no
+       queued entry hits it, and it is not in a protected run
+
+A queued entry is any entry in the queue, including one that waits on a
+predecessor or a read result. An RMW or scrub never auto-precharges on its
+read CAS. Under the adaptive policy a row is never closed only because no
+queued entry hits it at that moment, because the next lines of a stream reach
+the queue a few cycles behind its last CAS.
+
+The idle close is a PRE that belongs to no entry. It takes the PRE slot (DFI
+phase 1) in a cycle in which no owner's PRE is picked, lowest flat bank index
+(``{rank, bg, ba}``) first, and it passes the same checks as an owner's PRE:
+the timing engine's PRE mask, no PRE to the bank of that cycle's ACT or CAS,
+and maintenance commands and PREA first. The rules of this section are
+decided from the state two cycles before the command is on the interface, so
+an idle close is issued no earlier than PAGE_IDLE + 2 cycles after the row's
+last ACT or CAS.
+
+The value 0 of each field turns its rule off as listed below. The formal
+proofs run with all three fields at 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field at 0
+     - Effect
+   * - ROW_IDLE
+     - No row is protected.
+   * - ROW_RUN
+     - No run limit. Hits keep group 3 and hold off a PRE for as long as
+       they come, so an entry for another row may wait until it is urgent.
+   * - PAGE_IDLE
+     - Under the adaptive policy a CAS auto-precharges whenever no other
+       queued entry hits its row and the row is not protected, and an open
+       row with no queued hit is closed at once.
 
 Age cap
 ~~~~~~~
@@ -1288,6 +1373,15 @@ recommended values are listed below.
    * - SCHED_BATCH.GUAR_FLOOR
      - 32
      - Batches cut to 16 CAS would leave 84%
+   * - SCHED_ROW.ROW_IDLE
+     - 16
+     - Reset value
+   * - SCHED_ROW.ROW_RUN
+     - 32
+     - Reset value
+   * - SCHED_ROW.PAGE_IDLE
+     - 32
+     - Reset value
    * - SCHED_AGE.AGE_THRESH
      - 1024
      - Reset value
