@@ -159,8 +159,13 @@ module tdmc_sched_owner
         assign not_below[i][j] = 1'b1;
       end else begin : g_other
         logic above;
+        logic first;
+        // The guaranteed-rate bit is compared beside the group rank rather
+        // than as a wider group, so the rank compare stays three bits deep
         assign same_bank[i][j] = (entry_bank[i] == entry_bank[j]);
-        assign above = (group[i] < group[j]) || ((group[i] == group[j]) && older[i][j]);
+        assign first = (group[i][0] != group[j][0]) ? !group[i][0] : older[i][j];
+        assign above = (group[i][GROUP_W-1:1] != group[j][GROUP_W-1:1]) ?
+            (group[i][GROUP_W-1:1] < group[j][GROUP_W-1:1]) : first;
         assign not_below[i][j] = !cand[j] || !same_bank[i][j] || above;
       end
     end
