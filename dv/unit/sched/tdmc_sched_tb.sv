@@ -175,6 +175,9 @@ module tdmc_sched_tb
   longint      cas_at          [int unsigned];
   int unsigned deficit_ref     [NUM_PORTS];
   bit          act_unused      [NUM_BANKS];
+  int unsigned row_cas         [NUM_BANKS];
+  int unsigned close_cas       [NUM_BANKS][$];
+  int unsigned close_row       [NUM_BANKS][$];
   int unsigned act_total;
   int unsigned act_wasted;
 
@@ -563,6 +566,7 @@ module tdmc_sched_tb
       ref_open[fb] = 1'b1;
       ref_row[fb]  = int'(cmd.act.row);
       act_unused[fb] = 1'b1;
+      row_cas[fb]    = 0;
       act_total++;
       act_seen[fb].push_back(cycle);
       act_row_seen[fb].push_back(int'(cmd.act.row));
@@ -576,15 +580,24 @@ module tdmc_sched_tb
           if (act_unused[fb] && !cmd.pre.all) begin
             act_wasted++;
           end
+          if (!cmd.pre.all) begin
+            close_cas[fb].push_back(row_cas[fb]);
+            close_row[fb].push_back(ref_row[fb]);
+          end
           act_unused[fb] = 1'b0;
         end
       end
     end
     if (cmd.cas.valid) begin
       act_unused[int'(cmd.cas.rank) * 16 + int'(cmd.cas.bg) * 4 + int'(cmd.cas.ba)] = 1'b0;
+      row_cas[int'(cmd.cas.rank) * 16 + int'(cmd.cas.bg) * 4 + int'(cmd.cas.ba)]++;
     end
     if (cmd.cas.valid && cmd.cas.ap) begin
       ref_open[int'(cmd.cas.rank) * 16 + int'(cmd.cas.bg) * 4 + int'(cmd.cas.ba)] = 1'b0;
+      close_cas[int'(cmd.cas.rank) * 16 + int'(cmd.cas.bg) * 4 + int'(cmd.cas.ba)].push_back(
+          row_cas[int'(cmd.cas.rank) * 16 + int'(cmd.cas.bg) * 4 + int'(cmd.cas.ba)]);
+      close_row[int'(cmd.cas.rank) * 16 + int'(cmd.cas.bg) * 4 + int'(cmd.cas.ba)].push_back(
+          ref_row[int'(cmd.cas.rank) * 16 + int'(cmd.cas.bg) * 4 + int'(cmd.cas.ba)]);
     end
   endtask
 
@@ -1384,6 +1397,51 @@ module tdmc_sched_tb
           ) && (wait_of[victim] <= longint'(cfg_bus.cfg.sched.age_thresh) + 40),
           "urgent row miss not served within 40 cycles of turning urgent");
     cfg_bus.cfg.sched.escal_time = saved_escal;
+  endtask
+
+  // Two read streams of one bank with different rows at one rank. Once the
+  // first stream's row has served ROW_RUN CAS, the older entry of the second
+  // takes the bank, long before it turns urgent.
+  task automatic test_row_run();
+    int unsigned first;
+    int unsigned ba;
+    int          run_cas;
+    begin_phase("row run between two streams of one bank");
+    cfg_bus.cfg.sched.row_idle = 8'd16;
+    cfg_bus.cfg.sched.row_run  = 8'd32;
+    ba = (BANKS > 1) ? 1 : 0;
+    close_cas[ba].delete();
+    close_row[ba].delete();
+    insert_gap_pct = 0;
+    for (int i = 0; i < 20; i++) begin
+      pending_q.push_back(make_req(OP_READ, 0, 0, ba, 20, i % 128, 0, 1));
+    end
+    first = next_serial + 20;
+    for (int i = 0; i < 600; i++) begin
+      if (i == 0) begin
+        for (int k = 0; k < 2; k++) begin
+          pending_q.push_back(make_req(OP_READ, 0, 0, ba, 21, k, 0, 3));
+        end
+      end
+      pending_q.push_back(make_req(OP_READ, 0, 0, ba, 20, (i + 20) % 128, 0, 1));
+    end
+    wait_until_idle(100000);
+
+    // CAS served by the first stream's row when it was first closed
+    run_cas = -1;
+    foreach (close_row[ba][k]) begin
+      if ((run_cas < 0) && (close_row[ba][k] == 20)) begin
+        run_cas = int'(close_cas[ba][k]);
+      end
+    end
+    $display("[tb]   second stream waited %0d cycles, first stream's row closed after %0d CAS",
+             wait_of.exists(first) ? wait_of[first] : -1, run_cas);
+    check(wait_of.exists(first) && (wait_of[first] < longint'(cfg_bus.cfg.sched.age_thresh)),
+          "second stream waited until it was urgent, the bank did not change hands");
+    check(run_cas >= 32, "first stream's row closed before it had served ROW_RUN CAS");
+    check(run_cas <= 40, "first stream kept its row more than eight CAS past ROW_RUN");
+    cfg_bus.cfg.sched.row_idle = '0;
+    cfg_bus.cfg.sched.row_run  = '0;
   endtask
 
   // Reads stream while one write blocks a read of its line. Write mode is
@@ -2989,6 +3047,7 @@ module tdmc_sched_tb
     test_blocking_write(CLASS_TOP);
     test_blocking_write(0);
     test_hit_flood();
+    test_row_run();
 
     test_batch_length();
     test_batch_idle();
