@@ -17,7 +17,16 @@ failure and does not fail CI. The reason given is what the failing run showed.
    * - Test
      - Reason
    * - ``test_perf_stream``
-     - Utilization 65.6% at 8 Gb and 63.8% at 16 Gb against the 85% target
+     - With row runs, the guaranteed-rate order inside the owner groups and
+       the adaptive policy that closes a row only for an entry of another
+       row or after PAGE_IDLE cycles, utilization is 66.9% at 8 Gb and 64.1%
+       at 16 Gb (seed 25, ``make -s -f dv/tb.mk sim``), with 4.15 and 3.99
+       CAS per ACT (42,828 CAS and 10,317 ACTs at 8 Gb). The build before
+       these rules gave 68.6% and 67.8% with 2.69 and 2.73 CAS per ACT
+       (43,932 CAS and 16,303 ACTs at 8 Gb). The batches still average 9.3
+       CAS at 8 Gb, most of them ending by the idle exit, so the turnarounds
+       and not the row changes set the figure. The earlier history follows.
+       Utilization 65.6% at 8 Gb and 63.8% at 16 Gb against the 85% target
        (seed 25, 64,000-cycle windows, ``make test COVERAGE=1``) with bank
        owners, the announced next batch and admission without rounds, and
        65.6% and 63.4% after the pressing exit. With the owner order by
@@ -34,8 +43,16 @@ failure and does not fail CI. The reason given is what the failing run showed.
    * - ``test_perf_stream_split``
      - The traffic of ``test_perf_stream`` with the two ports of each rank
        32 KB apart, so that they stream in different banks. Utilization is
-       80.2% at 8 Gb and 78.5% at 16 Gb against the 85% target (seed 25,
-       ``make -s -f dv/tb.mk sim``).
+       70.4% at 8 Gb and 67.6% at 16 Gb against the 85% target (seed 25,
+       ``make -s -f dv/tb.mk sim``) with 5.32 and 5.05 CAS per ACT. The build
+       before row runs and the idle-timed close gave 80.2% and 78.5% with
+       3.63 and 3.69 CAS per ACT. The batches at the start of which rows are
+       open hold fewer hits (7.5 against 11.0 at 8 Gb on the monitor), because
+       a row left by one stream now stays open until an owner of another row
+       closes it with its own PRE. Single runs with ROW_IDLE 0, ROW_RUN 0,
+       PAGE_IDLE 0, 8, 128 or 255, or the open policy, gave between 67.6% and
+       73.8% at 8 Gb, so no one field accounts for the drop, and the spread
+       between such runs is about as large as the differences.
    * - ``unit_sched_prep``
      - In the class-0 random mix 9.6% of the ACTs are closed by a PRE before
        any CAS to their row (210 of 2,180 at seed 1), against a limit of 2%.
@@ -53,6 +70,14 @@ failure and does not fail CI. The reason given is what the failing run showed.
        cycles after its ACT gave 7.3% and 5.2%. Neither rule was kept. The
        earlier rule that made the idle exit wait for held rows gave 3.6%
        with ``test_perf_random`` at 47.9% and 47.3%.
+       Row runs and the idle-timed close leave the figure unchanged (210 of
+       2,180 at seed 1), because the unit bench runs the open policy with
+       the SCHED_ROW fields at 0. In a build with the mode unit that runs
+       direction phases, it is 4.4% (90 of 2,056 at seed 1). A monitor in
+       that build found 67 of the 90 rows closed
+       within 16 cycles after an idle exit (41 within 4 cycles), 53 of them
+       opened for a current-batch owner, and the PRE of 71 of them coming
+       from a current-batch entry that was not pressing.
    * - ``test_dr26_write_only_share``
      - Port 2, guaranteed 0.199 lines a cycle and writing only, completes
        0.098 lines a cycle at 8 Gb and 0.086 at 16 Gb (49.3% and 43.0% of
@@ -137,15 +162,17 @@ measured it.
    * - Target
      - Status
    * - Streaming utilization 85%
-     - Missed after two attempts with bank owners, the announced next batch
-       and admission without rounds: 68.6% (8 Gb) and 67.8% (16 Gb),
-       ``test_perf_stream``, with CAS batches of 9.6 and 10.0 on average. The
-       best figures of any scheduler are these and 73.5% (an earlier attempt
-       not kept).
+     - Missed: 66.9% (8 Gb) and 64.1% (16 Gb), ``test_perf_stream``, and
+       70.4% and 67.6%, ``test_perf_stream_split``, with row runs and the
+       idle-timed close (see above). Before them, with bank owners, the
+       announced next batch and admission without rounds, 68.6% and 67.8%
+       with CAS batches of 9.6 and 10.0 on average. The best figures of any
+       scheduler are these and 73.5% (an earlier attempt not kept).
    * - Random utilization 55%
-     - Met: 63.2% (8 Gb) and 62.6% (16 Gb), ``test_perf_random``, with
-       10.9% and 10.8% of the ACTs closed before any CAS (see
-       ``unit_sched_prep``).
+     - Met: 62.3% (8 Gb) and 60.7% (16 Gb), ``test_perf_random`` (seed 26),
+       with 11.6% and 11.4% of the ACTs closed before any CAS (see
+       ``unit_sched_prep``). Before row runs and the idle-timed close it was
+       63.2% and 62.6% with 10.9% and 10.8%.
    * - 95% of the guaranteed share under a port-0 flood
      - Met: 104.2% (8 Gb) and 99.6% (16 Gb) for full lines,
        ``test_perf_share``, 110.7% and 110.9% while port 0 floods write row
@@ -156,11 +183,14 @@ measured it.
    * - Latency-class bound
      - Missed with eight postponed refreshes and ZQCS due at 8 Gb, and at
        one seed of the owner stress outside CI, met in the other tests.
-       Worst 155 cycles against 204 (8 Gb) and 260 against 284 (16 Gb)
-       under the flood, 157 and 238 for a read of a line just written on
-       rank 0, ``test_perf_latency``. With a row conflict on the read's bank
-       timed against a forced refresh, 188 against 204 (8 Gb) and 265
-       against 284 (16 Gb), ``test_refresh_row_conflict``. The bound moved
+       Worst 200 cycles against 204 (8 Gb) and 254 against 284 (16 Gb)
+       under the flood, 173 and 249 for a read of a line just written on
+       rank 0, ``test_perf_latency`` (seed 33), against 155, 260, 157 and
+       238 before row runs and the idle-timed close. The 8 Gb figure under
+       the flood has 4 cycles of margin left, and its rise was not traced.
+       With a row conflict on the read's bank timed against a forced
+       refresh, 189 against 204 (8 Gb) and 266 against 284 (16 Gb),
+       ``test_refresh_row_conflict``. The bound moved
        from 202 and 282 because the unloaded latency rose by one cycle (an
        ACT now follows its entry's insertion by four cycles). With the
        latency port's reads on a rank and direction that are neither
@@ -169,8 +199,9 @@ measured it.
        With forced ZQCS under a constant top-class read stream in the short
        timing set, 90 against 90, ``test_zq_top_class``. Under random
        partial writes, RMW chains and class-3 reads in the short timing set,
-       92 against 94 at seed 57, ``test_owner_stress``, where seeds 1, 2
-       and 4 also pass and seed 3 has one read of 775 at 96 cycles, with
+       90 against 94 at seed 57, ``test_owner_stress``. Before row runs,
+       seeds 1, 2 and 4 also passed (not rerun since) and seed 3 had one
+       read of 775 at 96 cycles, with
        one write of its line ahead and a REF of its rank during its wait
        (``make -f dv/tb.mk sim``, not traced). With eight postponed
        refreshes and ZQCS due, ``test_rc5_refresh_zq_limit`` misses it at 8 Gb,
@@ -227,6 +258,19 @@ requirements ask.
        (``test_owner_stress`` trace). Among bank owners a write that blocks
        a waiting read ranks by the class and urgency it inherits from that
        read, so a write blocking a class-0 read ranks with its own batch.
+   * - Row-run and page-policy checks
+     - The scheduler checker counts CAS since ACT per bank from the command
+       interface and judges each PRE and auto-precharge against the state
+       two cycles earlier. A close inside a protected run passes when any
+       urgent or class-3 entry of the bank for another row was queued then,
+       not only when that entry was the owner. An idle close passes when no
+       queued entry hit the row two cycles earlier and the row had no ACT or
+       CAS for PAGE_IDLE + 2 cycles.
+   * - Owner choice timing
+     - The guaranteed-rate order adds one bit, compared beside the three-bit
+       group rank, to every pair of the 48x48 owner compare and of the ACT
+       and PRE picks. No synthesis has been run since, so the +235 ps slack
+       of the owner choice is not confirmed.
    * - Turn for owed writes
      - The architecture turns reads to writes only by the watermarks, the
        pressing entries and the guaranteed-rate exit. A port that only
