@@ -1277,16 +1277,17 @@ PREA. The three policies are listed below.
      - never
    * - adaptive (2)
      - when no other queued entry hits the row, the row is not in a
-       protected run once the CAS has issued, and either the bank's owner
-       needs another row or PAGE_IDLE is 0
+       protected run once the CAS has issued, and either an entry of one of
+       the owner groups (section 10.5.3) waits for another row of the bank
+       or PAGE_IDLE is 0
      - a PRE once the row has had no ACT or CAS for PAGE_IDLE cycles, no
        queued entry hits it, and it is not in a protected run
 
 A queued entry is any entry in the queue, including one that waits on a
-predecessor or a read result. An RMW or scrub never auto-precharges on its
-read CAS. Under the adaptive policy a row is never closed only because no
-queued entry hits it at that moment, because the next lines of a stream reach
-the queue a few cycles behind its last CAS.
+predecessor or a read result. Under the adaptive policy an RMW or scrub
+never auto-precharges on its read CAS, and a row is never closed only
+because no queued entry hits it at that moment, because the next lines of a
+stream reach the queue a few cycles behind its last CAS.
 
 The idle close is a PRE that belongs to no entry. It takes the PRE slot (DFI
 phase 1) in a cycle in which no owner's PRE is picked, lowest flat bank index
