@@ -1610,6 +1610,25 @@ module tdmc_sched_formal
       end
     end
   end
+
+  // Banks of the timing engine that no slot uses are never opened. The
+  // idle close of the adaptive page policy picks any open bank, so the
+  // induction needs this to keep its PRE inside the slots.
+  for (genvar fb = 0; fb < NUM_BANKS; fb++) begin : g_spare_bank
+    localparam int unsigned R = fb / BANKS_PER_RANK;
+    localparam int unsigned K = fb % BANKS_PER_RANK;
+    if ((R < RANKS) && (K < BANKS) &&
+        !(((LAYOUT == 0) && (fb < SLOTS)) || ((LAYOUT == 1) && (fb % 4 == 0) && (fb / 4 < SLOTS)) ||
+          ((LAYOUT == 2) && (K == 0) && (R < SLOTS)))) begin : g_spare
+      always_comb begin
+        if (rst_n) begin
+          a_inv_spare :
+          assert (!u_timing.g_bank[fb].g_used.u_bank.open &&
+                  (u_timing.g_bank[fb].g_used.u_bank.ap_state == 2'd0));
+        end
+      end
+    end
+  end
 `endif
 
   // ==========================================================================
