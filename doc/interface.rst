@@ -1298,8 +1298,7 @@ decided from the state two cycles before the command is on the interface, so
 an idle close is issued no earlier than PAGE_IDLE + 2 cycles after the row's
 last ACT or CAS.
 
-The value 0 of each field turns its rule off as listed below. The formal
-proofs run with all three fields at 0.
+The value 0 of each field turns its rule off as listed below.
 
 .. list-table::
    :header-rows: 1
