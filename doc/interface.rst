@@ -899,6 +899,15 @@ closed.
   ``LEAD = floor((C + tRP + tXP + tZQCS + 2 x tRFC) / 4) + 16`` and
   ``C = max(tRAS, AL + CWL + 4 + tWR, AL + tRTP)``.
 
+A REF requested before the last moment while no top-class request waited
+for the rank and every bank of the rank was closed (by the first moment above,
+by joining the other rank's window, or as a due refresh) is withdrawn when a
+top-class request for the rank enters the queue before the REF is granted,
+and is requested again by the same rules. Otherwise a second owed REF,
+requested during the first one's tRFC, would cost a read queued in that tRFC
+a second tRFC. A REF that has precharged the rank is not withdrawn, because
+the rows it closed are lost either way.
+
 The block lasts until the precharge is legal, which is the longest of tRAS
 after the last ACT, AL + CWL + 4 + tWR after the last write and AL + tRTP after
 the last read of the rank (C above, 13 cycles at DDR4-3200), never their sum.

@@ -101,6 +101,7 @@ module tdmc_refresh_rank
   logic                     mstr_entry_q;
   logic                     mstr_entry_d;
   logic                     ref_first_q;
+  logic                     ref_yield_q;
   logic                     withdraw_last_q;
 
   // ==========================================================================
@@ -295,6 +296,25 @@ module tdmc_refresh_rank
   assign mstr_sre_start = mstr_prep && mstr_sr && !mstr_ref_start;
 
   // ==========================================================================
+  // Refresh that gives way to a top-class request
+  // ==========================================================================
+  // A REF started on a closed rank before the last moment, with no top-class
+  // request waiting, is given up if one arrives before its grant. Otherwise
+  // a second owed REF queued behind the first one's tRFC costs a read that
+  // arrived in between another tRFC. A REF that had to precharge the rank
+  // is kept, because the rows it closed are already lost.
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      ref_yield_q <= 1'b0;
+    end else if ((state_q == ST_IDLE) && !mstr_active &&
+                 (force_start || due_start || join_start)) begin
+      ref_yield_q <= closed && !last_moment && !ref_first_q;
+    end else if (last_moment || gnt) begin
+      ref_yield_q <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
   // Rank state
   // ==========================================================================
   // Each state leaves on its own terms. The command to issue, the PHY master
@@ -302,6 +322,7 @@ module tdmc_refresh_rank
   logic start_mstr;
   logic start_own;
   logic give_up;
+  logic top_drop;
   logic sre_drop;
   logic wake;
 
@@ -309,12 +330,14 @@ module tdmc_refresh_rank
   assign start_own = force_start || due_start || join_start || zq_start || sr_want ||
                      pullin_start || pd_want;
 
-  // A REF not yet granted is given up when the profiler hold starts or when
-  // a pulled-in REF meets traffic, and a power-down entry when a request
-  // comes. An SRE is given up when a tick makes a refresh owed before its
-  // grant, so the rank never enters self-refresh owing one.
+  // A REF not yet granted is given up when the profiler hold starts, when
+  // a pulled-in REF meets traffic or when a top-class request meets a REF
+  // that may give way, and a power-down entry when a request comes. An SRE
+  // is given up when a tick makes a refresh owed before its grant, so the
+  // rank never enters self-refresh owing one.
   assign sre_drop = (op_q == MNT_SRE) && ref_en && !hold && owed;
-  assign give_up = (hold && (op_q == MNT_REF)) || pullin_drop || pd_drop || sre_drop;
+  assign top_drop = ref_yield_q && (op_q == MNT_REF) && top_pending && !last_moment;
+  assign give_up = (hold && (op_q == MNT_REF)) || pullin_drop || pd_drop || sre_drop || top_drop;
 
   // A change of PD_CLK_STOP takes effect by leaving and entering again
   assign wake = pending || ref_wake || zq_start || sr_want || !pd_en || mstr_prep ||

@@ -25,7 +25,8 @@ bind tdmc_refresh_rank tdmc_maint_chk #(
     .mstr_active   (mstr_active),
     .mstr_sr       (mstr_sr),
     .zq_force_go   (zq_force_go),
-    .ref_first     (ref_first_q)
+    .ref_first     (ref_first_q),
+    .ref_yield     (ref_yield_q)
 );
 
 bind tdmc_init tdmc_init_chk u_init_chk (

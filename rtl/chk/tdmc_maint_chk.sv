@@ -27,7 +27,8 @@ module tdmc_maint_chk
     input logic                     mstr_active,
     input logic                     mstr_sr,
     input logic                     zq_force_go,
-    input logic                     ref_first
+    input logic                     ref_first,
+    input logic                     ref_yield
 );
 
   logic signed [DEBT_W-1:0] postpone_s;
@@ -85,18 +86,27 @@ module tdmc_maint_chk
       !block || !enable || mstr_active)
   else $error("rank blocked while a top-class request waits");
 
+  // A REF that the deadline needs never gives way
+  a_yield_before_limit :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+    last_moment |=> !ref_yield || !enable)
+  else $error("REF may still give way after the last moment");
+
   // ==========================================================================
   // Requests
   // ==========================================================================
-  // Only a pulled-in REF that meets traffic may be given up besides the hold
+  // Besides the hold, only a pulled-in REF that meets traffic and a REF that
+  // gives way to a top-class request may be given up
   logic pullin_drop;
+  logic top_drop;
 
   assign pullin_drop = (issue_op == MNT_REF) && pending && (debt <= 0) && !window_open &&
                        !mstr_active;
+  assign top_drop = ref_yield && (issue_op == MNT_REF) && top_pending && !last_moment;
 
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-    issue_req && !gnt && !hold && !pullin_drop && !(issue_op == MNT_PDE && pending) |=>
+    issue_req && !gnt && !hold && !pullin_drop && !top_drop && !(issue_op == MNT_PDE && pending) |=>
       issue_req && $stable(
       issue_op
   ))
