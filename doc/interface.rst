@@ -758,10 +758,12 @@ A request's latency class is the larger of its port's DEF_CLASS and QOS_MAP
 for its AxQOS. At admission only class 3 matters, through group 1 and the
 port's choice of head. In the queue the class rises by one for every
 ESCAL_TIME cycles the request waits, up to 3. An entry becomes urgent once it
-has waited AGE_THRESH cycles. Urgent entries go first, oldest first. The age
-cap, the longest time an entry may wait in the queue, is AGE_THRESH plus the
-margin given in section 10.5, not counting cycles in which the entry's rank is
-blocked for maintenance.
+has waited AGE_THRESH cycles. Neither count includes the cycles in which the
+entry's rank is blocked for maintenance, so the entries that wait through a
+refresh or ZQCS keep their class and urgency, and the rank's top-class
+requests are served first after it. Urgent entries go first, oldest first.
+The age cap, the longest time an entry may wait in the queue, is AGE_THRESH
+plus the margin given in section 10.5, not counting those cycles either.
 
 Each cycle admission also gives the scheduler, for each port, the complete
 full-line writes waiting in its write stream (head included), capped at

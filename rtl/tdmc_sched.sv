@@ -108,6 +108,7 @@ module tdmc_sched
         .result_status    (rd_result.info.status),
         .age_thresh       (csr.cfg.sched.age_thresh),
         .escal_time       (csr.cfg.sched.escal_time),
+        .rank_blocked     (rank_block[entry[i].addr.rank]),
         .inherit_urgent   (inherit_urgent[i]),
         .inherit_cls      (inherit_cls[i]),
         .inherit_read     (inherit_read[i]),

@@ -22,6 +22,7 @@ module tdmc_sched_entry
     // Escalation
     input logic [11:0] age_thresh,
     input logic [11:0] escal_time,
+    input logic        rank_blocked,
 
     // Priority inherited from entries chained behind this one
     input logic               inherit_urgent,
@@ -167,18 +168,23 @@ module tdmc_sched_entry
       inh_cls     <= '0;
       inh_read    <= 1'b0;
     end else if (valid) begin
-      if (age != '1) begin
-        age <= age + AGE_W'(1);
-      end
-      own_urgent <= (age >= AGE_W'(age_thresh));
-
-      if ((escal_time != '0) && (escal_count >= escal_time - 12'd1)) begin
-        escal_count <= '0;
-        if (own_cls != CLASS_W'(CLASS_TOP)) begin
-          own_cls <= own_cls + CLASS_W'(1);
+      // Age and class stand still while the rank is blocked for
+      // maintenance, so that entries waiting through a refresh do not turn
+      // urgent or top-class ahead of the rank's own top-class requests
+      if (!rank_blocked) begin
+        if (age != '1) begin
+          age <= age + AGE_W'(1);
         end
-      end else begin
-        escal_count <= escal_count + 12'd1;
+        own_urgent <= (age >= AGE_W'(age_thresh));
+
+        if ((escal_time != '0) && (escal_count >= escal_time - 12'd1)) begin
+          escal_count <= '0;
+          if (own_cls != CLASS_W'(CLASS_TOP)) begin
+            own_cls <= own_cls + CLASS_W'(1);
+          end
+        end else begin
+          escal_count <= escal_count + 12'd1;
+        end
       end
 
       inh_urgent <= inherit_urgent;

@@ -57,3 +57,13 @@ bind tdmc_sched tdmc_sched_chk #(
     .init_close       (maint_init.close),
     .bus_idle         (bus_idle)
 );
+
+bind tdmc_sched_entry tdmc_sched_entry_chk u_entry_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .insert_en   (insert_en),
+    .valid       (valid),
+    .rank_blocked(rank_blocked),
+    .own_cls     (own_cls),
+    .own_urgent  (own_urgent)
+);
