@@ -758,10 +758,12 @@ A request's latency class is the larger of its port's DEF_CLASS and QOS_MAP
 for its AxQOS. At admission only class 3 matters, through group 1 and the
 port's choice of head. In the queue the class rises by one for every
 ESCAL_TIME cycles the request waits, up to 3. An entry becomes urgent once it
-has waited AGE_THRESH cycles. Urgent entries go first, oldest first. The age
-cap, the longest time an entry may wait in the queue, is AGE_THRESH plus the
-margin given in section 10.5, not counting cycles in which the entry's rank is
-blocked for maintenance.
+has waited AGE_THRESH cycles. Neither count includes the cycles in which the
+entry's rank is blocked for maintenance, so the entries that wait through a
+refresh or ZQCS keep their class and urgency, and the rank's top-class
+requests are served first after it. Urgent entries go first, oldest first.
+The age cap, the longest time an entry may wait in the queue, is AGE_THRESH
+plus the margin given in section 10.5, not counting those cycles either.
 
 Each cycle admission also gives the scheduler, for each port, the complete
 full-line writes waiting in its write stream (head included), capped at
@@ -898,6 +900,15 @@ closed.
 * The last moment, ``LEAD`` cycles before the tick that ends the window, with
   ``LEAD = floor((C + tRP + tXP + tZQCS + 2 x tRFC) / 4) + 16`` and
   ``C = max(tRAS, AL + CWL + 4 + tWR, AL + tRTP)``.
+
+A REF requested before the last moment while no top-class request waited
+for the rank and every bank of the rank was closed (by the first moment above,
+by joining the other rank's window, or as a due refresh) is withdrawn when a
+top-class request for the rank enters the queue before the REF is granted,
+and is requested again by the same rules. Otherwise a second owed REF,
+requested during the first one's tRFC, would cost a read queued in that tRFC
+a second tRFC. A REF that has precharged the rank is not withdrawn, because
+the rows it closed are lost either way.
 
 The block lasts until the precharge is legal, which is the longest of tRAS
 after the last ACT, AL + CWL + 4 + tWR after the last write and AL + tRTP after
