@@ -229,7 +229,9 @@ build machines, so `make pnr` lays it out unit by unit (see Layout below).
 at a time, from the same `syn/config.mk` and `syn/constraints.sdc`. The top of
 each run is a flat-port wrapper from `rtl/tdmc_pnr.f`, whose ports are the unit
 ports of `tdmc_top` with each interface split into its signals. Every wrapper
-port gets the SDC budget of 30% of the period (5% for hold), and the resets,
+port gets the SDC budget of 30% of the period (5% for hold), counted from the
+clock at one register of the block, because the logic on the other side of a
+port hangs on the same clock tree. The resets,
 which are synchronous, are timed as data once the flow has buffered them. Hold
 is repaired to 20 ps rather than to zero, because the parasitics extracted after
 detailed routing take a few ps from the estimate that the repair works on.
@@ -251,7 +253,8 @@ and at `pclk` (10,000 ps, in `regs` only). Every figure in a row comes from
 `make pnr RUN=<run>` for the run named in it. The port front end, four in
 `tdmc_top`, is laid out once, and the scheduler at 16 of its 48 entries. A die
 is sized by its cells or by its pins, whichever needs more, so the wide line
-interfaces of the write path set its utilization to 4%.
+interfaces of the write path set its utilization to 4%, and the 4,861 pins of
+the maintenance run set its utilization to 10%.
 
 | Run | Units | Size | Cells | Area um2 | WNS/WHS WC | WNS/WHS BC | DRC | Routed nets | Hours | Peak GB |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -261,7 +264,7 @@ interfaces of the write path set its utilization to 4%.
 | `regs` | `tdmc_csr`, `tdmc_errmgr`, `tdmc_scrub` | full | not finished | | | | | | | |
 | `wpath` | `tdmc_wpath` | full | not finished | | | | | | | |
 | `port` | `tdmc_port` | one of four | not finished | | | | | | | |
-| `admit` | `tdmc_admit`, `tdmc_addr_map` | full | not finished | | | | | | | |
+| `admit` | `tdmc_admit`, `tdmc_addr_map` | full | stopped after clock tree synthesis, -504.7 ps setup | | | | | | | |
 | `maint` | `tdmc_refresh`, `tdmc_init`, `tdmc_dfi` | full | not finished | | | | | | | |
 | `sched` | `tdmc_sched` | 16 entries | not finished | | | | | | | |
 
@@ -279,9 +282,22 @@ corner. Hours and peak memory are summed and taken over all of its steps.
 The read path reached global routing with +590.0 ps of setup slack at the
 slow corner and no hold violation, and its detailed routing, which needs
 about 11 GB, was stopped in its first iteration to free the machine. The
-write path run stopped after detailed placement. The other six runs have not
-been started. One layout run of about 30,000 cells needs the machine to
-itself for several hours.
+write path run stopped after detailed placement. One layout run of about
+30,000 cells needs the machine to itself for several hours.
+
+The admission run placed 27,883 cells and was stopped after clock tree
+synthesis, where its worst setup slack at the slow corner was -504.7 ps on 258
+endpoints, every one an output of the exclusive-monitor snoop. The snoop was
+the arbitration's combinational result. It is now registered, and the
+exclusive check takes the registered snoop of the cycle before into account,
+so `make synth SYNTH_TOP=tdmc_pnr_admit` shows no failing snoop path. The
+wrapper's ten ready outputs still miss the 30% port budget before placement
+by up to 255.8 ps (see `doc/known_issues.rst`), so the run was not started
+again. The maintenance run first stopped in clock tree synthesis, because
+counting the port delays from the ideal clock edge made about 3,000
+input-to-register paths fail hold by the tree's insertion delay and the hold
+repair reached its buffer limit. With the delays counted from the clock at a
+register of the block, 828 endpoints needed 1,132 hold buffers.
 
 ### Gate-level simulation
 
