@@ -540,8 +540,10 @@ covered.
        counts the cycles in which it has an issuable entry in the other
        direction that does not wait behind an entry of its own port for the
        same bank.
-     - ``test_dr26_write_only_share`` (port 2 writes at a guarantee of 0.2
-       lines a cycle against three 2 KB read streams, at 8 Gb and 16 Gb)
+     - ``unit_sched_rules`` (phase cap turning to writes on rows held by the
+       last read batch) passes at the proof size and fails at product size,
+       and ``test_dr26_write_only_share`` (port 2 writes at a guarantee of
+       0.2 lines a cycle against three 2 KB read streams, at 8 Gb and 16 Gb)
        fails, see the known issues.
    * - R29
      - A class-3 read T holds bank k after its ACT. Port 3 then reads a line
@@ -608,7 +610,8 @@ covered.
      - Once a row has served ROW_RUN CAS since its ACT, its hits lose owner
        precedence and the PRE exception, and the oldest entry for another
        row takes the bank.
-     - No test in the repository covers it yet.
+     - ``unit_sched_rules`` (bank changing hands after ROW_RUN CAS, with
+       two ranks and with one rank configured) fails, see the known issues.
    * - F1
      - A REF, a ZQCS or the PREA ahead of them reaches the DFI while
        ``dfi_ctrlupd_req`` waits for ``dfi_ctrlupd_ack`` to fall, because the
