@@ -105,8 +105,8 @@ failure and does not fail CI. The reason given is what the failing run showed.
        2 KB reads over rank 0, completes 0.143 lines a cycle at 8 Gb and
        0.148 at 16 Gb (71.8% and 74.3% of its share) while port 0 floods row
        misses into bank group 0 of rank 0 and ports 1 and 3 run as in
-       ``test_perf_share``, against 95% (seed 62, run on the RTL of main at
-       d8478b5). Ports 1 and 3 get 106.0% and 105.9% at 8 Gb, 95.8% and
+       ``test_perf_share``, against 95% (seed 62, the same figures on main
+       at d8478b5 and at 549391d). Ports 1 and 3 get 106.0% and 105.9% at 8 Gb, 95.8% and
        99.1% at 16 Gb. Keeping 4 or 16 bursts outstanding on port 2 gave the
        same figures, so the stream is not held back by its own issue limit.
        A quarter of the stream's lines fall in bank group 0, which matches
