@@ -48,6 +48,8 @@ bind tdmc_sched tdmc_sched_chk #(
     .owner_idx        (owner_idx),
     .owner_hold       (owner_hold),
     .open_row         (bank.open_row),
+    .bank_open        (bank.open),
+    .pressing         (pressing),
     .init_req         (maint_init.req),
     .init_cmd         (maint_init.cmd),
     .init_gnt         (maint_init.gnt),
@@ -56,4 +58,14 @@ bind tdmc_sched tdmc_sched_chk #(
     .ref_gnt          (maint_ref.gnt),
     .init_close       (maint_init.close),
     .bus_idle         (bus_idle)
+);
+
+bind tdmc_sched_entry tdmc_sched_entry_chk u_entry_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .insert_en   (insert_en),
+    .valid       (valid),
+    .rank_blocked(rank_blocked),
+    .own_cls     (own_cls),
+    .own_urgent  (own_urgent)
 );
