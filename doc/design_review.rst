@@ -561,12 +561,14 @@ covered.
      - ``test_dr29_press_hand_over`` (this sequence in three orders, timed
        across forced refreshes of the rank, with the testbench watchdog and
        a bound on the read of port 3 and the write CAS of port 1, at 8 Gb
-       and 16 Gb) passes at seed 61. The read of port 3 took at most 214
-       cycles at 8 Gb and 287 at 16 Gb against the test's bound of 237 and
+       and 16 Gb) passes at seed 61. With row runs and the owner order by
+       guaranteed rate (main at 03eeee5) the read of port 3 took at most 214
+       cycles at 8 Gb and 283 at 16 Gb against the test's bound of 237 and
        317, which adds the row change and turnaround behind A to the
-       latency-class bound (204 and 284). In 7 and 4 of the 24 samples a
+       latency-class bound (204 and 284). In 7 and 14 of the 24 samples a
        write batch of rank 0 was current while T held the bank and the read
-       waited behind A.
+       waited behind A. Before those rules it also passed, with 214 and 287
+       cycles.
    * - R30
      - Row protection (ROW_IDLE) applied between batches keeps a rank's last
        row for 16 cycles after its last CAS, so every row change between
@@ -580,11 +582,14 @@ covered.
        85.6% and 81% for batches of 25, 22, 20 and 16.
      - ``test_perf_stream`` and ``test_perf_stream_split`` (both address
        layouts, with the monitor's batch and direction-phase lengths and
-       CAS per ACT) fail, see the known issues. At seed 25 the shared-bank
-       layout gave 68.6% (8 Gb) and 67.8% (16 Gb) with 2.69 and 2.73 CAS per
-       ACT, batches of 9.6 and 10.0 CAS and direction phases of 25.6 and
-       26.0 CAS. The split layout gave 80.2% and 78.5% with 3.63 and 3.69 CAS
-       per ACT, batches of 15.6 and 15.8 CAS and direction phases of 27.8 CAS.
+       CAS per ACT) fail, see the known issues. At seed 25 with row runs and
+       the idle-timed close (main at 03eeee5) the shared-bank layout gave
+       67.0% (8 Gb) and 66.3% (16 Gb) with 3.46 CAS per ACT, batches of 8.1
+       and 8.0 CAS and direction phases of 21.4 and 21.5 CAS, and the split
+       layout 69.3% and 68.1% with 4.06 and 4.04 CAS per ACT, batches of 8.6
+       CAS and direction phases of 22.4 and 22.0 CAS. Before those rules the
+       figures were 68.6% and 67.8% with 2.69 and 2.73 CAS per ACT, and 80.2%
+       and 78.5% with 3.63 and 3.69.
    * - R31
      - Port 0 floods row misses into bank group 0 while port 2 streams reads
        across all four bank groups at a guarantee of 0.2 lines a cycle.
@@ -596,8 +601,11 @@ covered.
      - Only rows that have served at least two CAS are protected. Within
        each owner group, entries of a port below its guaranteed rate go
        first, then the oldest.
-     - ``test_perf_share`` and ``test_perf_share_write`` pass at 8 Gb and
-       16 Gb. ``test_dr31_stream_share`` (port 2 streams 2 KB reads over
+     - ``test_perf_share`` and ``test_perf_share_write`` passed at 8 Gb and
+       16 Gb before row runs and the owner order by guaranteed rate. On main
+       at 03eeee5 ``test_perf_share`` fails at seed 32, with 88.4% (8 Gb) and
+       86.7% (16 Gb) for its worst port, and ``test_perf_share_write`` was
+       not run. ``test_dr31_stream_share`` (port 2 streams 2 KB reads over
        rank 0 at RATE_GUAR 51 under the flood, at 8 Gb and 16 Gb) fails,
        see the known issues.
    * - R32

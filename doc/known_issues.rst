@@ -127,15 +127,18 @@ failure and does not fail CI. The reason given is what the failing run showed.
        from builds without coverage.
    * - ``test_dr31_stream_share``
      - Port 2, guaranteed 0.199 lines a cycle (RATE_GUAR 51) and streaming
-       2 KB reads over rank 0, completes 0.143 lines a cycle at 8 Gb and
-       0.148 at 16 Gb (71.8% and 74.3% of its share) while port 0 floods row
+       2 KB reads over rank 0, completes 0.103 lines a cycle at 8 Gb and
+       0.092 at 16 Gb (51.7% and 46.2% of its share) while port 0 floods row
        misses into bank group 0 of rank 0 and ports 1 and 3 run as in
-       ``test_perf_share``, against 95% (seed 62, the same figures on main
-       at d8478b5 and at 549391d). Ports 1 and 3 get 106.0% and 105.9% at 8 Gb, 95.8% and
-       99.1% at 16 Gb. Keeping 4 or 16 bursts outstanding on port 2 gave the
-       same figures, so the stream is not held back by its own issue limit.
-       A quarter of the stream's lines fall in bank group 0, which matches
-       review row R31, but where they wait has not been traced.
+       ``test_perf_share``, against 95% (seed 62, main at 03eeee5, with row
+       runs and the owner order by guaranteed rate). Ports 1 and 3 then also
+       miss, with 96.5% and 93.5% at 8 Gb and 90.0% and 92.3% at 16 Gb.
+       Before those rules (main at d8478b5 and 549391d) port 2 got 0.143 and
+       0.148 lines a cycle (71.8% and 74.3%) and ports 1 and 3 at least
+       95.8%. Keeping 4 or 16 bursts outstanding on port 2 gave the same
+       figures, so the stream is not held back by its own issue limit. A
+       quarter of the stream's lines fall in bank group 0, as in review row
+       R31, but where they wait has not been traced.
    * - ``test_rc5_refresh_zq_limit``
      - Top-class reads miss the latency-class bound when rank 0 may postpone
        eight refreshes and ZQCS falls due every 1,024 cycles (POSTPONE_MAX 8,
@@ -214,7 +217,8 @@ measured it.
        only writes gets 49.3% (8 Gb) and 43.0% (16 Gb) of its share against
        three read streams, ``test_dr26_write_only_share``, and a port that
        streams 2 KB reads at a guarantee of 0.2 lines a cycle under the flood
-       gets 71.8% and 74.3%, ``test_dr31_stream_share``.
+       gets 51.7% and 46.2%, ``test_dr31_stream_share``, where ports 1 and 3
+       fall to 90.0% at 16 Gb.
    * - Latency-class bound
      - Missed with eight postponed refreshes and ZQCS due at 8 Gb, and at
        one seed of the owner stress outside CI, met in the other tests.

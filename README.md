@@ -133,7 +133,7 @@ refresh running. The requirement's target is given beside each.
 | Utilization, random 64-byte accesses, 70% reads | 63.2% (8 Gb), 62.6% (16 Gb) | 55% | `test_perf_random` |
 | Worst share of ports 1 to 3 under a port-0 read row-miss flood | 104.2% (8 Gb), 99.6% (16 Gb) of guaranteed | 95% | `test_perf_share` |
 | Worst share of ports 1 to 3 under a port-0 write row-miss flood | 110.7% (8 Gb), 110.9% (16 Gb) of guaranteed | 95% | `test_perf_share_write` |
-| Share of a port streaming 2 KB reads at a guarantee of 0.2 lines a cycle under a port-0 read row-miss flood | 71.8% (8 Gb), 74.3% (16 Gb) of guaranteed | 95% | `test_dr31_stream_share` |
+| Share of a port streaming 2 KB reads at a guarantee of 0.2 lines a cycle under a port-0 read row-miss flood | 51.7% (8 Gb), 46.2% (16 Gb) of guaranteed | 95% | `test_dr31_stream_share` |
 | Partial-write share of port 1 under a port-0 flood | 0.187 lines a cycle | 0.119 | `test_dr11_partial_share` |
 | Worst top-class read under the flood | 155 cycles (8 Gb), 260 (16 Gb) | 204, 284 | `test_perf_latency` |
 | Worst top-class read of a line just written on rank 0 | 157 cycles (8 Gb), 238 (16 Gb) | 204, 284 | `test_perf_latency` |
@@ -154,9 +154,9 @@ on average and 4,465 of 4,566 end by the idle exit, in `test_perf_random`
 `test_dr11_partial_share` 4.0 and in `test_perf_latency` 2.6 under the flood.
 The same lines give CAS per ACT and the length of each run of CAS of one
 direction, both taken from the DRAM command trace. In `test_perf_stream` at
-8 Gb there are 2.69 CAS per ACT and such runs hold 25.6 CAS on average, and
-with the ports of each rank in different banks (`test_perf_stream_split`) 3.63
-and 27.8.
+8 Gb there are 3.46 CAS per ACT and such runs hold 21.4 CAS on average, and
+with the ports of each rank in different banks (`test_perf_stream_split`) 4.06
+and 22.4.
 
 The CAS slots lost in the measurement windows, by cause, are listed below as a
 share of all slots in percent. The causes are derived in the testbench from the
