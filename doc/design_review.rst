@@ -604,8 +604,8 @@ covered.
      - ``test_perf_share`` and ``test_perf_share_write`` passed at 8 Gb and
        16 Gb before row runs and the owner order by guaranteed rate. On main
        at 03eeee5 ``test_perf_share`` fails at seed 32, with 88.4% (8 Gb) and
-       86.7% (16 Gb) for its worst port, and ``test_perf_share_write`` was
-       not run. ``test_dr31_stream_share`` (port 2 streams 2 KB reads over
+       86.7% (16 Gb) for its worst port, and ``test_perf_share_write``
+       passes at seed 50 with 107.5% and 104.4%. ``test_dr31_stream_share`` (port 2 streams 2 KB reads over
        rank 0 at RATE_GUAR 51 under the flood, at 8 Gb and 16 Gb) fails,
        see the known issues.
    * - R32
