@@ -1005,28 +1005,19 @@ that blocks a waiting read through the chain (an inheriting entry).
 Direction rules
 ~~~~~~~~~~~~~~~
 
-The scheduler works in direction phases. A phase is a run of batches of one
-direction, and inside a phase the batches alternate between the two ranks.
-With one rank configured, a phase is a single batch on that rank. A phase
-ends when a batch exit of section 10.5.2 starts a batch of the other
-direction.
-
-The counts of the direction rules take only entries that could issue in that
-direction (predecessor done, a partial write counting as a read before its
-read CAS and as a write once merged). Each port counts at most RD_MAX reads
-and WR_MAX writes, the scrubber one entry and the profiler PROF_CTRL.QUOTA.
-Toward WM_HIGH a port also counts the complete write lines waiting in its
-write stream, with its queued and waiting writes together capped at WR_MAX.
-Toward WM_LOW a port's queued writes count only up to WR_RES. Every other rule
-counts queued entries only. A direction has work when at least one of its
-entries is counted.
+The direction follows the watermarks of SCHED_WM. The counts take only
+entries that could issue in that direction (predecessor done, a partial write
+counting as a read before its read CAS and as a write once merged). Each port
+counts at most RD_MAX reads and WR_MAX writes, the scrubber one entry and the
+profiler PROF_CTRL.QUOTA. Toward WM_HIGH a port also counts the complete write
+lines waiting in its write stream, with its queued and waiting writes together
+capped at WR_MAX. Toward WM_LOW a port's queued writes count only up to
+WR_RES. Every other rule counts queued entries only.
 
 The table below gives the watermark rules. They are applied when the next
 batch is announced (section 10.5.3), so the turn follows the batch that was
-already announced. When the announced batch has no work, or RANK_BATCH is 0,
-they also end the current batch directly (section 10.5.2). A pressing entry
-turns the direction through the pressing exit once its row is open, whatever
-the watermarks.
+already announced. A pressing entry turns the direction through the pressing
+exit (section 10.5.2) once its row is open, whatever the watermarks.
 
 .. list-table::
    :header-rows: 1
@@ -1042,35 +1033,15 @@ the watermarks.
        counted and no write is urgent or blocking, or no write has been
        counted for WR_IDLE_EXIT cycles
 
-A phase also turns by its length. While the other direction has work, a
-phase issues at most SCHED_PHASE CAS: the batch in which the phase's CAS
-count reaches SCHED_PHASE ends there (the PHASE exit), and the batch that
-starts it is announced in advance (section 10.5.3). SCHED_PHASE 0 turns the
-length rule off, so a phase then turns only by the watermark, pressing,
-guaranteed-rate and idle rules. That setting keeps the age cap of section
-10.5.4, because an urgent entry is pressing, but lets one direction hold the
-bus until the other's oldest entry is urgent.
-
-Under sustained load with complete write lines waiting at the ports, phases
-of the two directions therefore alternate and hold one batch on each rank.
-Writes start on the rank of the last read batch when it has writes, and reads
-start on the rank written least recently when it has reads (R0, R1, W1, W0,
-R1, R0 and so on).
-
-A phase is held from its start until it issues its first CAS when a rule
-chose its direction, that is, when it was opened by any exit other than an
-idle exit into a batch that was not announced. The idle exit never turns a
-held phase, so a phase turned for writes that wait on rows of the last read
-batch is not undone while those rows change. The pressing exit is not held
-off.
-
-A port's guaranteed-rate deficit grows by RATE_GUAR/256 of a line in every
-cycle in which the port has an entry in the direction opposite to the phase
-that is ready except for its row (predecessor done, no read result awaited,
-rank not blocked) and has no older entry of the same port in its bank. It
-falls by one line with each CAS of the port and is held between 0 and 16
-lines. The port is below its rate while the deficit is at least one line.
-The deficit follows the queue two cycles late.
+Through the announcement, reads turn to writes by a watermark rule only
+after they have had one batch length (RANK_BATCH CAS) on each rank that has
+reads, counted since the direction last changed over however many batches.
+Writes turn to reads after one batch length on each rank that has writes,
+whatever the watermarks, or earlier at the low watermark. Under sustained
+load, with complete write lines waiting at the ports, reads and writes
+therefore alternate batch by batch. Writes start on the rank of the last
+read batch and reads on the rank written least recently (R0, R1, W1, W0, R1,
+R0 and so on).
 
 Batch exits
 ~~~~~~~~~~~
@@ -1079,8 +1050,7 @@ A batch ends at its programmed length (RANK_BATCH CAS), when it has no work,
 or by one of the other exits of the table below. The first exit that applies
 is taken, in the order given. ``batch_end_cause`` names the exit in the cycle
 that ``batch_end_valid`` is high. A batch has work while its rank has an
-issuable entry of its direction. The announced batch is the one of section
-10.5.3. It never counts as having work while it equals the current batch.
+issuable entry of its direction.
 
 .. list-table::
    :header-rows: 1
@@ -1104,80 +1074,76 @@ issuable entry of its direction. The announced batch is the one of section
    * - LENGTH
      - the batch has issued RANK_BATCH CAS and the announced batch has work
      - the announced batch
-   * - PHASE
-     - SCHED_PHASE is not 0, the phase has issued SCHED_PHASE CAS, and the
-       other direction has work
-     - the announced batch if it is of the other direction, otherwise the
-       first rank of the new direction (below)
    * - GUAR
-     - the phase is GUAR_FLOOR cycles old, the batch is past its settle
-       time, and a port below its guaranteed rate has an entry counted
-       toward its deficit (section 10.5.1)
-     - the other direction, on a rank where such a port has such an entry,
-       preferring the batch's rank after a read phase and the other rank
-       after a write phase
+     - the batch is GUAR_FLOOR cycles old and past its settle time, and a
+       port below its guaranteed rate has a ready entry in the other
+       direction
+     - the other direction, on a rank where such a port has a ready entry,
+       preferring the batch's rank after a read batch and the other rank
+       after a write batch
    * - IDLE
-     - past its settle time the batch has had no legal CAS for two cycles,
-       and a target below has a ready entry
-     - the batch's direction on the other rank, otherwise the announced
-       batch, otherwise the rank and direction with the most ready entries,
-       reads first from the rank written least recently. A held phase
-       (section 10.5.1) takes only targets of its own direction.
+     - past its settle time the batch has had no legal CAS for two cycles, and
+       another rank and direction has a ready entry
+     - the announced batch if it has a ready entry, otherwise the rank and
+       direction with the most ready entries, reads first from the rank
+       written least recently
    * - WM_HIGH, NO_READ
      - a read batch meets a watermark rule, and the batch may fall back
        (below)
-     - writes, on the first rank of the new direction
+     - writes, on the batch's rank if it has issuable writes or the other
+       rank has none, otherwise the other rank
    * - WM_LOW, WR_IDLE
      - a write batch meets a watermark rule, and the batch may fall back
-     - reads, on the first rank of the new direction, taken from the rank
-       written least recently
+     - reads, on the rank written least recently if it has issuable reads
+       or the other rank has none, otherwise the other rank
    * - EMPTY, LENGTH
      - the batch may fall back, and it has no work or has issued RANK_BATCH
        CAS while the other rank has work in its direction
      - the other rank, same direction
 
-The first rank of a new direction from rank R is R for writes when R has
-issuable writes or the other rank has none, and the other rank for reads
-when it has issuable reads or R has none. With one rank it is rank 0.
-
 A batch may fall back when the announced batch has no work or RANK_BATCH is
-0, and the batch has issued MIN_BATCH CAS, has no work, or belongs to a phase
-opened by a rule (section 10.5.1). RANK_BATCH 0 turns the length exit off.
-In the cycle a batch ends, the CAS pick already takes the batch that starts,
-so the change itself costs no slot and a batch that ends by length holds
-exactly RANK_BATCH CAS.
-
-A pressing exit is never held off, so a batch that has issued no CAS and has
-had none legal after its turnaround gives way to any pressing entry that has
-its row open, whatever opened its phase. A class-3 read that holds a bank and
-an inheriting write for another row of that bank, whose write batch has
-started, therefore never wait on each other.
+0, and the batch has issued MIN_BATCH CAS, has no work, or was opened by a
+direction rule. A batch is opened by a direction rule when it is entered by
+a pressing or watermark exit, or by an exit into an announced batch of the
+other direction, and it keeps that mark through later exits within its
+direction. The idle exit never turns the direction of a batch so opened
+before the batch has issued its first CAS. RANK_BATCH 0 turns the length
+exit off. In the cycle a batch ends, the CAS pick already takes the batch
+that starts, so the change itself costs no slot and a batch that ends by
+length holds exactly RANK_BATCH CAS.
 
 The settle time of a batch, in cycles, is ``ceil(G/4) + 2``, with ``G`` equal to
 CWL + 4 + T_WTR_L after a write batch on the same rank, T_RTW after a read
 batch, and T_RTRS otherwise.
+
+A port's guaranteed-rate deficit grows by RATE_GUAR/256 of a line in every
+cycle in which the port has a ready entry in the direction opposite to the
+current batch, falls by one line with each CAS of the port, and is held
+between 0 and 16 lines. The port is below its rate while the deficit is at
+least one line.
+
+A port owes writes on a rank while it is below its rate and has more than
+WM_LOW ready writes (row open, no predecessor) on that rank. A port whose
+writes queue behind its own row misses in one bank group has at most four
+writes ready on a rank, so with WM_LOW at 4 or more it never owes writes.
 
 Next batch and row preparation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The next batch is announced in the cycle that the announced batch starts,
 or that any batch starts while the announced batch has no work, from the
-state of that cycle. While the announced batch equals the current batch (after
-reset, and with one rank while the phase is not due to turn), it is announced
-again in every cycle. A batch entered by another exit leaves the announcement
-in place, so the rows opened for it stay in use. Only a pressing entry
-renames it. When the announced batch has no issuable pressing entry and a
-rank and direction other than the current batch has one, that pair becomes
-the announced batch, preferring the current direction on the other rank, then
-the other direction on the current rank.
+state of that cycle. A batch entered by another exit leaves the
+announcement in place, so the rows opened for it stay in use. Only a
+pressing entry renames it. When the announced batch has no issuable pressing
+entry and a rank and direction other than the current batch has one, that
+pair becomes the announced batch, preferring the current direction on the
+other rank, then the other direction on the current rank.
 
 The announcement for a batch of direction D on rank R is the first of the
-rules below that applies. In them, N is the number of CAS that the phase has
-issued before the batch (0 for the first batch of a phase), and the phase is
-due when SCHED_PHASE is not 0 and N + RANK_BATCH reaches SCHED_PHASE with two
-ranks, or N reaches SCHED_PHASE with one rank. D is done on the other rank
-when the phase has had a batch there, when the other rank has no issuable
-entry of D, or when one rank is configured.
+rules below that applies. In them, D is done on the other rank when D has
+issued RANK_BATCH CAS there since it last changed (with RANK_BATCH 0, when
+it has had a batch there), when the other rank has no issuable entry of D,
+or when one rank is configured.
 
 .. list-table::
    :header-rows: 1
@@ -1189,22 +1155,25 @@ entry of D, or when one rank is configured.
      - A pressing entry names it: D on the other rank, otherwise the other
        direction on R, otherwise the other direction on the other rank.
    * - 2
-     - Writes, when D is reads and either the phase is due while a write is
-       counted or a port holds complete write lines, or reads are done on
-       the other rank and the counted writes have reached WM_HIGH (with a
-       write counted or waiting) or no read is counted while a write is.
-       The writes go to the first rank of the new direction from R
-       (section 10.5.2).
+     - Writes, when D is reads, reads are done on the other rank, and
+       either the counted writes have reached WM_HIGH or no read is counted
+       while a write is. The writes go to R if R has issuable writes or the
+       other rank has none, otherwise to the other rank.
    * - 3
-     - Reads, when D is writes and the phase is due, no write is counted, or
-       the writes counted toward WM_LOW, less the ready writes of R, are at
-       WM_LOW or below while a read is counted and no write is urgent or
-       blocking. Reads waiting at the ports cannot be seen, so the phase
-       turns by its length without a counted read. The reads go to the first
-       rank of the new direction from R.
+     - Writes, when D is reads and a port owes writes on either rank,
+       whether or not reads are done on the other rank. The writes go to R
+       if a port owes writes on R, otherwise to the other rank.
    * - 4
-     - D on the other rank, or with one rank configured D on R, which
-       continues the phase.
+     - Reads, when D is writes and writes are done on the other rank, no
+       write is counted, or the writes counted toward WM_LOW, less the ready
+       writes of R, are at WM_LOW or below while a read is counted and no
+       write is urgent or blocking. Reads waiting at the ports cannot be
+       seen, so the first case does not wait for a counted read. The reads
+       go to the other rank if it has issuable reads or R has none,
+       otherwise to R.
+   * - 5
+     - D on the other rank, or with one rank configured the other direction
+       on R.
 
 Each bank has at most one owner, and an ACT opens only the owner's row. While
 the bank is not held, the owner is chosen again in every cycle as the bank's
@@ -1365,8 +1334,7 @@ The age cap margin is ``(ENTRIES + 2 x MIN_BATCH) x slot + 2 x ceil(tRFC/4) +
 ceil(max(tXS, tXSDLL)/4) + 8`` cycles, where ``slot = ceil((max(tRAS, AL + CWL
 + 4 + tWR) + tRP + tRCD + tFAW + T_RTW + AL + CWL + 4 + tWTR_L)/4) + 4``. At
 DDR4-3200 with 8 Gb devices, 48 entries and MIN_BATCH 8 the slot is 50 cycles
-and the margin 3744 cycles. Direction phases and rank batches leave the
-margin unchanged, because the pressing exit is never held off. An urgent
+and the margin 3744 cycles. Rank batches leave the margin unchanged. An urgent
 entry is pressing, so it ends the current batch as soon as it is ready with
 its row open unless the batch has a ready urgent entry of its own, and ACT
 and PRE serve it ahead of every preparation. A rank switch

@@ -149,8 +149,7 @@ package tdmc_pkg;
     BATCH_END_LENGTH      = 4'd8,
     BATCH_END_IDLE        = 4'd9,
     BATCH_END_GUAR        = 4'd10,
-    BATCH_END_EMPTY       = 4'd11,
-    BATCH_END_PHASE       = 4'd12
+    BATCH_END_EMPTY       = 4'd11
   } batch_end_e;
 
   // ==========================================================================

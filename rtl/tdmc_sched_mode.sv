@@ -1,5 +1,5 @@
 // ============================================================================
-// tdmc_sched_mode.sv : direction phases and rank batches
+// tdmc_sched_mode.sv : read/write mode and rank batches
 // ============================================================================
 module tdmc_sched_mode
   import tdmc_pkg::*;
@@ -14,7 +14,6 @@ module tdmc_sched_mode
     input logic          [          7:0]          wr_idle_exit,
     input logic          [          7:0]          rank_batch,
     input logic          [          7:0]          guar_floor,
-    input logic          [          7:0]          sched_phase,
     input logic                                   two_ranks,
     input port_qos_cfg_t [NUM_PORTS-1:0]          port_qos,
     input logic          [          5:0]          prof_quota,
@@ -25,19 +24,16 @@ module tdmc_sched_mode
     input logic          [          7:0]          t_rtrs,
 
     // Entry state
-    input logic [  ENTRIES-1:0]                  valid,
-    input logic [  ENTRIES-1:0][    ENTRIES-1:0] older,
-    input logic [  ENTRIES-1:0][FLAT_BANK_W-1:0] bank,
-    input logic [  ENTRIES-1:0]                  rd_issuable,
-    input logic [  ENTRIES-1:0]                  wr_issuable,
-    input logic [  ENTRIES-1:0]                  hit_ready,
-    input logic [  ENTRIES-1:0][      SRC_W-1:0] src,
-    input logic [  ENTRIES-1:0][     RANK_W-1:0] rank,
-    input logic [  ENTRIES-1:0]                  urgent,
-    input logic [  ENTRIES-1:0]                  top_class,
-    input logic [  ENTRIES-1:0]                  blocks_read,
-    input logic [  ENTRIES-1:0]                  cur_legal,
-    input logic [MAX_RANKS-1:0]                  rank_block,
+    input logic [  ENTRIES-1:0]             rd_issuable,
+    input logic [  ENTRIES-1:0]             wr_issuable,
+    input logic [  ENTRIES-1:0]             hit_ready,
+    input logic [  ENTRIES-1:0][ SRC_W-1:0] src,
+    input logic [  ENTRIES-1:0][RANK_W-1:0] rank,
+    input logic [  ENTRIES-1:0]             urgent,
+    input logic [  ENTRIES-1:0]             top_class,
+    input logic [  ENTRIES-1:0]             blocks_read,
+    input logic [  ENTRIES-1:0]             cur_legal,
+    input logic [MAX_RANKS-1:0]             rank_block,
 
     // Issued CAS
     input logic              cas_issued,
@@ -88,43 +84,24 @@ module tdmc_sched_mode
   endfunction
 
   // ==========================================================================
-  // Entries behind their own port
-  // ==========================================================================
-  // An entry with an older entry of its own source in its bank waits on its
-  // own port, so it earns that port no guaranteed-rate deficit. The 48x48
-  // compare has a stage of its own.
-  logic [ENTRIES-1:0] behind_own;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      behind_own <= '0;
-    end else begin
-      for (int i = 0; i < ENTRIES; i++) begin
-        logic [ENTRIES-1:0] ahead;
-        for (int j = 0; j < ENTRIES; j++) begin
-          ahead[j] = valid[j] && older[j][i] && (src[j] == src[i]) && (bank[j] == bank[i]);
-        end
-        behind_own[i] <= |ahead;
-      end
-    end
-  end
-
-  // ==========================================================================
   // Stage 1: sums over the entries
   // ==========================================================================
-  logic [  NUM_SRC-1:0][    CNT_W-1:0] rd_count;
-  logic [  NUM_SRC-1:0][    CNT_W-1:0] wr_count;
-  logic [          1:0]                wr_urgent;
-  logic [          1:0]                wr_blocking;
+  logic [  NUM_SRC-1:0][    CNT_W-1:0]            rd_count;
+  logic [  NUM_SRC-1:0][    CNT_W-1:0]            wr_count;
+  logic [          1:0]                           wr_urgent;
+  logic [          1:0]                           wr_blocking;
 
   // Per rank and direction, indexed by pair()
-  logic [    PAIRS-1:0]                has_work;
-  logic [    PAIRS-1:0][    CNT_W-1:0] ready_count;
-  logic [    PAIRS-1:0]                lead_ready;
-  logic [    PAIRS-1:0]                urgent_ready;
-  logic [    PAIRS-1:0]                lead_work;
-  logic [NUM_PORTS-1:0][MAX_RANKS-1:0] port_other_rank;
-  logic                                batch_legal;
+  logic [    PAIRS-1:0]                           has_work;
+  logic [    PAIRS-1:0][    CNT_W-1:0]            ready_count;
+  logic [    PAIRS-1:0]                           lead_ready;
+  logic [    PAIRS-1:0]                           urgent_ready;
+  logic [    PAIRS-1:0]                           lead_work;
+  logic [NUM_PORTS-1:0][MAX_RANKS-1:0]            port_other_rank;
+  logic                                           batch_legal;
+
+  // Ready writes per port and rank
+  logic [NUM_PORTS-1:0][MAX_RANKS-1:0][CNT_W-1:0] port_wr_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -138,6 +115,7 @@ module tdmc_sched_mode
       urgent_ready    <= '0;
       lead_work       <= '0;
       port_other_rank <= '0;
+      port_wr_ready   <= '0;
       batch_legal     <= 1'b0;
     end else begin
       for (int s = 0; s < NUM_SRC; s++) begin
@@ -189,12 +167,24 @@ module tdmc_sched_mode
         logic [MAX_RANKS-1:0] any;
         any = '0;
         for (int i = 0; i < ENTRIES; i++) begin
-          if (!behind_own[i] && (src[i] == SRC_W'(p)) && !rank_block[rank[i]] &&
+          if (hit_ready[i] && (src[i] == SRC_W'(p)) && !rank_block[rank[i]] &&
               (mode_write ? rd_issuable[i] : wr_issuable[i])) begin
             any[rank[i]] = 1'b1;
           end
         end
         port_other_rank[p] <= any;
+      end
+
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int r = 0; r < MAX_RANKS; r++) begin
+          logic [CNT_W-1:0] sum;
+          sum = '0;
+          for (int i = 0; i < ENTRIES; i++) begin
+            sum = sum + CNT_W'(hit_ready[i] && wr_issuable[i] && (src[i] == SRC_W'(p)) &&
+                               (rank[i] == RANK_W'(r)) && !rank_block[r]);
+          end
+          port_wr_ready[p][r] <= sum;
+        end
       end
 
       batch_legal <= |cur_legal;
@@ -312,9 +302,9 @@ module tdmc_sched_mode
   // ==========================================================================
   // Guaranteed-rate deficit
   // ==========================================================================
-  // A port earns its guaranteed rate only in cycles in which it has an
-  // issuable entry, not behind its own port, in the direction opposite to the
-  // phase, and pays one line for each of its CASs.
+  // A port earns its guaranteed rate only in cycles in which it has a ready
+  // entry in the direction opposite to the batch, and pays one line for each
+  // of its CASs.
   logic [NUM_PORTS-1:0][DEFICIT_W-1:0] deficit;
 
   always_ff @(posedge clk) begin
@@ -341,43 +331,51 @@ module tdmc_sched_mode
     end
   end
 
+  // Ranks where a port below its rate has more ready writes than WM_LOW. A
+  // port whose writes wait on its own row misses in a few banks has few
+  // ready at once, so it never turns the direction this way.
+  logic [MAX_RANKS-1:0] owed_ranks;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed_ranks <= '0;
+    end else begin
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        logic any;
+        any = 1'b0;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          any = any || (below_rate[p] && (port_wr_ready[p][r] > CNT_W'(wm_low)));
+        end
+        owed_ranks[r] <= any && ((r == 0) || two_ranks);
+      end
+    end
+  end
+
   // ==========================================================================
-  // Phase and batch state
+  // Batch state
   // ==========================================================================
-  // A phase whose direction a rule chose keeps it against the idle exit until
-  // its first CAS, because its entries may still wait on rows that the last
-  // phase held. A phase turned by a watermark or pressing rule may also turn
-  // back by the watermarks at once, one turned by the guaranteed-rate or
-  // phase-length exit only after MIN_BATCH CAS.
-  typedef enum logic [1:0] {
-    PHASE_FREE   = 2'd0,
-    PHASE_HELD   = 2'd1,
-    PHASE_MARKED = 2'd2,
-    PHASE_KEPT   = 2'd3
-  } phase_state_e;
+  logic [          7:0]      batch_cas;
+  logic [          7:0]      batch_cycles;
+  logic [          7:0]      wr_idle;
+  logic [          1:0]      idle;
+  logic [ SETTLE_W-1:0]      settle;
+  logic                      first_cas;
+  logic                      by_rule;
+  logic [MAX_RANKS-1:0]      run_ranks;
+  logic [MAX_RANKS-1:0][7:0] run_cas;
+  logic [MAX_RANKS-1:0]      run_full;
 
-  phase_state_e                 phase_state;
-  logic         [          7:0] batch_cas;
-  logic         [          7:0] phase_cas;
-  logic         [          7:0] phase_cycles;
-  logic         [MAX_RANKS-1:0] phase_ranks;
-  logic         [          7:0] wr_idle;
-  logic         [          1:0] idle;
-  logic         [ SETTLE_W-1:0] settle;
+  logic [   RANK_W-1:0]      other_rank;
+  logic [   PAIR_W-1:0]      cur_pair;
+  logic [   PAIR_W-1:0]      next_pair;
+  logic                      settled;
+  logic                      next_work;
+  logic                      next_ready;
 
-  logic         [   RANK_W-1:0] other_rank;
-  logic         [   PAIR_W-1:0] cur_pair;
-  logic         [   PAIR_W-1:0] next_pair;
-  logic                         settled;
-  logic                         next_work;
-  logic                         other_work;
-
-  // CAS of the batch and of the phase, counting the one on the DFI this cycle
-  logic         [          8:0] batch_count;
-  logic         [          8:0] phase_count;
+  // CASs of the batch, counting the one on the DFI this cycle
+  logic [          8:0]      batch_count;
 
   assign batch_count = 9'(batch_cas) + 9'(cas_issued);
-  assign phase_count = 9'(phase_cas) + 9'(cas_issued);
 
   always_comb begin
     other_rank = ~cur_rank;
@@ -385,7 +383,10 @@ module tdmc_sched_mode
     next_pair  = pair(next_rank, next_write);
     settled    = (settle == '0);
     next_work  = has_work[next_pair] && (next_pair != cur_pair);
-    other_work = mode_write ? rd_any : wr_any;
+    next_ready = (ready_count[next_pair] != '0) && (next_pair != cur_pair);
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      run_full[r] = (rank_batch == '0) ? run_ranks[r] : (run_cas[r] >= rank_batch);
+    end
   end
 
   // ==========================================================================
@@ -396,52 +397,42 @@ module tdmc_sched_mode
   logic rule_read;
 
   always_comb begin
-    mark_ok = (phase_state == PHASE_HELD) || (phase_state == PHASE_MARKED) ||
-        (batch_count >= 9'(min_batch)) || !has_work[cur_pair];
+    mark_ok = by_rule || (batch_count >= 9'(min_batch)) || !has_work[cur_pair];
     rule_write = wr_any && (!rd_any || high_mark);
     rule_read = (rd_any && low_mark && !wr_urgent[1] && !wr_blocking[1]) ||
         (!wr_any && (wr_idle >= wr_idle_exit));
   end
 
-  // First rank of a new phase: reads on the other rank when it has reads or
-  // this one has none, writes on this rank when it has writes or the other
-  // has none.
-  function automatic logic [RANK_W-1:0] turn_rank(logic write, logic [RANK_W-1:0] r);
-    if (!two_ranks) begin
-      return r;
-    end else if (write) begin
-      return (!has_work[pair(r, 1'b1)] && has_work[pair(~r, 1'b1)]) ? ~r : r;
-    end
-    return (has_work[pair(~r, 1'b0)] || !has_work[pair(r, 1'b0)]) ? ~r : r;
-  endfunction
-
   // ==========================================================================
   // Announced next batch
   // ==========================================================================
-  // The batch that follows a batch of pair (write, r), given the CAS that the
-  // phase has issued before it. Inside a phase it is the other rank in the
-  // same direction, or the same pair with one rank. The phase turns once it
-  // is due by its length, or by the watermarks after a batch on each rank
-  // that has work. A write phase also turns once no write is counted or the
-  // low watermark is near, and it does not wait for a counted read, because
-  // reads still at the ports cannot be seen.
-  function automatic logic [PAIR_W-1:0] plan(logic write, logic [RANK_W-1:0] r,
-                                             logic [8:0] done_cas);
-    logic       ranks_done;
-    logic       phase_due;
-    logic       turn;
-    logic [9:0] reach;
+  // The batch that follows a batch of pair (write, r), fixed when that batch
+  // starts. A direction turns once it has had one batch length on each rank
+  // that has work, counted in CAS over batches that ended early: reads only
+  // when the write rules call for writes, writes whenever reads may wait.
+  // Reads cannot be seen before admission, so they are assumed to wait:
+  // otherwise both batches can stay writes while the ports offer only write
+  // heads. The low watermark turns writes at once, because it means the
+  // batch drains what is left. With one rank the other direction is
+  // announced, so that its rows open while the batch runs. Reads also turn
+  // at once for a port below its guaranteed rate with enough ready writes,
+  // because one port's writes, capped at WR_MAX, never reach WM_HIGH.
+  function automatic logic [PAIR_W-1:0] plan(logic write, logic [RANK_W-1:0] r);
+    logic              rank_done;
+    logic              turn;
+    logic [RANK_W-1:0] turn_rank;
 
-    ranks_done = !two_ranks || !has_work[pair(~r, write)] ||
-        ((write == mode_write) && phase_ranks[~r]);
-    reach = 10'(done_cas) + (two_ranks ? 10'(rank_batch) : 10'd0);
-    phase_due = (sched_phase != '0) && (reach >= 10'(sched_phase));
+    rank_done = !two_ranks || !has_work[pair(~r, write)] || ((write == mode_write) && run_full[~r]);
 
     if (write) begin
-      turn = phase_due || !wr_any || (rd_any && low_soon[r] && !wr_urgent[1] && !wr_blocking[1]);
+      turn = rank_done || !wr_any || (rd_any && low_soon[r] && !wr_urgent[1] && !wr_blocking[1]);
+      turn_rank = (two_ranks && (has_work[pair(~r, 1'b0)] || !has_work[pair(r, 1'b0)])) ? ~r : r;
+    end else if (rank_done && ((high_mark && (wr_any || held_any)) || (!rd_any && wr_any))) begin
+      turn = 1'b1;
+      turn_rank = (two_ranks && !has_work[pair(r, 1'b1)] && has_work[pair(~r, 1'b1)]) ? ~r : r;
     end else begin
-      turn = (phase_due && (wr_any || held_any)) ||
-          (ranks_done && ((high_mark && (wr_any || held_any)) || (!rd_any && wr_any)));
+      turn = (owed_ranks != '0);
+      turn_rank = owed_ranks[r] ? r : ~r;
     end
 
     if (two_ranks && lead_work[pair(~r, write)]) begin
@@ -451,33 +442,45 @@ module tdmc_sched_mode
     end else if (two_ranks && lead_work[pair(~r, !write)]) begin
       return pair(~r, !write);
     end else if (turn) begin
-      return pair(turn_rank(!write, r), !write);
+      return pair(turn_rank, !write);
     end
-    return pair(two_ranks ? ~r : r, write);
+    return two_ranks ? pair(~r, write) : pair(r, !write);
   endfunction
 
   logic [PAIRS-1:0][PAIR_W-1:0] plans;
 
   always_comb begin
     for (int p = 0; p < PAIRS; p++) begin
-      plans[p] = plan(p[0], RANK_W'(p >> 1), (p[0] == mode_write) ? phase_count : '0);
+      plans[p] = plan(p[0], RANK_W'(p >> 1));
     end
   end
 
   // ==========================================================================
-  // Exit targets
+  // Batch exits
   // ==========================================================================
+  logic                       end_valid;
+  batch_end_e                 end_cause;
+  logic                       end_rule;
+  logic       [   RANK_W-1:0] pick_rank;
+  logic       [   RANK_W-1:0] rd_rank;
+  logic       [   RANK_W-1:0] wr_rank;
+  logic                       idle_pick_valid;
+  logic       [   PAIR_W-1:0] idle_pick;
   logic       [MAX_RANKS-1:0] guar_ranks;
   logic       [   RANK_W-1:0] guar_first;
   logic       [   RANK_W-1:0] guar_rank;
-  logic       [   PAIR_W-1:0] phase_pair;
-  logic       [   PAIR_W-1:0] mark_pair;
-  batch_end_e                 mark_cause;
-  logic                       idle_pick_valid;
-  logic       [   PAIR_W-1:0] idle_pick;
 
-  // Ranks where a port below its rate has work in the other direction.
-  // Reads after a write phase go to the other rank when they can, to skip
+  // Reads go first to the rank written least recently, writes stay on the
+  // rank of the batch when it has writes.
+  always_comb begin
+    rd_rank = (two_ranks && (has_work[pair(~last_wr_rank, 1'b0)] ||
+                             !has_work[pair(last_wr_rank, 1'b0)])) ? ~last_wr_rank : last_wr_rank;
+    wr_rank = (two_ranks && !has_work[pair(cur_rank, 1'b1)] && has_work[pair(other_rank, 1'b1)]) ?
+        other_rank : cur_rank;
+  end
+
+  // Ranks where a port below its rate has ready work in the other direction.
+  // Reads after a write batch go to the other rank when they can, to skip
   // the write-to-read gap, and writes after reads stay on the rank.
   always_comb begin
     guar_ranks = '0;
@@ -490,33 +493,9 @@ module tdmc_sched_mode
     guar_rank  = guar_ranks[guar_first] ? guar_first : ~guar_first;
   end
 
-  // The phase length turns into the announced batch when it is of the other
-  // direction
-  always_comb begin
-    if (next_write != mode_write) begin
-      phase_pair = next_pair;
-    end else begin
-      phase_pair = pair(turn_rank(!mode_write, cur_rank), !mode_write);
-    end
-  end
-
-  // Watermark turns, reads to the rank written least recently
-  always_comb begin
-    mark_pair  = cur_pair;
-    mark_cause = BATCH_END_NONE;
-    if (!mode_write && rule_write) begin
-      mark_pair  = pair(turn_rank(1'b1, cur_rank), 1'b1);
-      mark_cause = rd_any ? BATCH_END_WM_HIGH : BATCH_END_NO_READ;
-    end else if (mode_write && rule_read) begin
-      mark_pair  = pair(turn_rank(1'b0, last_wr_rank), 1'b0);
-      mark_cause = wr_any ? BATCH_END_WM_LOW : BATCH_END_WR_IDLE;
-    end
-  end
-
-  // Idle exit target, registered because the exit needs two quiet cycles of
-  // the same batch before it uses it: the other rank of the phase, then the
-  // announced batch, then the pair with the most ready entries, reads first
-  // from the rank written least recently. A held phase keeps its direction.
+  // The pair with the most ready entries other than the batch, reads first
+  // from the rank written least recently. It is registered, because the idle
+  // exit needs two quiet cycles of the same batch before it uses it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       idle_pick       <= '0;
@@ -526,33 +505,21 @@ module tdmc_sched_mode
       logic [PAIR_W-1:0] order      [PAIRS];
       logic [PAIR_W-1:0] pick;
       logic              pick_valid;
-      logic [PAIR_W-1:0] sibling;
-      logic              turn_ok;
       order[0]   = pair(~last_wr_rank, 1'b0);
       order[1]   = pair(last_wr_rank, 1'b0);
       order[2]   = pair(~last_wr_rank, 1'b1);
       order[3]   = pair(last_wr_rank, 1'b1);
-      sibling    = pair(other_rank, mode_write);
-      turn_ok    = (phase_state != PHASE_HELD) && (phase_state != PHASE_KEPT);
       best       = '0;
       pick       = '0;
       pick_valid = 1'b0;
       for (int k = 0; k < PAIRS; k++) begin
-        if ((order[k] != cur_pair) && (turn_ok || (order[k][0] == mode_write)) &&
-            (ready_count[order[k]] > best)) begin
+        logic allowed;
+        allowed = (order[k] != cur_pair) && (first_cas || !by_rule || (order[k][0] == mode_write));
+        if (allowed && (ready_count[order[k]] > best)) begin
           best       = ready_count[order[k]];
           pick       = order[k];
           pick_valid = 1'b1;
         end
-      end
-      if ((next_pair != cur_pair) && (turn_ok || (next_write == mode_write)) &&
-          (ready_count[next_pair] != '0)) begin
-        pick       = next_pair;
-        pick_valid = 1'b1;
-      end
-      if (two_ranks && (ready_count[sibling] != '0)) begin
-        pick       = sibling;
-        pick_valid = 1'b1;
       end
       idle_pick       <= pick;
       idle_pick_valid <= pick_valid;
@@ -588,88 +555,95 @@ module tdmc_sched_mode
     end
   end
 
-  // ==========================================================================
-  // Batch exits
-  // ==========================================================================
-  logic exit_press;
-  logic exit_empty;
-  logic exit_length;
-  logic exit_phase;
-  logic exit_guar;
-  logic exit_idle;
-  logic exit_mark;
-  logic exit_rank;
-
   always_comb begin
     logic length_done;
-    logic fall_back;
+    logic rule_turn;
+    logic next_allowed;
+    logic guar_exit;
+
+    end_valid = 1'b0;
+    end_cause = BATCH_END_NONE;
+    end_write = mode_write;
+    pick_rank = cur_rank;
+    end_rule = 1'b0;
 
     length_done = (rank_batch != '0) && (batch_count >= 9'(rank_batch));
-    fall_back = (!next_work || (rank_batch == '0)) && mark_ok;
+    rule_turn = (next_write != mode_write);
+    next_allowed = first_cas || !by_rule || !rule_turn;
 
-    exit_press = press_valid;
-    exit_empty = !has_work[cur_pair] && next_work;
-    exit_length = length_done && next_work;
-    exit_phase = (sched_phase != '0) && (phase_count >= 9'(sched_phase)) && other_work;
-    exit_guar = settled && (phase_cycles >= guar_floor) && (guar_ranks != '0);
-    exit_idle = settled && (idle == 2'd2) && idle_pick_valid;
-    exit_mark = fall_back && (mark_cause != BATCH_END_NONE);
-    exit_rank = fall_back && two_ranks && has_work[pair(other_rank, mode_write)] &&
-        (!has_work[cur_pair] || length_done);
-  end
 
-  logic                    end_valid;
-  batch_end_e              end_cause;
-  logic       [PAIR_W-1:0] end_pair;
-  logic                    end_rule;
-  logic                    end_kept;
+    guar_exit = settled && (batch_cycles >= guar_floor) && (guar_ranks != '0);
 
-  always_comb begin
-    end_valid = 1'b1;
-    end_rule  = 1'b1;
-    end_kept  = 1'b0;
-    end_pair  = next_pair;
-    end_cause = BATCH_END_NONE;
-
-    if (exit_press) begin
-      end_pair = press_pair;
+    // Legal pressing entries of another pair
+    if (press_valid) begin
+      end_valid = 1'b1;
+      end_write = press_pair[0];
+      pick_rank = press_pair[PAIR_W-1:1];
+      end_rule  = (press_pair[0] != mode_write);
       if (press_pair[0] && !mode_write) begin
         end_cause = press_urgent ? BATCH_END_WR_URGENT : BATCH_END_WR_BLOCKING;
       end else begin
         end_cause = BATCH_END_PRESSING;
       end
-    end else if (exit_empty) begin
+
+      // Hand-over to the announced batch
+    end else if (!has_work[cur_pair] && next_work) begin
+      end_valid = 1'b1;
+      end_write = next_write;
+      pick_rank = next_rank;
+      end_rule  = rule_turn;
       end_cause = BATCH_END_EMPTY;
-    end else if (exit_length) begin
+    end else if (length_done && next_work) begin
+      end_valid = 1'b1;
+      end_write = next_write;
+      pick_rank = next_rank;
+      end_rule  = rule_turn;
       end_cause = BATCH_END_LENGTH;
-    end else if (exit_phase) begin
-      end_pair  = phase_pair;
-      end_kept  = 1'b1;
-      end_cause = BATCH_END_PHASE;
-    end else if (exit_guar) begin
-      end_pair  = pair(guar_rank, !mode_write);
-      end_kept  = 1'b1;
+    end else if (guar_exit) begin
+      end_valid = 1'b1;
+      end_write = !mode_write;
+      pick_rank = guar_rank;
       end_cause = BATCH_END_GUAR;
-    end else if (exit_idle) begin
-      end_pair  = idle_pick;
-      end_rule  = (idle_pick == next_pair);
+    end else if (settled && (idle == 2'd2) && next_allowed && next_ready) begin
+      end_valid = 1'b1;
+      end_write = next_write;
+      pick_rank = next_rank;
+      end_rule  = rule_turn;
       end_cause = BATCH_END_IDLE;
-    end else if (exit_mark) begin
-      end_pair  = mark_pair;
-      end_cause = mark_cause;
-    end else if (exit_rank) begin
-      end_pair  = pair(other_rank, mode_write);
-      end_cause = has_work[cur_pair] ? BATCH_END_LENGTH : BATCH_END_EMPTY;
-    end else begin
-      end_valid = 1'b0;
-      end_pair  = cur_pair;
+    end else if (settled && (idle == 2'd2) && idle_pick_valid) begin
+      end_valid = 1'b1;
+      end_write = idle_pick[0];
+      pick_rank = idle_pick[PAIR_W-1:1];
+      end_cause = BATCH_END_IDLE;
+
+      // Direction rules, when the announced batch has no work. Without a
+      // length exit they apply whatever the announced batch holds.
+    end else if ((!next_work || (rank_batch == '0)) && mark_ok) begin
+      if (!mode_write && rule_write) begin
+        end_valid = 1'b1;
+        end_write = 1'b1;
+        pick_rank = wr_rank;
+        end_rule  = 1'b1;
+        end_cause = rd_any ? BATCH_END_WM_HIGH : BATCH_END_NO_READ;
+      end else if (mode_write && rule_read) begin
+        end_valid = 1'b1;
+        end_write = 1'b0;
+        pick_rank = rd_rank;
+        end_rule  = 1'b1;
+        end_cause = wr_any ? BATCH_END_WM_LOW : BATCH_END_WR_IDLE;
+      end else if (two_ranks && has_work[pair(
+              other_rank, mode_write
+          )] && (!has_work[cur_pair] || length_done)) begin
+        end_valid = 1'b1;
+        pick_rank = other_rank;
+        end_cause = has_work[cur_pair] ? BATCH_END_LENGTH : BATCH_END_EMPTY;
+      end
     end
   end
 
   assign batch_end_valid = end_valid;
+  assign end_rank        = pick_rank & rank_mask;
   assign batch_end_cause = end_cause;
-  assign end_write       = end_pair[0];
-  assign end_rank        = end_pair[PAIR_W-1:1] & rank_mask;
 
   // ==========================================================================
   // Next batch register
@@ -677,22 +651,17 @@ module tdmc_sched_mode
   // A batch that starts by an exit other than into the announced batch
   // leaves the announcement in place while it has work, so the rows opened
   // for it stay in use. Only a pressing entry renames it, preferring the
-  // direction of the batch on the other rank. An announcement without work,
-  // or equal to the current batch as after reset or with one rank, is
-  // planned again every cycle.
-  logic [PAIR_W-1:0] start_pair;
-
-  assign start_pair = pair(end_rank, end_write);
-
+  // direction of the batch on the other rank. An announcement equal to the
+  // current batch, as after reset, is replaced at once.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       next_write  <= 1'b0;
       next_rank_q <= '0;
     end else if (end_valid) begin
-      if ((start_pair == next_pair) || !next_work) begin
-        {next_rank_q, next_write} <= plans[start_pair];
+      if ((pair(end_rank, end_write) == next_pair) || !next_work) begin
+        {next_rank_q, next_write} <= plans[pair(end_rank, end_write)];
       end
-    end else if (!next_work) begin
+    end else if (next_pair == cur_pair) begin
       {next_rank_q, next_write} <= plans[cur_pair];
     end else if (!lead_work[next_pair]) begin
       if (two_ranks && lead_work[pair(other_rank, mode_write)]) begin
@@ -727,41 +696,45 @@ module tdmc_sched_mode
     settle_load = SETTLE_W'((gap + 10'd3) >> 2) + SETTLE_W'(2);
   end
 
-  // Phase state after this cycle's CAS
-  phase_state_e phase_now;
-
-  always_comb begin
-    phase_now = phase_state;
-    if (cas_issued && (phase_state == PHASE_HELD)) begin
-      phase_now = PHASE_MARKED;
-    end else if (cas_issued && (phase_state == PHASE_KEPT)) begin
-      phase_now = PHASE_FREE;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mode_write     <= 1'b0;
       cur_rank_q     <= '0;
-      phase_state    <= PHASE_MARKED;
       batch_cas      <= '0;
-      phase_cas      <= '0;
-      phase_cycles   <= '0;
-      phase_ranks    <= MAX_RANKS'(1);
+      batch_cycles   <= '0;
       wr_idle        <= '0;
       idle           <= '0;
       settle         <= '0;
+      first_cas      <= 1'b0;
+      by_rule        <= 1'b1;
       last_wr_rank_q <= '0;
+      run_ranks      <= MAX_RANKS'(1);
+      run_cas        <= '0;
     end else begin
       if (end_valid) begin
-        mode_write <= end_write;
-        cur_rank_q <= end_rank;
-        batch_cas  <= '0;
-        idle       <= '0;
-        settle     <= settle_load;
+        mode_write   <= end_write;
+        cur_rank_q   <= end_rank;
+        batch_cas    <= '0;
+        batch_cycles <= '0;
+        idle         <= '0;
+        if (end_write != mode_write) begin
+          run_ranks <= MAX_RANKS'(1) << end_rank;
+          run_cas   <= '0;
+        end else begin
+          run_ranks <= run_ranks | (MAX_RANKS'(1) << end_rank);
+        end
+        settle    <= settle_load;
+        first_cas <= 1'b0;
+        by_rule   <= end_rule || ((end_write == mode_write) && by_rule);
       end else begin
         if (cas_issued && (batch_cas != '1)) begin
           batch_cas <= batch_cas + 8'd1;
+        end
+        if (batch_cycles != '1) begin
+          batch_cycles <= batch_cycles + 8'd1;
+        end
+        if (cas_issued) begin
+          first_cas <= 1'b1;
         end
         if (settle != '0) begin
           settle <= settle - SETTLE_W'(1);
@@ -773,27 +746,13 @@ module tdmc_sched_mode
         end
       end
 
-      // A new phase starts its counts, a batch inside the phase keeps them
-      if (end_valid && (end_write != mode_write)) begin
-        phase_state <= end_kept ? PHASE_KEPT : end_rule ? PHASE_HELD : PHASE_FREE;
-        phase_cas <= '0;
-        phase_cycles <= '0;
-        phase_ranks <= MAX_RANKS'(1) << end_rank;
-      end else begin
-        phase_state <= phase_now;
-        if (cas_issued && (phase_cas != '1)) begin
-          phase_cas <= phase_cas + 8'd1;
-        end
-        if (phase_cycles != '1) begin
-          phase_cycles <= phase_cycles + 8'd1;
-        end
-        if (end_valid) begin
-          phase_ranks <= phase_ranks | (MAX_RANKS'(1) << end_rank);
-        end
-      end
-
       if (cas_issued && cas_write) begin
         last_wr_rank_q <= cas_rank;
+      end
+
+      if (cas_issued && (cas_write == mode_write) && (run_cas[cas_rank] != '1) &&
+          !(end_valid && (end_write != mode_write))) begin
+        run_cas[cas_rank] <= run_cas[cas_rank] + 8'd1;
       end
 
       if (!mode_write || wr_any) begin

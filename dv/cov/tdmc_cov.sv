@@ -339,7 +339,6 @@ module tdmc_cov
       bins idle = {BATCH_END_IDLE};
       bins guar = {BATCH_END_GUAR};
       bins empty = {BATCH_END_EMPTY};
-      bins phase = {BATCH_END_PHASE};
     }
   endgroup
 

@@ -22,7 +22,7 @@ endclass
 class tdmc_sched_stats;
 
   localparam int     PAIRS      = 4;
-  localparam int     CAUSES     = 13;
+  localparam int     CAUSES     = 12;
   localparam int     HIST_BINS  = 8;
   localparam int     PICK_DELAY = 1;
   localparam int     BANKS      = tdmc_pkg::NUM_BANKS;

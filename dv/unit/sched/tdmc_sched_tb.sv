@@ -167,7 +167,6 @@ module tdmc_sched_tb
   bit          run_open;
   batch_ev_t   batch_evs       [$];
   longint      batch_began;
-  longint      phase_began;
   bit          ref_open        [NUM_BANKS];
   int unsigned ref_row         [NUM_BANKS];
   longint      pre_seen        [NUM_BANKS][$];
@@ -485,37 +484,13 @@ module tdmc_sched_tb
     return ref_open[fb] && (ref_row[fb] == rec[idx].req.row);
   endfunction
 
-  // An entry the testbench counts toward its port's deficit: live, its
-  // predecessor done, not waiting for its read result, and no older live
-  // entry of its own source in its bank
-  function automatic bit owed_ref(int idx);
-    int fb;
-    if (!rec[idx].live) begin
-      return 1'b0;
-    end
-    if ((rec[idx].pred_serial >= 0) && !done_serial.exists(rec[idx].pred_serial)) begin
-      return 1'b0;
-    end
-    if (rec[idx].read_done && !rec[idx].result_seen) begin
-      return 1'b0;
-    end
-    fb = flat_of(rec[idx].req);
-    for (int k = 0; k < ENTRIES; k++) begin
-      if (rec[k].live && (rec[k].serial < rec[idx].serial) && (rec[k].req.src == rec[idx].req.src) &&
-          (flat_of(rec[k].req) == fb)) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
   task automatic trace_batches();
     // Deficit of the testbench's own, one line = 256
     for (int p = 0; p < NUM_PORTS; p++) begin
       bit other;
       other = 1'b0;
       for (int i = 0; i < ENTRIES; i++) begin
-        if (owed_ref(i) && (rec[i].req.src == p) && (want_write_ref(i) != u_sched.mode_write)) begin
+        if (ready_ref(i) && (rec[i].req.src == p) && (want_write_ref(i) != u_sched.mode_write)) begin
           other = 1'b1;
         end
       end
@@ -544,19 +519,16 @@ module tdmc_sched_tb
         any = 1'b0;
         for (int p = 0; p < NUM_PORTS; p++) begin
           for (int i = 0; i < ENTRIES; i++) begin
-            if (owed_ref(i) && (rec[i].req.src == p) && (want_write_ref(i) != ev.write) &&
-                (deficit_ref[p] + 4 * cfg_bus.cfg.port_qos[p].rate_guar >= 256)) begin
+            if (ready_ref(i) && (rec[i].req.src == p) && (want_write_ref(i) != ev.write) &&
+                (deficit_ref[p] + 3 * cfg_bus.cfg.port_qos[p].rate_guar >= 256)) begin
               any = 1'b1;
             end
           end
         end
-        check(any, "guaranteed-rate exit with no port below its rate holding work");
-        check(cycle - phase_began >= longint'(cfg_bus.cfg.sched.guar_floor), $sformatf(
-              "guaranteed-rate exit %0d cycles into the phase, floor %0d", cycle - phase_began,
+        check(any, "guaranteed-rate exit with no port below its rate holding ready work");
+        check(cycle - ev.began >= longint'(cfg_bus.cfg.sched.guar_floor), $sformatf(
+              "guaranteed-rate exit %0d cycles into the batch, floor %0d", cycle - ev.began,
               cfg_bus.cfg.sched.guar_floor));
-      end
-      if (u_sched.end_write != u_sched.mode_write) begin
-        phase_began = cycle + 1;
       end
     end
 
@@ -1203,7 +1175,6 @@ module tdmc_sched_tb
       deficit_ref[p] = 0;
     end
     batch_began = cycle;
-    phase_began = cycle;
     clear_trace();
     clear_owners();
   endtask
@@ -1829,9 +1800,6 @@ module tdmc_sched_tb
     longint      first_pre;
     int          fb;
     begin_phase("no PRE under a queued next-batch hit");
-    // Inside a read phase the writes are announced as the next batch only
-    // once the phase is due to turn, here by WM_HIGH at the three writes
-    cfg_bus.cfg.sched.wm_high = 6'd3;
     insert_gap_pct = 0;
     clear_trace();
     fb = 1;
@@ -1870,7 +1838,6 @@ module tdmc_sched_tb
            (wait_of[miss_serial] >= longint'(cfg_bus.cfg.sched.age_thresh))),
           "PRE closed a row with queued next-batch hits for a non-urgent entry");
     check(wait_of.exists(miss_serial), "read miss never issued");
-    cfg_bus.cfg.sched.wm_high = 6'(ENTRIES * 7 / 8);
   endtask
 
   // ==========================================================================
