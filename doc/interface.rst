@@ -919,6 +919,17 @@ refresh and has no top-class request joins the other rank's window. While the
 profiler holds a rank, its refresh ticks are dropped and one refresh is owed on
 release.
 
+While the refresh unit closes a rank (for a REF, a ZQCS, a self-refresh entry
+or a power-down with clock stop) and initialization neither blocks nor closes
+it, a read that is urgent or of class 3 and holds its bank, because its row
+was opened for it, may still issue its CAS as long as that bank cannot yet be
+precharged. The current batch stays on the rank until such a read has issued.
+Its CAS delays the precharge by at most AL + tRTP, and only once per bank,
+because no ACT is issued to the closing rank. Every other CAS of the rank
+waits for the maintenance command. Otherwise a top-class read whose row opened
+just before the block pays the block, tRP and tRFC although its CAS fits
+inside the block.
+
 ZQCS is issued per rank every ZQ_INTERVAL x 1024 cycles with the rank
 precharged. The interval is counted in
 units of 1024 cycles from the end of initialization, so the first ZQCS follows

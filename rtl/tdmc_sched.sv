@@ -77,6 +77,8 @@ module tdmc_sched
   logic       [   RANK_W-1:0]                  end_rank;
   logic       [NUM_PORTS-1:0]                  below_rate;
   logic       [MAX_RANKS-1:0]                  rank_block;
+  logic       [MAX_RANKS-1:0]                  ref_close;
+  logic       [MAX_RANKS-1:0]                  mode_block;
 
   always_comb begin
     insert_pred_valid = queue.insert_entry.pred_valid;
@@ -194,6 +196,7 @@ module tdmc_sched
   logic [ENTRIES-1:0][GROUP_W-1:0] s1_group;
   logic [ENTRIES-1:0]              s1_ap;
   logic [ENTRIES-1:0]              s1_final;
+  logic [ENTRIES-1:0]              s1_close;
 
   logic [ENTRIES-1:0][  KEY_W-1:0] key;
   logic [ENTRIES-1:0]              pressing;
@@ -205,6 +208,7 @@ module tdmc_sched
   logic [ENTRIES-1:0]              in_next;
   logic [ENTRIES-1:0]              auto_pre;
   logic [ENTRIES-1:0]              cur_legal;
+  logic [ENTRIES-1:0]              close_read;
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -219,8 +223,6 @@ module tdmc_sched
       act_need[i] = ready[i] && !row_open[i];
       in_cur[i] = ready[i] && (entry_write == mode_write) && (entry[i].addr.rank == cur_rank);
       in_next[i] = ready[i] && (entry_write == next_write) && (entry[i].addr.rank == next_rank);
-      cur_legal[i] = cas_ready[i] && in_cur[i] && !rank_block[entry[i].addr.rank] &&
-          (entry_write ? bank.wr_ok[entry_bank[i]] : bank.rd_ok[entry_bank[i]]);
     end
   end
 
@@ -281,6 +283,28 @@ module tdmc_sched
       .owner_hold  (owner_hold)
   );
 
+  // Ranks closed by the refresh unit alone
+  assign ref_close = maint_ref.close & ~maint_init.close & ~maint_init.block;
+
+  // A pressing read whose row was opened for it may still issue on a rank
+  // closing for maintenance, while its bank cannot yet be precharged. Its
+  // CAS then delays the precharge by at most AL + tRTP.
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      close_read[i] = cas_ready[i] && pressing[i] && want_read[i] && owns[i] &&
+          owner_hold[entry_bank[i]] && ref_close[entry[i].addr.rank] &&
+          !bank.pre_ok[entry_bank[i]];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      cur_legal[i] = cas_ready[i] && in_cur[i] &&
+          (!rank_block[entry[i].addr.rank] || close_read[i]) &&
+          (want_write[i] ? bank.wr_ok[entry_bank[i]] : bank.rd_ok[entry_bank[i]]);
+    end
+  end
+
   // A CAS to a row that another entry holds the bank for leaves the row
   // open, because that owner has not yet issued its own CAS.
   always_comb begin
@@ -303,6 +327,7 @@ module tdmc_sched
       s1_group <= '0;
       s1_ap    <= '0;
       s1_final <= '0;
+      s1_close <= '0;
     end else begin
       s1_cas   <= cas_ready & ~cas_withheld;
       s1_act   <= act_elig;
@@ -312,6 +337,7 @@ module tdmc_sched
       s1_group <= owner_group;
       s1_ap    <= auto_pre;
       s1_final <= final_cas;
+      s1_close <= close_read;
     end
   end
 
@@ -324,6 +350,19 @@ module tdmc_sched
   logic [ENTRIES-1:0]             top_class;
   logic [ENTRIES-1:0][RANK_W-1:0] entry_rank;
   logic [ENTRIES-1:0]             hit_ready;
+
+  // A rank closing with a pressing read still to issue on a held row keeps
+  // its batch until that read has gone
+  always_comb begin
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      logic close_work;
+      close_work = 1'b0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        close_work = close_work || (close_read[i] && (entry[i].addr.rank == RANK_W'(r)));
+      end
+      mode_block[r] = rank_block[r] && !close_work;
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -364,7 +403,7 @@ module tdmc_sched
       .top_class      (top_class),
       .blocks_read    (blocks_read),
       .cur_legal      (cur_legal),
-      .rank_block     (rank_block),
+      .rank_block     (mode_block),
       .cas_issued     (cmd.cas.valid),
       .cas_write      (cmd.cas.write),
       .cas_rank       (cmd.cas.rank),
@@ -436,6 +475,7 @@ module tdmc_sched
       .s1_group    (s1_group),
       .s1_ap       (s1_ap),
       .s1_final    (s1_final),
+      .s1_close    (s1_close),
       .entry       (entry),
       .older       (older),
       .lose        (lose),
@@ -449,6 +489,7 @@ module tdmc_sched
       .end_write   (end_write),
       .end_rank    (end_rank),
       .rank_block  (rank_block),
+      .rank_close  (ref_close),
       .prea_sel    (prea_sel),
       .prea_rank   (prea_rank),
       .mnt_sel     (mnt_sel),
@@ -519,7 +560,7 @@ module tdmc_sched
     drain_load = DRAIN_W'(latency_sum >> 2) + DRAIN_W'(16);
 
     for (int i = 0; i < ENTRIES; i++) begin
-      live_work[i] = (ready[i] && !rank_block[entry[i].addr.rank]) || waiting[i];
+      live_work[i] = (ready[i] && !rank_block[entry[i].addr.rank]) || close_read[i] || waiting[i];
     end
     cas_work = |live_work;
   end

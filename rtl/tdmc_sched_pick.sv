@@ -20,6 +20,7 @@ module tdmc_sched_pick
     input logic [ENTRIES-1:0][GROUP_W-1:0] s1_group,
     input logic [ENTRIES-1:0]              s1_ap,
     input logic [ENTRIES-1:0]              s1_final,
+    input logic [ENTRIES-1:0]              s1_close,
 
     // Entry payload
     input entry_t [ENTRIES-1:0]              entry,
@@ -41,6 +42,7 @@ module tdmc_sched_pick
     input logic                     end_write,
     input logic     [   RANK_W-1:0] end_rank,
     input logic     [MAX_RANKS-1:0] rank_block,
+    input logic     [MAX_RANKS-1:0] rank_close,
     input logic                     prea_sel,
     input logic     [   RANK_W-1:0] prea_rank,
     input logic                     mnt_sel,
@@ -102,7 +104,9 @@ module tdmc_sched_pick
       logic urgent;
       bank[i] = flat_bank(entry[i].addr.rank, entry[i].addr.bg, entry[i].addr.ba);
       urgent = s1_key[i][KEY_W-1];
-      cas_cand[i]  = s1_cas[i] && !picked_prev[i] && !rank_block[entry[i].addr.rank] &&
+      cas_cand[i]  = s1_cas[i] && !picked_prev[i] &&
+          (!rank_block[entry[i].addr.rank] ||
+           (s1_close[i] && rank_close[entry[i].addr.rank] && !pre_ok[bank[i]])) &&
           (s1_write[i] ? wr_ok[bank[i]] : rd_ok[bank[i]]);
       act_cand[i]  = s1_act[i] && !picked_prev[i] && !rank_block[entry[i].addr.rank] &&
           act_ok[bank[i]];

@@ -55,6 +55,7 @@ bind tdmc_sched tdmc_sched_chk #(
     .ref_cmd          (maint_ref.cmd),
     .ref_gnt          (maint_ref.gnt),
     .init_close       (maint_init.close),
+    .ref_close        (ref_close),
     .bus_idle         (bus_idle)
 );
 

@@ -67,6 +67,7 @@ module tdmc_sched_chk
     input mnt_cmd_t                 ref_cmd,
     input logic                     ref_gnt,
     input logic     [MAX_RANKS-1:0] init_close,
+    input logic     [MAX_RANKS-1:0] ref_close,
     input logic                     bus_idle
 );
 
@@ -99,6 +100,7 @@ module tdmc_sched_chk
   mnt_cmd_t                       init_cmd_q;
   mnt_cmd_t                       ref_cmd_q;
   logic     [MAX_RANKS-1:0]       init_close_q;
+  logic     [MAX_RANKS-1:0]       ref_close_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -115,6 +117,7 @@ module tdmc_sched_chk
       init_cmd_q   <= '0;
       ref_cmd_q    <= '0;
       init_close_q <= '0;
+      ref_close_q  <= '0;
     end else begin
       act_ok_q  <= act_ok;
       pre_ok_q  <= pre_ok;
@@ -129,6 +132,7 @@ module tdmc_sched_chk
       init_cmd_q   <= init_cmd;
       ref_cmd_q    <= ref_cmd;
       init_close_q <= init_close;
+      ref_close_q  <= ref_close;
     end
   end
 
@@ -271,9 +275,14 @@ module tdmc_sched_chk
         !(act.valid && (act.rank == RANK_W'(r)) && block_q[r]))
     else $error("ACT to a blocked rank");
 
+    // Only a read whose bank could not yet be precharged may issue on a
+    // rank closing for maintenance
     a_block_cas :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(cas.valid && (cas.rank == RANK_W'(r)) && block_q[r]))
+        !(cas.valid && (cas.rank == RANK_W'(r)) && block_q[r]) ||
+        (!cas.write && ref_close_q[r] && !pre_ok_q[flat_bank(
+        cas.rank, cas.bg, cas.ba
+    )]))
     else $error("CAS to a blocked rank");
   end
 
