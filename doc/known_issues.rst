@@ -73,51 +73,6 @@ failure and does not fail CI. The reason given is what the failing run showed.
        rule, that deficit for the turn, and owed writes of the other rank
        holding off the low watermark gave 41.1% and 46.4%. All figures are
        from builds without coverage.
-   * - ``test_rc5_refresh_zq_limit``
-     - Top-class reads miss the latency-class bound when rank 0 may postpone
-       eight refreshes and ZQCS falls due every 1,024 cycles (POSTPONE_MAX 8,
-       ZQ_INTERVAL 1, 8 Gb, seed 59, ``make -f dv/tb.mk sim``). Port 0 keeps
-       32 requests on rank 0, 80% of them writes, port 1 loads rank 1, port
-       2 streams top-class reads of rank 0 at one line in eight cycles, and
-       port 3 (class 3) issues 400 single reads of rank 0, 40 to 160 cycles
-       apart. Each port 3 read must end within twice its unloaded mean plus
-       one tRFC, 202.1 cycles. With the owner order by inherited class and
-       the turn for owed writes, one of the 400 took longer, 266 cycles,
-       a read of 0x3f0ed40 with a REF of rank 0 during its wait (``make test
-       COVERAGE=1``). The trace below is of the scheduler before those
-       changes, where two of the 400 took longer. The worst, a read
-       of 0x2f00dc0 (bank group 3, bank 0, row 376), had its AR at cycle
-       38397 and its last R beat at cycle 38651 (254 cycles).
-
-       No refresh deadline was missed. The controller's tick at cycle 38382
-       made rank 0 owe eight refreshes. A top-class read of row 194 in the
-       same bank, queued at cycle 38395, let the REF go first, so the rank
-       was blocked at cycle 38398, PREA went at cycle 38412 and REF at cycle
-       38422. No ZQCS of rank 0 came within 1,480 cycles of a REF while the
-       traffic ran. Rank 0 owed at most eight refreshes after any tick, and
-       its longest gap between REFs was 7.04 T_REFI. The testbench's count
-       of nine owed refreshes includes one tick of the unloaded phase, in
-       which CTRL.REF_EN is 0 and the controller counts no tick, so its
-       figure is one above the controller's.
-
-       The wait is in the scheduler. After tRFC the bank was opened four
-       times in age order: at cycle 38562 for a port 0 write of row 9, at
-       38587 for a port 0 write of row 13, at 38610 for the port 2 read of
-       row 194 and at 38630 for the port 3 read, whose CAS went at cycle
-       38637. Both writes were of class 2 when the rank was blocked and
-       reached class 3 by waiting-time escalation during the block and
-       tRFC, so they joined the class-3 owner group as its oldest entries.
-       Top-class requests are then not served first after the REF. Even so,
-       the older port 2 read of the same bank costs the port 3 read about
-       one tRC, and the block, tRP, tRFC, one tRC and the unloaded latency
-       add up to about 205 cycles, above the bound. These figures come from
-       signal probes of the refresh and scheduler state that are not part
-       of the testbench. The same stimulus at 16 Gb
-       (``test_rc5_refresh_zq_limit_16gb``, seed 60) passes with 283 cycles
-       against a bound of 283.1, so with no margin (``make test
-       COVERAGE=1``). Before the owner change it took 385 cycles, the bank
-       being opened after tRFC for four port 0 writes of class 3 and two
-       older port 2 reads ahead of the port 3 read.
 
 Missed targets
 ==============
@@ -149,27 +104,27 @@ measured it.
        only writes gets 49.3% (8 Gb) and 43.0% (16 Gb) of its share against
        three read streams, ``test_dr26_write_only_share``.
    * - Latency-class bound
-     - Missed with eight postponed refreshes and ZQCS due at 8 Gb, and at
-       one seed of the owner stress outside CI, met in the other tests.
-       Worst 155 cycles against 204 (8 Gb) and 260 against 284 (16 Gb)
-       under the flood, 157 and 238 for a read of a line just written on
+     - Met in the tests below, with a limit found by reasoning (see two
+       class-3 reads of one bank under features not built or limited).
+       Worst 166 cycles against 204 (8 Gb) and 247 against 284 (16 Gb)
+       under the flood, 148 and 245 for a read of a line just written on
        rank 0, ``test_perf_latency``. With a row conflict on the read's bank
-       timed against a forced refresh, 188 against 204 (8 Gb) and 265
+       timed against a forced refresh, 187 against 204 (8 Gb) and 267
        against 284 (16 Gb), ``test_refresh_row_conflict``. The bound moved
        from 202 and 282 because the unloaded latency rose by one cycle (an
        ACT now follows its entry's insertion by four cycles). With the
        latency port's reads on a rank and direction that are neither
-       current nor next, 175 against 204 (8 Gb) and 266 against 284
+       current nor next, 154 against 204 (8 Gb) and 269 against 284
        (16 Gb), ``test_dr25_top_class_other_batch``.
        With forced ZQCS under a constant top-class read stream in the short
-       timing set, 90 against 90, ``test_zq_top_class``. Under random
+       timing set, 80 against 90, ``test_zq_top_class``. Under random
        partial writes, RMW chains and class-3 reads in the short timing set,
-       92 against 94 at seed 57, ``test_owner_stress``, where seeds 1, 2
-       and 4 also pass and seed 3 has one read of 775 at 96 cycles, with
-       one write of its line ahead and a REF of its rank during its wait
-       (``make -f dv/tb.mk sim``, not traced). With eight postponed
-       refreshes and ZQCS due, ``test_rc5_refresh_zq_limit`` misses it at 8 Gb,
-       see above.
+       80 against 94 at seed 57, ``test_owner_stress``, and 84, 94 (against
+       95.2), 87 and 89 at seeds 1 to 4. With eight postponed refreshes and
+       ZQCS due, 184 against 202.1 (8 Gb, seed 59) and 264 against 283.1
+       (16 Gb, seed 60), ``test_rc5_refresh_zq_limit`` and
+       ``test_rc5_refresh_zq_limit_16gb``. All figures are from ``make -f
+       dv/tb.mk sim``.
    * - Coverage: 90% of lines and branches, every cover point
      - Met, ``make coverage`` (figures in the README). Eight cover point bins
        are reached by no passing test and are listed with their reasons in
@@ -255,6 +210,23 @@ requirements ask.
      - The mode corrects nothing and, with read DBI on, detects only flips
        toward the strong value. ``make residual`` measures 0.22 to 0.37
        silently corrupted lines per line read at a flip rate of 2e-3.
+   * - Two class-3 reads of one bank
+     - The latency-class bound can be missed when class-3 reads of two rows
+       of one bank wait through a forced REF, because the younger opens its
+       row one tRC after the older. By reasoning, a read
+       queued just after the block starts then ends about 205 cycles after
+       its AR at 8 Gb and 285 at 16 Gb, against 202.1 and 283.1: the block
+       (13), tRP (6), tRFC, tRC (19) and about 22 from its ACT to its data.
+       Serving it first only moves the tRC to the other read.
+       ``test_rc5_refresh_zq_limit``, whose port 2 streams class-3 reads over
+       the banks of the latency port, passes at seeds 59 and 60, but no test
+       places a read against this case.
+   * - Proofs after the refresh and block rules
+     - The REF that gives way to a top-class request, the age and class held
+       while a rank is blocked, and the read that may issue on a closing rank
+       were checked in simulation only. ``make formal`` and ``make
+       formal-prove``, whose scheduler harness contains the refresh unit,
+       were not run on them.
    * - Pulled-in refresh
      - A read to an idle rank can wait up to one tRFC behind a refresh the rank
        pulled in.
@@ -364,7 +336,7 @@ requirements ask.
    * - Review rows without a full top-level run
      - ``test_rc5_refresh_latency_bound``, the test of rows R10 and S5, runs
        at 8 Gb and at 16 Gb (``test_rc5_refresh_latency_bound_16gb``), worst
-       177 cycles against 202.0 and 236 against 282.0 (seeds 24 and 58,
+       177 cycles against 202.0 and 242 against 282.0 (seeds 24 and 58,
        ``make -f dv/tb.mk sim``). It programs
        POSTPONE_MAX 1 and the reset ZQ interval, so rank 0 owes at most one
        refresh and no ZQCS is issued in the run. Its reads arrive at random
@@ -372,8 +344,9 @@ requirements ask.
        block, so the S5 case (the read's ACT due one cycle after the block
        starts, behind a write of its row) is reached only by chance. The
        R10 conditions, eight postponed refreshes and a due ZQCS, are run by
-       ``test_rc5_refresh_zq_limit``, which fails (see above), and its 16 Gb
-       run, which passes with no margin. ``test_same_line_storm`` at seeds 35, 37 and 39 keeps the
+       ``test_rc5_refresh_zq_limit`` and its 16 Gb run, which pass with 184
+       against 202.1 and 264 against 283.1 (seeds 59 and 60).
+       ``test_same_line_storm`` at seeds 35, 37 and 39 keeps the
        reset map, and the scrubber, which walks 428 to 479 lines in those
        runs, passes only the row-0 storm lines. ``test_same_line_storm_low_map``
        puts row bits 0 and 1 on line-address bits 2 and 3, so the storm
