@@ -17,7 +17,16 @@ failure and does not fail CI. The reason given is what the failing run showed.
    * - Test
      - Reason
    * - ``test_perf_stream``
-     - Utilization 65.6% at 8 Gb and 63.8% at 16 Gb against the 85% target
+     - With row runs, the guaranteed-rate order inside the owner groups and
+       the adaptive policy that closes a row only for an entry of another
+       row or after PAGE_IDLE cycles, utilization is 66.9% at 8 Gb and 64.1%
+       at 16 Gb (seed 25, ``make -s -f dv/tb.mk sim``), with 4.15 and 3.99
+       CAS per ACT (42,828 CAS and 10,317 ACTs at 8 Gb). The build before
+       these rules gave 68.6% and 67.8% with 2.69 and 2.73 CAS per ACT
+       (43,932 CAS and 16,303 ACTs at 8 Gb). The batches still average 9.3
+       CAS at 8 Gb, most of them ending by the idle exit, so the turnarounds
+       and not the row changes set the figure. The earlier history follows.
+       Utilization 65.6% at 8 Gb and 63.8% at 16 Gb against the 85% target
        (seed 25, 64,000-cycle windows, ``make test COVERAGE=1``) with bank
        owners, the announced next batch and admission without rounds, and
        65.6% and 63.4% after the pressing exit. With the owner order by
@@ -31,6 +40,19 @@ failure and does not fail CI. The reason given is what the failing run showed.
        ``test_perf_latency`` to 410 cycles against 284, so the rates stay as
        the test sets them. Earlier schedulers reached 62.6% and 60.5% (rank
        batches with row guards) and 68.3% and 66.7% (direction only).
+   * - ``test_perf_stream_split``
+     - The traffic of ``test_perf_stream`` with the two ports of each rank
+       32 KB apart, so that they stream in different banks. Utilization is
+       70.4% at 8 Gb and 67.6% at 16 Gb against the 85% target (seed 25,
+       ``make -s -f dv/tb.mk sim``) with 5.32 and 5.05 CAS per ACT. The build
+       before row runs and the idle-timed close gave 80.2% and 78.5% with
+       3.63 and 3.69 CAS per ACT. The batches at the start of which rows are
+       open hold fewer hits (7.5 against 11.0 at 8 Gb on the monitor), because
+       a row left by one stream now stays open until an owner of another row
+       closes it with its own PRE. Single runs with ROW_IDLE 0, ROW_RUN 0,
+       PAGE_IDLE 0, 8, 128 or 255, or the open policy, gave between 67.6% and
+       73.8% at 8 Gb, so no one field accounts for the drop, and the spread
+       between such runs is about as large as the differences.
    * - ``unit_sched_prep``
      - In the class-0 random mix 9.6% of the ACTs are closed by a PRE before
        any CAS to their row (210 of 2,180 at seed 1), against a limit of 2%.
@@ -48,6 +70,36 @@ failure and does not fail CI. The reason given is what the failing run showed.
        cycles after its ACT gave 7.3% and 5.2%. Neither rule was kept. The
        earlier rule that made the idle exit wait for held rows gave 3.6%
        with ``test_perf_random`` at 47.9% and 47.3%.
+       Row runs and the idle-timed close leave the figure unchanged (210 of
+       2,180 at seed 1), because the unit bench runs the open policy with
+       the SCHED_ROW fields at 0. In a build with the mode unit that runs
+       direction phases, it is 4.4% (90 of 2,056 at seed 1). A monitor in
+       that build found 67 of the 90 rows closed
+       within 16 cycles after an idle exit (41 within 4 cycles), 53 of them
+       opened for a current-batch owner, and the PRE of 71 of them coming
+       from a current-batch entry that was not pressing.
+   * - ``unit_sched_rules``
+     - Eight of the nine phases fail at product size and four of the seven
+       run at the proof size (``make -f dv/unit/sched/unit.mk run-rules``,
+       seeds 1 and 2, which give the same result because the phases draw no
+       random stimulus). Direction phases held 352 to 380 read CAS and 29 to 84
+       write CAS with the other direction working, against SCHED_PHASE 64
+       and 16. A write batch that ended by its length inside a phase was
+       followed by reads instead of the other rank's writes. A row that had
+       served two or more CAS was closed two to four cycles after its last
+       CAS for a class-0 owner of another row while its rank held the batch
+       (ROW_IDLE 16). Under the adaptive policy rows were auto-precharged
+       with no other row wanted, so each row of a stream arriving in bursts
+       was opened up to four times, and at the proof size a row stayed open
+       36 cycles after its last CAS with no hit queued (PAGE_IDLE 32). After
+       a read phase reached SCHED_PHASE with port 2's writes waiting, reads
+       went on until an entry waited 420 cycles. Two streams on one bank
+       kept their rows for 35 CAS or more with the other row waiting
+       (ROW_RUN 32), and an entry waited 423 cycles against AGE_THRESH 400,
+       with one rank or two configured.
+       The phase for rows that served one CAS passes at both sizes, and at
+       the proof size the phase with SCHED_PHASE 64 and the phase cap into
+       writes pass.
    * - ``test_dr26_write_only_share``
      - Port 2, guaranteed 0.199 lines a cycle and writing only, completes
        0.098 lines a cycle at 8 Gb and 0.086 at 16 Gb (49.3% and 43.0% of
@@ -73,6 +125,17 @@ failure and does not fail CI. The reason given is what the failing run showed.
        rule, that deficit for the turn, and owed writes of the other rank
        holding off the low watermark gave 41.1% and 46.4%. All figures are
        from builds without coverage.
+   * - ``test_dr31_stream_share``
+     - Port 2, guaranteed 0.199 lines a cycle (RATE_GUAR 51) and streaming
+       2 KB reads over rank 0, completes 0.143 lines a cycle at 8 Gb and
+       0.148 at 16 Gb (71.8% and 74.3% of its share) while port 0 floods row
+       misses into bank group 0 of rank 0 and ports 1 and 3 run as in
+       ``test_perf_share``, against 95% (seed 62, run on the RTL of main at
+       d8478b5). Ports 1 and 3 get 106.0% and 105.9% at 8 Gb, 95.8% and
+       99.1% at 16 Gb. Keeping 4 or 16 bursts outstanding on port 2 gave the
+       same figures, so the stream is not held back by its own issue limit.
+       A quarter of the stream's lines fall in bank group 0, which matches
+       review row R31, but where they wait has not been traced.
 
 Missed targets
 ==============
@@ -87,30 +150,37 @@ measured it.
    * - Target
      - Status
    * - Streaming utilization 85%
-     - Missed after two attempts with bank owners, the announced next batch
-       and admission without rounds: 68.6% (8 Gb) and 67.8% (16 Gb),
-       ``test_perf_stream``, with CAS batches of 9.6 and 10.0 on average. The
-       best figures of any scheduler are these and 73.5% (an earlier attempt
-       not kept).
+     - Missed: 66.9% (8 Gb) and 64.1% (16 Gb), ``test_perf_stream``, and
+       70.4% and 67.6%, ``test_perf_stream_split``, with row runs and the
+       idle-timed close (see above). Before them, with bank owners, the
+       announced next batch and admission without rounds, 68.6% and 67.8%
+       with CAS batches of 9.6 and 10.0 on average. The best figures of any
+       scheduler are these and 73.5% (an earlier attempt not kept).
    * - Random utilization 55%
-     - Met: 63.2% (8 Gb) and 62.6% (16 Gb), ``test_perf_random``, with
-       10.9% and 10.8% of the ACTs closed before any CAS (see
-       ``unit_sched_prep``).
+     - Met: 62.3% (8 Gb) and 60.7% (16 Gb), ``test_perf_random`` (seed 26),
+       with 11.6% and 11.4% of the ACTs closed before any CAS (see
+       ``unit_sched_prep``). Before row runs and the idle-timed close it was
+       63.2% and 62.6% with 10.9% and 10.8%.
    * - 95% of the guaranteed share under a port-0 flood
      - Met: 104.2% (8 Gb) and 99.6% (16 Gb) for full lines,
        ``test_perf_share``, 110.7% and 110.9% while port 0 floods write row
        misses, ``test_perf_share_write``, and 0.187 lines a cycle against
        0.119 for partial writes, ``test_dr11_partial_share``. A port that
        only writes gets 49.3% (8 Gb) and 43.0% (16 Gb) of its share against
-       three read streams, ``test_dr26_write_only_share``.
+       three read streams, ``test_dr26_write_only_share``, and a port that
+       streams 2 KB reads at a guarantee of 0.2 lines a cycle under the flood
+       gets 71.8% and 74.3%, ``test_dr31_stream_share``.
    * - Latency-class bound
      - Met in the tests below, with a limit found by reasoning (see two
        class-3 reads of one bank under features not built or limited).
-       Worst 166 cycles against 204 (8 Gb) and 247 against 284 (16 Gb)
-       under the flood, 148 and 245 for a read of a line just written on
-       rank 0, ``test_perf_latency``. With a row conflict on the read's bank
-       timed against a forced refresh, 187 against 204 (8 Gb) and 267
-       against 284 (16 Gb), ``test_refresh_row_conflict``. The bound moved
+       Worst 200 cycles against 204 (8 Gb) and 254 against 284 (16 Gb)
+       under the flood, 173 and 249 for a read of a line just written on
+       rank 0, ``test_perf_latency`` (seed 33), against 155, 260, 157 and
+       238 before row runs and the idle-timed close. The 8 Gb figure under
+       the flood has 4 cycles of margin left, and its rise was not traced.
+       With a row conflict on the read's bank timed against a forced
+       refresh, 189 against 204 (8 Gb) and 266 against 284 (16 Gb),
+       ``test_refresh_row_conflict``. The bound moved
        from 202 and 282 because the unloaded latency rose by one cycle (an
        ACT now follows its entry's insertion by four cycles). With the
        latency port's reads on a rank and direction that are neither
@@ -123,8 +193,9 @@ measured it.
        95.2), 87 and 89 at seeds 1 to 4. With eight postponed refreshes and
        ZQCS due, 184 against 202.1 (8 Gb, seed 59) and 264 against 283.1
        (16 Gb, seed 60), ``test_rc5_refresh_zq_limit`` and
-       ``test_rc5_refresh_zq_limit_16gb``. All figures are from ``make -f
-       dv/tb.mk sim``.
+       ``test_rc5_refresh_zq_limit_16gb``. These two tests' figures were
+       measured with ``make -f dv/tb.mk sim`` before the scheduler with
+       direction phases and row runs was merged.
    * - Coverage: 90% of lines and branches, every cover point
      - Met, ``make coverage`` (figures in the README). Eight cover point bins
        are reached by no passing test and are listed with their reasons in
@@ -177,6 +248,19 @@ requirements ask.
        (``test_owner_stress`` trace). Among bank owners a write that blocks
        a waiting read ranks by the class and urgency it inherits from that
        read, so a write blocking a class-0 read ranks with its own batch.
+   * - Row-run and page-policy checks
+     - The scheduler checker counts CAS since ACT per bank from the command
+       interface and judges each PRE and auto-precharge against the state
+       two cycles earlier. A close inside a protected run passes when any
+       urgent or class-3 entry of the bank for another row was queued then,
+       not only when that entry was the owner. An idle close passes when no
+       queued entry hit the row two cycles earlier and the row had no ACT or
+       CAS for PAGE_IDLE + 2 cycles.
+   * - Owner choice timing
+     - The guaranteed-rate order adds one bit, compared beside the three-bit
+       group rank, to every pair of the 48x48 owner compare and of the ACT
+       and PRE picks. No synthesis has been run since, so the +235 ps slack
+       of the owner choice is not confirmed.
    * - Turn for owed writes
      - The architecture turns reads to writes only by the watermarks, the
        pressing entries and the guaranteed-rate exit. A port that only
@@ -298,25 +382,29 @@ requirements ask.
    * - Completion proof
      - The requirement is proved by parts (formal/README, section Completion
        by parts). The chain, the scheduler entries, the write buffer, the
-       data path, admission and the write side of the port front end (W beats
-       into the buffer, write lines in order, no write to a held line) are
-       proved by k-induction, the last two (``admit_kind``, ``port_wr_kind``)
-       in ``make formal-prove``. Of the B order of the write side,
-       ``port_b_chain_kind`` proves that the port keeps one chain per ID in
-       AW order, but the induction step of ``port_b_kind`` (B after the last
-       line of the write is settled, in AW order per ID, with its response)
-       was undecided after 44 minutes with bitwuzla, so the task fails. It
-       passes in a copy of the sources reduced to 4 transactions and 8 buffer
-       lines. Exclusive, WRAP and FIXED writes are outside that harness. The
-       read order and data of the port are checked only to depth 10, which
-       ends before the port's queues can fill. That a line keeps its region
-       attributes is proved only while the region table is unchanged. That
-       every accepted transaction is answered (the liveness half of the
-       requirement) is not proved, as the age cap is not. Of the bounded
-       responses only the data path's are proved (a write CAS releases its
-       buffer line and a read burst gives its result a fixed number of cycles
-       later). No bound from a settled write line to its B or from a read
-       result to its R beats is proved.
+       data path and admission are proved by k-induction, admission
+       (``admit_kind``) in ``make formal-prove``. The port front end is
+       proved by k-induction at 4 transactions and 8 lines only: read
+       order, R data, write lines and B order per ID. At the product size
+       (16 transactions, 32 lines) its write lines are proved
+       (``port_wr_kind``), the induction step of its B properties
+       (``port_b_kind``) was undecided after 44 minutes with bitwuzla, so
+       that task fails, and its read side is checked only to depth 10.
+       Exclusive accesses and WRAP and FIXED bursts are outside both port
+       harnesses. The port's read data is proved against the fill it was
+       given, and the link to the last write of the line rests on the data
+       path proofs, not on a memory model in the port harness. That a line
+       keeps its region attributes is proved only while the region table is
+       unchanged. That every accepted transaction is answered (the liveness
+       half of the requirement) is not proved. Behind the port it needs the
+       age cap, which is not proved either. At the port the bounded read
+       response (``port_rd_bound_bmc``, 96 cycles with RREADY and
+       admission's ready never low twice in a row and every line answered
+       within 3 cycles) reached depth 10 of the 97 it needs, so it shows
+       nothing, and the write side has no bounded response task. Of the
+       other bounded responses only the data path's are proved (a write
+       CAS releases its buffer line and a read burst gives its result a
+       fixed number of cycles later).
    * - Timing proof
      - ``make formal`` proves every scheduler timing rule unbounded by
        k-induction in all three two-bank layouts of the proof harness, each
@@ -333,6 +421,16 @@ requirements ask.
        pressing RMW, the turn for owed writes and the mask of an
        unconfigured rank, which are therefore not timed. The owner choice
        had +235.3 ps in that run.
+   * - Admission ready outputs
+     - ``make synth SYNTH_TOP=tdmc_pnr_admit`` times the ten ready outputs of
+       the admission wrapper (``port_rd_ready``, ``port_wr_ready``,
+       ``scrub_ready`` and ``prof_ready``) at -255.8 ps to -107.3 ps before
+       placement against the port budget of 30% of the period. Every other
+       path of the wrapper has at least +198.5 ps. A ready is the grant of
+       the arbitration, which a head's line address reaches through its rank
+       and batch match, so it cannot be registered without an input stage in
+       admission or a rank computed in the ports. The wrapper has not been
+       laid out with this RTL.
    * - Review rows without a full top-level run
      - ``test_rc5_refresh_latency_bound``, the test of rows R10 and S5, runs
        at 8 Gb and at 16 Gb (``test_rc5_refresh_latency_bound_16gb``), worst
