@@ -136,6 +136,18 @@ failure and does not fail CI. The reason given is what the failing run showed.
        same figures, so the stream is not held back by its own issue limit.
        A quarter of the stream's lines fall in bank group 0, which matches
        review row R31, but where they wait has not been traced.
+   * - ``test_owner_stress``
+     - Fails at its CI seed 57 with a top-class read of 114 cycles against
+       94 (one write of its line ahead), and at seeds 2 (112 against 95.2)
+       and 3 (101 against 94), while seeds 1 and 4 pass with 84 and 92
+       (``make -f dv/tb.mk sim``, scheduler with direction phases and row
+       runs). Before that scheduler was merged, the same tests passed with
+       80, 84, 94, 87 and 89 at seeds 57, 1, 2, 3 and 4. On the merged
+       scheduler without the REF that gives way to a top-class request and
+       without the age and class held through a block, seeds 2 and 57 pass
+       (91 and 81) and seed 3 fails (101). Removing only the held age and
+       class gives 106 at seed 57, and removing only the REF that gives way
+       gives 103. None of these reads has been traced.
 
 Missed targets
 ==============
@@ -171,31 +183,27 @@ measured it.
        streams 2 KB reads at a guarantee of 0.2 lines a cycle under the flood
        gets 71.8% and 74.3%, ``test_dr31_stream_share``.
    * - Latency-class bound
-     - Met in the tests below, with a limit found by reasoning (see two
-       class-3 reads of one bank under features not built or limited).
-       Worst 200 cycles against 204 (8 Gb) and 254 against 284 (16 Gb)
-       under the flood, 173 and 249 for a read of a line just written on
-       rank 0, ``test_perf_latency`` (seed 33), against 155, 260, 157 and
-       238 before row runs and the idle-timed close. The 8 Gb figure under
-       the flood has 4 cycles of margin left, and its rise was not traced.
-       With a row conflict on the read's bank timed against a forced
-       refresh, 189 against 204 (8 Gb) and 266 against 284 (16 Gb),
-       ``test_refresh_row_conflict``. The bound moved
-       from 202 and 282 because the unloaded latency rose by one cycle (an
-       ACT now follows its entry's insertion by four cycles). With the
-       latency port's reads on a rank and direction that are neither
-       current nor next, 154 against 204 (8 Gb) and 269 against 284
-       (16 Gb), ``test_dr25_top_class_other_batch``.
-       With forced ZQCS under a constant top-class read stream in the short
-       timing set, 80 against 90, ``test_zq_top_class``. Under random
-       partial writes, RMW chains and class-3 reads in the short timing set,
-       80 against 94 at seed 57, ``test_owner_stress``, and 84, 94 (against
-       95.2), 87 and 89 at seeds 1 to 4. With eight postponed refreshes and
-       ZQCS due, 184 against 202.1 (8 Gb, seed 59) and 264 against 283.1
-       (16 Gb, seed 60), ``test_rc5_refresh_zq_limit`` and
-       ``test_rc5_refresh_zq_limit_16gb``. These two tests' figures were
-       measured with ``make -f dv/tb.mk sim`` before the scheduler with
-       direction phases and row runs was merged.
+     - Missed in ``test_owner_stress`` (see above), met in the other tests,
+       with a limit found by reasoning (see two class-3 reads of one bank
+       under features not built or limited). Worst 158 cycles against 204
+       (8 Gb) and 263 against 284 (16 Gb) under the flood, 155 and 247 for
+       a read of a line just written on rank 0, ``test_perf_latency`` (seed
+       33). With a row conflict on the read's bank timed against a forced
+       refresh, 188 against 204 (8 Gb) and 269 against 284 (16 Gb),
+       ``test_refresh_row_conflict``. The bound moved from 202 and 282
+       because the unloaded latency rose by one cycle (an ACT now follows
+       its entry's insertion by four cycles). With the latency port's reads
+       on a rank and direction that are neither current nor next, 184
+       against 204 (8 Gb) and 252 against 284 (16 Gb),
+       ``test_dr25_top_class_other_batch``. With forced ZQCS under a
+       constant top-class read stream in the short timing set, 82 against
+       90, ``test_zq_top_class``. Under random partial writes, RMW chains
+       and class-3 reads in the short timing set,
+       ``test_owner_stress`` fails (see above). With eight postponed
+       refreshes and ZQCS due, 184 against 202.1 (8 Gb, seed 59) and 261
+       against 283.1 (16 Gb, seed 60), ``test_rc5_refresh_zq_limit`` and
+       ``test_rc5_refresh_zq_limit_16gb``, also 184 in the coverage build
+       before the merge.
    * - Coverage: 90% of lines and branches, every cover point
      - Met, ``make coverage`` (figures in the README). Eight cover point bins
        are reached by no passing test and are listed with their reasons in
@@ -434,7 +442,7 @@ requirements ask.
    * - Review rows without a full top-level run
      - ``test_rc5_refresh_latency_bound``, the test of rows R10 and S5, runs
        at 8 Gb and at 16 Gb (``test_rc5_refresh_latency_bound_16gb``), worst
-       177 cycles against 202.0 and 242 against 282.0 (seeds 24 and 58,
+       178 cycles against 202.0 and 257 against 282.0 (seeds 24 and 58,
        ``make -f dv/tb.mk sim``). It programs
        POSTPONE_MAX 1 and the reset ZQ interval, so rank 0 owes at most one
        refresh and no ZQCS is issued in the run. Its reads arrive at random
@@ -443,7 +451,7 @@ requirements ask.
        starts, behind a write of its row) is reached only by chance. The
        R10 conditions, eight postponed refreshes and a due ZQCS, are run by
        ``test_rc5_refresh_zq_limit`` and its 16 Gb run, which pass with 184
-       against 202.1 and 264 against 283.1 (seeds 59 and 60).
+       against 202.1 and 261 against 283.1 (seeds 59 and 60).
        ``test_same_line_storm`` at seeds 35, 37 and 39 keeps the
        reset map, and the scrubber, which walks 428 to 479 lines in those
        runs, passes only the row-0 storm lines. ``test_same_line_storm_low_map``

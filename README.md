@@ -134,8 +134,8 @@ refresh running. The requirement's target is given beside each.
 | Worst share of ports 1 to 3 under a port-0 read row-miss flood | 104.2% (8 Gb), 99.6% (16 Gb) of guaranteed | 95% | `test_perf_share` |
 | Worst share of ports 1 to 3 under a port-0 write row-miss flood | 110.7% (8 Gb), 110.9% (16 Gb) of guaranteed | 95% | `test_perf_share_write` |
 | Partial-write share of port 1 under a port-0 flood | 0.187 lines a cycle | 0.119 | `test_dr11_partial_share` |
-| Worst top-class read under the flood | 166 cycles (8 Gb), 247 (16 Gb) | 204, 284 | `test_perf_latency` |
-| Worst top-class read of a line just written on rank 0 | 148 cycles (8 Gb), 245 (16 Gb) | 204, 284 | `test_perf_latency` |
+| Worst top-class read under the flood | 158 cycles (8 Gb), 263 (16 Gb) | 204, 284 | `test_perf_latency` |
+| Worst top-class read of a line just written on rank 0 | 155 cycles (8 Gb), 247 (16 Gb) | 204, 284 | `test_perf_latency` |
 | Unloaded top-class read, AR to last R beat, refresh off | 32.0 cycles mean | | `test_perf_latency` |
 
 The streaming target is missed. `doc/known_issues.rst` lists it with every
