@@ -130,60 +130,24 @@ failure and does not fail CI. The reason given is what the failing run showed.
        2 KB reads over rank 0, completes 0.103 lines a cycle at 8 Gb and
        0.092 at 16 Gb (51.7% and 46.2% of its share) while port 0 floods row
        misses into bank group 0 of rank 0 and ports 1 and 3 run as in
-       ``test_perf_share``, against 95% (seed 62, main at 03eeee5, with row
-       runs and the owner order by guaranteed rate). Ports 1 and 3 then also
-       miss, with 96.5% and 93.5% at 8 Gb and 90.0% and 92.3% at 16 Gb.
-       Before those rules (main at d8478b5 and 549391d) port 2 got 0.143 and
-       0.148 lines a cycle (71.8% and 74.3%) and ports 1 and 3 at least
-       95.8%. Keeping 4 or 16 bursts outstanding on port 2 gave the same
-       figures, so the stream is not held back by its own issue limit. A
-       quarter of the stream's lines fall in bank group 0, as in review row
-       R31, but where they wait has not been traced.
-   * - ``test_rc5_refresh_zq_limit``
-     - Top-class reads miss the latency-class bound when rank 0 may postpone
-       eight refreshes and ZQCS falls due every 1,024 cycles (POSTPONE_MAX 8,
-       ZQ_INTERVAL 1, 8 Gb, seed 59, ``make -f dv/tb.mk sim``). Port 0 keeps
-       32 requests on rank 0, 80% of them writes, port 1 loads rank 1, port
-       2 streams top-class reads of rank 0 at one line in eight cycles, and
-       port 3 (class 3) issues 400 single reads of rank 0, 40 to 160 cycles
-       apart. Each port 3 read must end within twice its unloaded mean plus
-       one tRFC, 202.1 cycles. With the owner order by inherited class and
-       the turn for owed writes, one of the 400 took longer, 266 cycles,
-       a read of 0x3f0ed40 with a REF of rank 0 during its wait (``make test
-       COVERAGE=1``). The trace below is of the scheduler before those
-       changes, where two of the 400 took longer. The worst, a read
-       of 0x2f00dc0 (bank group 3, bank 0, row 376), had its AR at cycle
-       38397 and its last R beat at cycle 38651 (254 cycles).
-
-       No refresh deadline was missed. The controller's tick at cycle 38382
-       made rank 0 owe eight refreshes. A top-class read of row 194 in the
-       same bank, queued at cycle 38395, let the REF go first, so the rank
-       was blocked at cycle 38398, PREA went at cycle 38412 and REF at cycle
-       38422. No ZQCS of rank 0 came within 1,480 cycles of a REF while the
-       traffic ran. Rank 0 owed at most eight refreshes after any tick, and
-       its longest gap between REFs was 7.04 T_REFI. The testbench's count
-       of nine owed refreshes includes one tick of the unloaded phase, in
-       which CTRL.REF_EN is 0 and the controller counts no tick, so its
-       figure is one above the controller's.
-
-       The wait is in the scheduler. After tRFC the bank was opened four
-       times in age order: at cycle 38562 for a port 0 write of row 9, at
-       38587 for a port 0 write of row 13, at 38610 for the port 2 read of
-       row 194 and at 38630 for the port 3 read, whose CAS went at cycle
-       38637. Both writes were of class 2 when the rank was blocked and
-       reached class 3 by waiting-time escalation during the block and
-       tRFC, so they joined the class-3 owner group as its oldest entries.
-       Top-class requests are then not served first after the REF. Even so,
-       the older port 2 read of the same bank costs the port 3 read about
-       one tRC, and the block, tRP, tRFC, one tRC and the unloaded latency
-       add up to about 205 cycles, above the bound. These figures come from
-       signal probes of the refresh and scheduler state that are not part
-       of the testbench. The same stimulus at 16 Gb
-       (``test_rc5_refresh_zq_limit_16gb``, seed 60) passes with 283 cycles
-       against a bound of 283.1, so with no margin (``make test
-       COVERAGE=1``). Before the owner change it took 385 cycles, the bank
-       being opened after tRFC for four port 0 writes of class 3 and two
-       older port 2 reads ahead of the port 3 read.
+       ``test_perf_share``, against 95% (seed 62, run on the RTL of main at
+       d8478b5). Ports 1 and 3 get 106.0% and 105.9% at 8 Gb, 95.8% and
+       99.1% at 16 Gb. Keeping 4 or 16 bursts outstanding on port 2 gave the
+       same figures, so the stream is not held back by its own issue limit.
+       A quarter of the stream's lines fall in bank group 0, which matches
+       review row R31, but where they wait has not been traced.
+   * - ``test_owner_stress``
+     - Fails at its CI seed 57 with a top-class read of 114 cycles against
+       94 (one write of its line ahead), and at seeds 2 (112 against 95.2)
+       and 3 (101 against 94), while seeds 1 and 4 pass with 84 and 92
+       (``make -f dv/tb.mk sim``, scheduler with direction phases and row
+       runs). Before that scheduler was merged, the same tests passed with
+       80, 84, 94, 87 and 89 at seeds 57, 1, 2, 3 and 4. On the merged
+       scheduler without the REF that gives way to a top-class request and
+       without the age and class held through a block, seeds 2 and 57 pass
+       (91 and 81) and seed 3 fails (101). Removing only the held age and
+       class gives 106 at seed 57, and removing only the REF that gives way
+       gives 103. None of these reads has been traced.
 
 Missed targets
 ==============
@@ -220,31 +184,27 @@ measured it.
        gets 51.7% and 46.2%, ``test_dr31_stream_share``, where ports 1 and 3
        fall to 90.0% at 16 Gb.
    * - Latency-class bound
-     - Missed with eight postponed refreshes and ZQCS due at 8 Gb, and at
-       one seed of the owner stress outside CI, met in the other tests.
-       Worst 200 cycles against 204 (8 Gb) and 254 against 284 (16 Gb)
-       under the flood, 173 and 249 for a read of a line just written on
-       rank 0, ``test_perf_latency`` (seed 33), against 155, 260, 157 and
-       238 before row runs and the idle-timed close. The 8 Gb figure under
-       the flood has 4 cycles of margin left, and its rise was not traced.
-       With a row conflict on the read's bank timed against a forced
-       refresh, 189 against 204 (8 Gb) and 266 against 284 (16 Gb),
-       ``test_refresh_row_conflict``. The bound moved
-       from 202 and 282 because the unloaded latency rose by one cycle (an
-       ACT now follows its entry's insertion by four cycles). With the
-       latency port's reads on a rank and direction that are neither
-       current nor next, 175 against 204 (8 Gb) and 266 against 284
-       (16 Gb), ``test_dr25_top_class_other_batch``.
-       With forced ZQCS under a constant top-class read stream in the short
-       timing set, 90 against 90, ``test_zq_top_class``. Under random
-       partial writes, RMW chains and class-3 reads in the short timing set,
-       90 against 94 at seed 57, ``test_owner_stress``. Before row runs,
-       seeds 1, 2 and 4 also passed (not rerun since) and seed 3 had one
-       read of 775 at 96 cycles, with
-       one write of its line ahead and a REF of its rank during its wait
-       (``make -f dv/tb.mk sim``, not traced). With eight postponed
-       refreshes and ZQCS due, ``test_rc5_refresh_zq_limit`` misses it at 8 Gb,
-       see above.
+     - Missed in ``test_owner_stress`` (see above), met in the other tests,
+       with a limit found by reasoning (see two class-3 reads of one bank
+       under features not built or limited). Worst 158 cycles against 204
+       (8 Gb) and 263 against 284 (16 Gb) under the flood, 155 and 247 for
+       a read of a line just written on rank 0, ``test_perf_latency`` (seed
+       33). With a row conflict on the read's bank timed against a forced
+       refresh, 188 against 204 (8 Gb) and 269 against 284 (16 Gb),
+       ``test_refresh_row_conflict``. The bound moved from 202 and 282
+       because the unloaded latency rose by one cycle (an ACT now follows
+       its entry's insertion by four cycles). With the latency port's reads
+       on a rank and direction that are neither current nor next, 184
+       against 204 (8 Gb) and 252 against 284 (16 Gb),
+       ``test_dr25_top_class_other_batch``. With forced ZQCS under a
+       constant top-class read stream in the short timing set, 82 against
+       90, ``test_zq_top_class``. Under random partial writes, RMW chains
+       and class-3 reads in the short timing set,
+       ``test_owner_stress`` fails (see above). With eight postponed
+       refreshes and ZQCS due, 184 against 202.1 (8 Gb, seed 59) and 261
+       against 283.1 (16 Gb, seed 60), ``test_rc5_refresh_zq_limit`` and
+       ``test_rc5_refresh_zq_limit_16gb``, also 184 in the coverage build
+       before the merge.
    * - Coverage: 90% of lines and branches, every cover point
      - Met, ``make coverage`` (figures in the README). Eight cover point bins
        are reached by no passing test and are listed with their reasons in
@@ -343,6 +303,23 @@ requirements ask.
      - The mode corrects nothing and, with read DBI on, detects only flips
        toward the strong value. ``make residual`` measures 0.22 to 0.37
        silently corrupted lines per line read at a flip rate of 2e-3.
+   * - Two class-3 reads of one bank
+     - The latency-class bound can be missed when class-3 reads of two rows
+       of one bank wait through a forced REF, because the younger opens its
+       row one tRC after the older. By reasoning, a read
+       queued just after the block starts then ends about 205 cycles after
+       its AR at 8 Gb and 285 at 16 Gb, against 202.1 and 283.1: the block
+       (13), tRP (6), tRFC, tRC (19) and about 22 from its ACT to its data.
+       Serving it first only moves the tRC to the other read.
+       ``test_rc5_refresh_zq_limit``, whose port 2 streams class-3 reads over
+       the banks of the latency port, passes at seeds 59 and 60, but no test
+       places a read against this case.
+   * - Proofs after the refresh and block rules
+     - The REF that gives way to a top-class request, the age and class held
+       while a rank is blocked, and the read that may issue on a closing rank
+       were checked in simulation only. ``make formal`` and ``make
+       formal-prove``, whose scheduler harness contains the refresh unit,
+       were not run on them.
    * - Pulled-in refresh
      - A read to an idle rank can wait up to one tRFC behind a refresh the rank
        pulled in.
@@ -466,7 +443,7 @@ requirements ask.
    * - Review rows without a full top-level run
      - ``test_rc5_refresh_latency_bound``, the test of rows R10 and S5, runs
        at 8 Gb and at 16 Gb (``test_rc5_refresh_latency_bound_16gb``), worst
-       177 cycles against 202.0 and 236 against 282.0 (seeds 24 and 58,
+       178 cycles against 202.0 and 257 against 282.0 (seeds 24 and 58,
        ``make -f dv/tb.mk sim``). It programs
        POSTPONE_MAX 1 and the reset ZQ interval, so rank 0 owes at most one
        refresh and no ZQCS is issued in the run. Its reads arrive at random
@@ -474,8 +451,9 @@ requirements ask.
        block, so the S5 case (the read's ACT due one cycle after the block
        starts, behind a write of its row) is reached only by chance. The
        R10 conditions, eight postponed refreshes and a due ZQCS, are run by
-       ``test_rc5_refresh_zq_limit``, which fails (see above), and its 16 Gb
-       run, which passes with no margin. ``test_same_line_storm`` at seeds 35, 37 and 39 keeps the
+       ``test_rc5_refresh_zq_limit`` and its 16 Gb run, which pass with 184
+       against 202.1 and 261 against 283.1 (seeds 59 and 60).
+       ``test_same_line_storm`` at seeds 35, 37 and 39 keeps the
        reset map, and the scrubber, which walks 428 to 479 lines in those
        runs, passes only the row-0 storm lines. ``test_same_line_storm_low_map``
        puts row bits 0 and 1 on line-address bits 2 and 3, so the storm
