@@ -542,7 +542,11 @@ covered.
        same bank.
      - ``test_dr26_write_only_share`` (port 2 writes at a guarantee of 0.2
        lines a cycle against three 2 KB read streams, at 8 Gb and 16 Gb)
-       fails, see the known issues.
+       fails, see the known issues. The phase-cap phase of
+       ``unit_sched_rules`` (port 2's writes in the banks of port 0's read
+       stream, the first write CAS due within PRE, ACT and CAS of the last
+       read, with no read between) fails at product size, see the known
+       issues.
    * - R29
      - A class-3 read T holds bank k after its ACT. Port 3 then reads a line
        queued behind port 1's write A, which is for another row of bank k,
@@ -608,7 +612,11 @@ covered.
      - Once a row has served ROW_RUN CAS since its ACT, its hits lose owner
        precedence and the PRE exception, and the oldest entry for another
        row takes the bank.
-     - No test in the repository covers it yet.
+     - The row run phases of ``unit_sched_rules`` (two read streams on one
+       bank of one rank, port 2 at its read quota, with two ranks and with
+       one rank configured) fail, see the known issues. They require the
+       bank to change hands within two CAS after ROW_RUN and every entry to
+       issue before AGE_THRESH.
    * - F1
      - A REF, a ZQCS or the PREA ahead of them reaches the DFI while
        ``dfi_ctrlupd_req`` waits for ``dfi_ctrlupd_ack`` to fall, because the
