@@ -587,6 +587,10 @@ covered.
        ACT, batches of 9.6 and 10.0 CAS and direction phases of 25.6 and
        26.0 CAS. The split layout gave 80.2% and 78.5% with 3.63 and 3.69 CAS
        per ACT, batches of 15.6 and 15.8 CAS and direction phases of 27.8 CAS.
+       The row idle phase of ``unit_sched_rules`` also requires a row change
+       owed at the end of rank 0's batch to be made before rank 0's next
+       CAS. That part held in all 24 cases on the current scheduler, and
+       the phase fails on the protection itself, see the known issues.
    * - R31
      - Port 0 floods row misses into bank group 0 while port 2 streams reads
        across all four bank groups at a guarantee of 0.2 lines a cycle.
@@ -601,7 +605,11 @@ covered.
      - ``test_perf_share`` and ``test_perf_share_write`` pass at 8 Gb and
        16 Gb. ``test_dr31_stream_share`` (port 2 streams 2 KB reads over
        rank 0 at RATE_GUAR 51 under the flood, at 8 Gb and 16 Gb) fails,
-       see the known issues.
+       see the known issues. The one-CAS phase of ``unit_sched_rules``
+       (misses to one bank with ROW_IDLE 64, each PRE due within four cycles
+       of becoming legal) passes at both sizes, but the current scheduler
+       also closes rows that served two CAS or more, so the pass does not
+       yet show the rule.
    * - R32
      - One rank carries two read streams on the same banks and no writes.
        Port 0's hits keep owner precedence and the PRE exception, and once
