@@ -545,11 +545,17 @@
   // ==========================================================================
   // Both ranks hold reads and writes throughout. A rank batch that ends by
   // its length before the phase is due to turn is followed by the other
-  // rank's batch in the same direction.
+  // rank's batch in the same direction, and that batch is the one announced
+  // on batch_hint when the batch starts.
   task automatic test_rules_rank_follow();
     int unsigned batch;
     int unsigned follows;
+    int unsigned announced;
     int unsigned n;
+    bit          cur_write_last;
+    int unsigned cur_rank_last;
+    longint      started_at;
+    int unsigned started_count;
     rules_begin("rules: the other rank's batch follows inside a phase");
     if (RANKS < 2) begin
       $display("[tb]   not run: with one rank every batch of a phase is on that rank");
@@ -566,14 +572,54 @@
       add_stream(OP_READ, r, 0, 2, 0, 5, r, 10);
       add_stream(OP_WRITE, r, 1, 3, 1, 6, 2 + r, 10);
     end
-    follows = 0;
-    n = 0;
+    follows        = 0;
+    announced      = 0;
+    cur_write_last = batch_hint.cur_write;
+    cur_rank_last  = int'(batch_hint.cur_rank);
+    started_at     = -1;
+    started_count  = 0;
+    n              = 0;
     while ((n < 3000) || (!tb_idle() && (n < 23000))) begin
       if (n < 3000) begin
         feed_streams();
       end
       rules_step();
       n++;
+
+      // The announcement is read one cycle after the batch starts, and only
+      // where the phase has room for two more batches, so that no turn of
+      // the phase is due
+      if ((started_at >= 0) && (cycle == started_at + 1)) begin
+        if ((started_count + 2 * batch <= 128) && (work_of(
+                batch_hint.cur_write, 1 - int'(batch_hint.cur_rank)
+            ) != 0)) begin
+          announced++;
+          rule_check(
+              (batch_hint.next_write == batch_hint.cur_write) &&
+                         (batch_hint.next_rank != batch_hint.cur_rank),
+              $sformatf(
+              "%s batch of rank %0d started %0d CAS into the phase and announced a %s batch of rank %0d",
+              dir_name(
+                  batch_hint.cur_write
+              ),
+              batch_hint.cur_rank,
+              started_count,
+              dir_name(
+                  batch_hint.next_write
+              ),
+              batch_hint.next_rank
+              ));
+        end
+        started_at = -1;
+      end
+      if ((batch_hint.cur_write != cur_write_last) || (int'(batch_hint.cur_rank) != cur_rank_last))
+          begin
+        started_at    = cycle;
+        started_count = (dir_open && (dir_write == batch_hint.cur_write)) ? dir_length : 0;
+      end
+      cur_write_last = batch_hint.cur_write;
+      cur_rank_last  = int'(batch_hint.cur_rank);
+
       if (rank_closed && (rank_closed_length == batch) && rank_closed_other_left &&
           (rank_closed_dir_length < 128)) begin
         follows++;
@@ -593,10 +639,15 @@
       rules_rows();
     end
     rule_check(n < 23000, "drain timed out");
-    $display("[tb]   %0d batches ended by length with the other rank working", follows);
+    $display(
+        "[tb]   %0d batches ended by length with the other rank working, %0d announcements checked",
+        follows, announced);
     rule_check(follows >= 8, $sformatf(
                "start state: %0d batches ended by length with the other rank working, fewer than 8",
                follows
+               ));
+    rule_check(announced >= 8, $sformatf(
+               "start state: %0d batch starts with room left in the phase, fewer than 8", announced
                ));
   endtask
 
