@@ -59,7 +59,9 @@ failure and does not fail CI. The reason given is what the failing run showed.
        seeds 1 and 2, which give the same result because the phases draw no
        random stimulus). Direction phases held 352 to 380 read CAS and 29 to 84
        write CAS with the other direction working, against SCHED_PHASE 64
-       and 16. A write batch that started inside a phase announced reads on
+       and 16, and one read phase started on rank 1 although rank 0 had been
+       written less recently. A write batch that started inside a phase
+       announced reads on
        ``batch_hint``, and one that ended by its length was followed by
        reads instead of the other rank's writes. A row that had
        served two or more CAS was closed two to four cycles after its last

@@ -56,6 +56,9 @@
       row_cas_count[fb] = 0;
       row_last_cas[fb]  = -1;
     end
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      last_write_at[r] = -1;
+    end
     dir_open           = 1'b0;
     dir_runs_full      = 0;
     dir_runs_checked   = 0;
@@ -218,6 +221,7 @@
   bit          rank_closed_other_left;
   int unsigned rank_closed_dir_length;
   longint      last_cas_at;
+  longint      last_write_at          [MAX_RANKS];
 
   task automatic rules_trace();
     int unsigned rank_hint;
@@ -277,6 +281,9 @@
       rank_length++;
       rank_other_left = (RANKS > 1) && (work_of(write, 1 - int'(rank)) != 0);
       last_cas_at = cycle;
+      if (write) begin
+        last_write_at[rank] = cycle;
+      end
     end
   endtask
 
@@ -493,6 +500,9 @@
       n++;
       if (run_closed) begin
         check_phase_run(phase_cas);
+        if (RANKS > 1) begin
+          check_turn_rank();
+        end
       end
       rules_rows();
     end
@@ -510,6 +520,33 @@
     string name;
     name = write ? "write" : "read";
     return name;
+  endfunction
+
+  // Writes start on the rank of the last read batch, and reads on the rank
+  // written least recently (specification, Direction rules). A pressing
+  // entry names its own rank, so such turns are left out.
+  function automatic void check_turn_rank();
+    int unsigned expected;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (rec[i].live && pressing_ref(i)) begin
+        return;
+      end
+    end
+    if (cmd.cas.write) begin
+      expected = rank_closed_rank;
+    end else begin
+      expected = (last_write_at[0] <= last_write_at[1]) ? 0 : 1;
+    end
+    if (work_of(cmd.cas.write, int'(expected)) != 0) begin
+      rule_check(int'(cmd.cas.rank) == expected, $sformatf(
+                 "%s phase started on rank %0d, not rank %0d",
+                 dir_name(
+                     cmd.cas.write
+                 ),
+                 cmd.cas.rank,
+                 expected
+                 ));
+    end
   endfunction
 
   function automatic void check_phase_run(int unsigned phase_cas);
