@@ -3,7 +3,13 @@
 // ============================================================================
 module tdmc_port_chk
   import tdmc_pkg::*;
-(
+#(
+    parameter  int unsigned OUTSTANDING  = PORT_OUTSTANDING,
+    parameter  int unsigned LINES        = PORT_LINES,
+    parameter  int unsigned RESERVATIONS = 4,
+    localparam int unsigned TXN_W        = $clog2(OUTSTANDING),
+    localparam int unsigned LINE_IDX_W   = $clog2(LINES)
+) (
     input logic clk,
     input logic rst_n,
     input logic enable,
@@ -36,40 +42,52 @@ module tdmc_port_chk
     input logic      wr_ready,
     input line_req_t wr_req,
 
+    // Exclusive monitor
+    input logic                                     wr_excl_ok,
+    input logic                                     wr_first,
+    input logic                                     snoop_valid,
+    input logic [ LINE_ADDR_W-1:0]                  snoop_line_addr,
+    input logic                                     set_valid,
+    input logic [    AXI_ID_W-1:0]                  set_id,
+    input logic [ LINE_ADDR_W-2:0]                  set_block,
+    input logic [RESERVATIONS-1:0]                  rsv_valid,
+    input logic [RESERVATIONS-1:0][   AXI_ID_W-1:0] rsv_id,
+    input logic [RESERVATIONS-1:0][LINE_ADDR_W-2:0] rsv_block,
+
     // Read buffer
-    input logic [PORT_LINES-1:0] slot_free,
-    input logic [PORT_LINES-1:0] slot_ready,
+    input logic [     LINES-1:0] slot_free,
+    input logic [     LINES-1:0] slot_ready,
     input logic                  slot_alloc,
-    input logic [     BUF_W-1:0] slot_alloc_idx,
+    input logic [LINE_IDX_W-1:0] slot_alloc_idx,
     input logic                  slot_release,
-    input logic [     BUF_W-1:0] slot_release_idx,
+    input logic [LINE_IDX_W-1:0] slot_release_idx,
     input logic                  fill_valid,
-    input logic [     BUF_W-1:0] fill_slot,
+    input logic [LINE_IDX_W-1:0] fill_slot,
     input logic                  rd_drop,
-    input logic [     BUF_W-1:0] rd_drop_slot,
+    input logic [LINE_IDX_W-1:0] rd_drop_slot,
 
     // Write buffer
-    input logic [PORT_LINES-1:0] line_alloc,
-    input logic [PORT_LINES-1:0] line_window,
+    input logic [     LINES-1:0] line_alloc,
+    input logic [     LINES-1:0] line_window,
     input logic                  line_open,
-    input logic [     BUF_W-1:0] line_open_idx,
+    input logic [LINE_IDX_W-1:0] line_open_idx,
     input logic                  wr_drop,
-    input logic [     BUF_W-1:0] wr_drop_line,
+    input logic [LINE_IDX_W-1:0] wr_drop_line,
     input logic                  merge_en,
-    input logic [     BUF_W-1:0] merge_line,
+    input logic [LINE_IDX_W-1:0] merge_line,
     input logic                  cancel_en,
-    input logic [     BUF_W-1:0] cancel_line,
+    input logic [LINE_IDX_W-1:0] cancel_line,
     input logic                  release_en,
-    input logic [     BUF_W-1:0] release_line,
+    input logic [LINE_IDX_W-1:0] release_line,
     input logic                  rd_en,
-    input logic [     BUF_W-1:0] rd_line,
+    input logic [LINE_IDX_W-1:0] rd_line,
 
     // Queue levels
-    input logic [4:0] split_count,
-    input logic [4:0] burst_count,
-    input logic [2:0] line_queue_count,
-    input logic [1:0] out_count,
-    input logic       out_push
+    input logic [TXN_W:0] split_count,
+    input logic [TXN_W:0] burst_count,
+    input logic [    2:0] line_queue_count,
+    input logic [    1:0] out_count,
+    input logic           out_push
 );
 
   default clocking cb @(posedge clk);
@@ -110,6 +128,40 @@ module tdmc_port_chk
   a_wr_req_stable :
   assert property (wr_valid && !wr_ready |=> wr_valid && $stable(wr_req))
   else $error("write line request changed while stalled");
+
+  // ==========================================================================
+  // Exclusive monitor
+  // ==========================================================================
+  // A snoop lands one cycle after its write was admitted. An exclusive write
+  // admitted in that cycle comes after the write and must fail, and a
+  // reservation set in that cycle comes after it and must stand.
+  logic                   set_valid_q;
+  logic [   AXI_ID_W-1:0] set_id_q;
+  logic [LINE_ADDR_W-2:0] set_block_q;
+  logic                   set_held;
+
+  always_ff @(posedge clk) begin
+    set_valid_q <= rst_n && set_valid;
+    set_id_q    <= set_id;
+    set_block_q <= set_block;
+  end
+
+  always_comb begin
+    set_held = 1'b0;
+    for (int r = 0; r < RESERVATIONS; r++) begin
+      if (rsv_valid[r] && rsv_id[r] == set_id_q && rsv_block[r] == set_block_q) set_held = 1'b1;
+    end
+  end
+
+  a_excl_after_snoop :
+  assert property (wr_valid && wr_ready && wr_req.excl && wr_first && snoop_valid &&
+                   snoop_line_addr[LINE_ADDR_W-1:1] == wr_req.line_addr[LINE_ADDR_W-1:1] |->
+                   !wr_excl_ok)
+  else $error("exclusive write passed the write to its block admitted a cycle before");
+
+  a_set_holds :
+  assert property (set_valid_q |-> set_held)
+  else $error("reservation missing in the cycle after it was set");
 
   // ==========================================================================
   // Read buffer slots
@@ -162,11 +214,11 @@ module tdmc_port_chk
   // Queue levels
   // ==========================================================================
   a_split_count :
-  assert property (split_count <= 5'(PORT_OUTSTANDING))
+  assert property (split_count <= (TXN_W + 1)'(OUTSTANDING))
   else $error("split queue overflow");
 
   a_burst_count :
-  assert property (burst_count <= 5'(PORT_OUTSTANDING))
+  assert property (burst_count <= (TXN_W + 1)'(OUTSTANDING))
   else $error("burst queue overflow");
 
   a_line_queue_count :
