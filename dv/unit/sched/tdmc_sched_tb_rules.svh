@@ -39,6 +39,7 @@
   int unsigned rank_now;
   int unsigned rank_length;
   bit          rank_other_left;
+  longint      last_write_at      [MAX_RANKS];
 
   int unsigned errors_before;
   bit          phase_skipped;
@@ -46,7 +47,6 @@
   // Batch hint history
   longint      rank_current_since;
   int unsigned hint_rank_last;
-  bit          hint_write_last;
 
   function automatic void rules_clear();
     for (int fb = 0; fb < NUM_BANKS; fb++) begin
@@ -65,7 +65,6 @@
     rank_length        = 0;
     rank_current_since = cycle;
     hint_rank_last     = int'(batch_hint.cur_rank);
-    hint_write_last    = batch_hint.cur_write;
     streams.delete();
   endfunction
 
@@ -221,7 +220,6 @@
   bit          rank_closed_other_left;
   int unsigned rank_closed_dir_length;
   longint      last_cas_at;
-  longint      last_write_at          [MAX_RANKS];
 
   task automatic rules_trace();
     int unsigned rank_hint;
@@ -232,7 +230,6 @@
       rank_current_since = cycle;
     end
     hint_rank_last = rank_hint;
-    hint_write_last = batch_hint.cur_write;
 
     run_closed = 1'b0;
     rank_closed = 1'b0;
