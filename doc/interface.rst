@@ -758,10 +758,12 @@ A request's latency class is the larger of its port's DEF_CLASS and QOS_MAP
 for its AxQOS. At admission only class 3 matters, through group 1 and the
 port's choice of head. In the queue the class rises by one for every
 ESCAL_TIME cycles the request waits, up to 3. An entry becomes urgent once it
-has waited AGE_THRESH cycles. Urgent entries go first, oldest first. The age
-cap, the longest time an entry may wait in the queue, is AGE_THRESH plus the
-margin given in section 10.5, not counting cycles in which the entry's rank is
-blocked for maintenance.
+has waited AGE_THRESH cycles. Neither count includes the cycles in which the
+entry's rank is blocked for maintenance, so the entries that wait through a
+refresh or ZQCS keep their class and urgency, and the rank's top-class
+requests are served first after it. Urgent entries go first, oldest first.
+The age cap, the longest time an entry may wait in the queue, is AGE_THRESH
+plus the margin given in section 10.5, not counting those cycles either.
 
 Each cycle admission also gives the scheduler, for each port, the complete
 full-line writes waiting in its write stream (head included), capped at
@@ -899,6 +901,15 @@ closed.
   ``LEAD = floor((C + tRP + tXP + tZQCS + 2 x tRFC) / 4) + 16`` and
   ``C = max(tRAS, AL + CWL + 4 + tWR, AL + tRTP)``.
 
+A REF requested before the last moment while no top-class request waited
+for the rank and every bank of the rank was closed (by the first moment above,
+by joining the other rank's window, or as a due refresh) is withdrawn when a
+top-class request for the rank enters the queue before the REF is granted,
+and is requested again by the same rules. Otherwise a second owed REF,
+requested during the first one's tRFC, would cost a read queued in that tRFC
+a second tRFC. A REF that has precharged the rank is not withdrawn, because
+the rows it closed are lost either way.
+
 The block lasts until the precharge is legal, which is the longest of tRAS
 after the last ACT, AL + CWL + 4 + tWR after the last write and AL + tRTP after
 the last read of the rank (C above, 13 cycles at DDR4-3200), never their sum.
@@ -980,9 +991,9 @@ Scheduling
 The scheduler issues CAS in batches. A batch is a rank and a direction, and
 every CAS comes from the current batch. ACT and PRE are not bound to the
 batch. They open rows for the next batch while the current one runs, so both
-ranks activate at once. Pages are kept open with auto-precharge chosen by
-CTRL.PAGE_POLICY, except that no CAS precharges a row while another entry
-holds the bank for that row (section 10.5.3).
+ranks activate at once. Rows are closed by the PRE of a bank owner that needs
+another row, by PREA for maintenance, and otherwise as CTRL.PAGE_POLICY
+selects (section 10.5.4).
 
 Within the current batch the CAS pick prefers, in order: urgent entries oldest
 first, a higher class, the rank and direction of the last CAS with a different
@@ -994,19 +1005,28 @@ that blocks a waiting read through the chain (an inheriting entry).
 Direction rules
 ~~~~~~~~~~~~~~~
 
-The direction follows the watermarks of SCHED_WM. The counts take only
-entries that could issue in that direction (predecessor done, a partial write
-counting as a read before its read CAS and as a write once merged). Each port
-counts at most RD_MAX reads and WR_MAX writes, the scrubber one entry and the
-profiler PROF_CTRL.QUOTA. Toward WM_HIGH a port also counts the complete write
-lines waiting in its write stream, with its queued and waiting writes together
-capped at WR_MAX. Toward WM_LOW a port's queued writes count only up to
-WR_RES. Every other rule counts queued entries only.
+The scheduler works in direction phases. A phase is a run of batches of one
+direction, and inside a phase the batches alternate between the two ranks.
+With one rank configured, a phase is a single batch on that rank. A phase
+ends when a batch exit of section 10.5.2 starts a batch of the other
+direction.
+
+The counts of the direction rules take only entries that could issue in that
+direction (predecessor done, a partial write counting as a read before its
+read CAS and as a write once merged). Each port counts at most RD_MAX reads
+and WR_MAX writes, the scrubber one entry and the profiler PROF_CTRL.QUOTA.
+Toward WM_HIGH a port also counts the complete write lines waiting in its
+write stream, with its queued and waiting writes together capped at WR_MAX.
+Toward WM_LOW a port's queued writes count only up to WR_RES. Every other rule
+counts queued entries only. A direction has work when at least one of its
+entries is counted.
 
 The table below gives the watermark rules. They are applied when the next
 batch is announced (section 10.5.3), so the turn follows the batch that was
-already announced. A pressing entry turns the direction through the pressing
-exit (section 10.5.2) once its row is open, whatever the watermarks.
+already announced. When the announced batch has no work, or RANK_BATCH is 0,
+they also end the current batch directly (section 10.5.2). A pressing entry
+turns the direction through the pressing exit once its row is open, whatever
+the watermarks.
 
 .. list-table::
    :header-rows: 1
@@ -1022,15 +1042,35 @@ exit (section 10.5.2) once its row is open, whatever the watermarks.
        counted and no write is urgent or blocking, or no write has been
        counted for WR_IDLE_EXIT cycles
 
-Through the announcement, reads turn to writes by a watermark rule only
-after they have had one batch length (RANK_BATCH CAS) on each rank that has
-reads, counted since the direction last changed over however many batches.
-Writes turn to reads after one batch length on each rank that has writes,
-whatever the watermarks, or earlier at the low watermark. Under sustained
-load, with complete write lines waiting at the ports, reads and writes
-therefore alternate batch by batch. Writes start on the rank of the last
-read batch and reads on the rank written least recently (R0, R1, W1, W0, R1,
-R0 and so on).
+A phase also turns by its length. While the other direction has work, a
+phase issues at most SCHED_PHASE CAS: the batch in which the phase's CAS
+count reaches SCHED_PHASE ends there (the PHASE exit), and the batch that
+starts it is announced in advance (section 10.5.3). SCHED_PHASE 0 turns the
+length rule off, so a phase then turns only by the watermark, pressing,
+guaranteed-rate and idle rules. That setting keeps the age cap of section
+10.5.4, because an urgent entry is pressing, but lets one direction hold the
+bus until the other's oldest entry is urgent.
+
+Under sustained load with complete write lines waiting at the ports, phases
+of the two directions therefore alternate and hold one batch on each rank.
+Writes start on the rank of the last read batch when it has writes, and reads
+start on the rank written least recently when it has reads (R0, R1, W1, W0,
+R1, R0 and so on).
+
+A phase is held from its start until it issues its first CAS when a rule
+chose its direction, that is, when it was opened by any exit other than an
+idle exit into a batch that was not announced. The idle exit never turns a
+held phase, so a phase turned for writes that wait on rows of the last read
+batch is not undone while those rows change. The pressing exit is not held
+off.
+
+A port's guaranteed-rate deficit grows by RATE_GUAR/256 of a line in every
+cycle in which the port has an entry in the direction opposite to the phase
+that is ready except for its row (predecessor done, no read result awaited,
+rank not blocked) and has no older entry of the same port in its bank. It
+falls by one line with each CAS of the port and is held between 0 and 16
+lines. The port is below its rate while the deficit is at least one line.
+The deficit follows the queue two cycles late.
 
 Batch exits
 ~~~~~~~~~~~
@@ -1039,7 +1079,8 @@ A batch ends at its programmed length (RANK_BATCH CAS), when it has no work,
 or by one of the other exits of the table below. The first exit that applies
 is taken, in the order given. ``batch_end_cause`` names the exit in the cycle
 that ``batch_end_valid`` is high. A batch has work while its rank has an
-issuable entry of its direction.
+issuable entry of its direction. The announced batch is the one of section
+10.5.3. It never counts as having work while it equals the current batch.
 
 .. list-table::
    :header-rows: 1
@@ -1063,76 +1104,80 @@ issuable entry of its direction.
    * - LENGTH
      - the batch has issued RANK_BATCH CAS and the announced batch has work
      - the announced batch
+   * - PHASE
+     - SCHED_PHASE is not 0, the phase has issued SCHED_PHASE CAS, and the
+       other direction has work
+     - the announced batch if it is of the other direction, otherwise the
+       first rank of the new direction (below)
    * - GUAR
-     - the batch is GUAR_FLOOR cycles old and past its settle time, and a
-       port below its guaranteed rate has a ready entry in the other
-       direction
-     - the other direction, on a rank where such a port has a ready entry,
-       preferring the batch's rank after a read batch and the other rank
-       after a write batch
+     - the phase is GUAR_FLOOR cycles old, the batch is past its settle
+       time, and a port below its guaranteed rate has an entry counted
+       toward its deficit (section 10.5.1)
+     - the other direction, on a rank where such a port has such an entry,
+       preferring the batch's rank after a read phase and the other rank
+       after a write phase
    * - IDLE
-     - past its settle time the batch has had no legal CAS for two cycles, and
-       another rank and direction has a ready entry
-     - the announced batch if it has a ready entry, otherwise the rank and
-       direction with the most ready entries, reads first from the rank
-       written least recently
+     - past its settle time the batch has had no legal CAS for two cycles,
+       and a target below has a ready entry
+     - the batch's direction on the other rank, otherwise the announced
+       batch, otherwise the rank and direction with the most ready entries,
+       reads first from the rank written least recently. A held phase
+       (section 10.5.1) takes only targets of its own direction.
    * - WM_HIGH, NO_READ
      - a read batch meets a watermark rule, and the batch may fall back
        (below)
-     - writes, on the batch's rank if it has issuable writes or the other
-       rank has none, otherwise the other rank
+     - writes, on the first rank of the new direction
    * - WM_LOW, WR_IDLE
      - a write batch meets a watermark rule, and the batch may fall back
-     - reads, on the rank written least recently if it has issuable reads
-       or the other rank has none, otherwise the other rank
+     - reads, on the first rank of the new direction, taken from the rank
+       written least recently
    * - EMPTY, LENGTH
      - the batch may fall back, and it has no work or has issued RANK_BATCH
        CAS while the other rank has work in its direction
      - the other rank, same direction
 
+The first rank of a new direction from rank R is R for writes when R has
+issuable writes or the other rank has none, and the other rank for reads
+when it has issuable reads or R has none. With one rank it is rank 0.
+
 A batch may fall back when the announced batch has no work or RANK_BATCH is
-0, and the batch has issued MIN_BATCH CAS, has no work, or was opened by a
-direction rule. A batch is opened by a direction rule when it is entered by
-a pressing or watermark exit, or by an exit into an announced batch of the
-other direction, and it keeps that mark through later exits within its
-direction. The idle exit never turns the direction of a batch so opened
-before the batch has issued its first CAS. RANK_BATCH 0 turns the length
-exit off. In the cycle a batch ends, the CAS pick already takes the batch
-that starts, so the change itself costs no slot and a batch that ends by
-length holds exactly RANK_BATCH CAS.
+0, and the batch has issued MIN_BATCH CAS, has no work, or belongs to a phase
+opened by a rule (section 10.5.1). RANK_BATCH 0 turns the length exit off.
+In the cycle a batch ends, the CAS pick already takes the batch that starts,
+so the change itself costs no slot and a batch that ends by length holds
+exactly RANK_BATCH CAS.
+
+A pressing exit is never held off, so a batch that has issued no CAS and has
+had none legal after its turnaround gives way to any pressing entry that has
+its row open, whatever opened its phase. A class-3 read that holds a bank and
+an inheriting write for another row of that bank, whose write batch has
+started, therefore never wait on each other.
 
 The settle time of a batch, in cycles, is ``ceil(G/4) + 2``, with ``G`` equal to
 CWL + 4 + T_WTR_L after a write batch on the same rank, T_RTW after a read
 batch, and T_RTRS otherwise.
-
-A port's guaranteed-rate deficit grows by RATE_GUAR/256 of a line in every
-cycle in which the port has a ready entry in the direction opposite to the
-current batch, falls by one line with each CAS of the port, and is held
-between 0 and 16 lines. The port is below its rate while the deficit is at
-least one line.
-
-A port owes writes on a rank while it is below its rate and has more than
-WM_LOW ready writes (row open, no predecessor) on that rank. A port whose
-writes queue behind its own row misses in one bank group has at most four
-writes ready on a rank, so with WM_LOW at 4 or more it never owes writes.
 
 Next batch and row preparation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The next batch is announced in the cycle that the announced batch starts,
 or that any batch starts while the announced batch has no work, from the
-state of that cycle. A batch entered by another exit leaves the
-announcement in place, so the rows opened for it stay in use. Only a
-pressing entry renames it. When the announced batch has no issuable pressing
-entry and a rank and direction other than the current batch has one, that
-pair becomes the announced batch, preferring the current direction on the
-other rank, then the other direction on the current rank.
+state of that cycle. While the announced batch equals the current batch (after
+reset, and with one rank while the phase is not due to turn), it is announced
+again in every cycle. A batch entered by another exit leaves the announcement
+in place, so the rows opened for it stay in use. Only a pressing entry
+renames it. When the announced batch has no issuable pressing entry and a
+rank and direction other than the current batch has one, that pair becomes
+the announced batch, preferring the current direction on the other rank, then
+the other direction on the current rank.
 
 The announcement for a batch of direction D on rank R is the first of the
-rules below that applies. In them, D is done on the other rank when D has
-issued RANK_BATCH CAS there since it last changed (with RANK_BATCH 0, when
-it has had a batch there), when the other rank has no issuable entry of D,
-or when one rank is configured.
+rules below that applies. In them, N is the number of CAS that the phase has
+issued before the batch (0 for the first batch of a phase), and the phase is
+due when SCHED_PHASE is not 0 and N + RANK_BATCH reaches SCHED_PHASE with two
+ranks, or N reaches SCHED_PHASE with one rank. D is done on the other rank
+when the phase has had a batch there, when the other rank has no issuable
+entry of D, or when one rank is configured.
 
 .. list-table::
    :header-rows: 1
@@ -1144,30 +1189,28 @@ or when one rank is configured.
      - A pressing entry names it: D on the other rank, otherwise the other
        direction on R, otherwise the other direction on the other rank.
    * - 2
-     - Writes, when D is reads, reads are done on the other rank, and
-       either the counted writes have reached WM_HIGH or no read is counted
-       while a write is. The writes go to R if R has issuable writes or the
-       other rank has none, otherwise to the other rank.
+     - Writes, when D is reads and either the phase is due while a write is
+       counted or a port holds complete write lines, or reads are done on
+       the other rank and the counted writes have reached WM_HIGH (with a
+       write counted or waiting) or no read is counted while a write is.
+       The writes go to the first rank of the new direction from R
+       (section 10.5.2).
    * - 3
-     - Writes, when D is reads and a port owes writes on either rank,
-       whether or not reads are done on the other rank. The writes go to R
-       if a port owes writes on R, otherwise to the other rank.
+     - Reads, when D is writes and the phase is due, no write is counted, or
+       the writes counted toward WM_LOW, less the ready writes of R, are at
+       WM_LOW or below while a read is counted and no write is urgent or
+       blocking. Reads waiting at the ports cannot be seen, so the phase
+       turns by its length without a counted read. The reads go to the first
+       rank of the new direction from R.
    * - 4
-     - Reads, when D is writes and writes are done on the other rank, no
-       write is counted, or the writes counted toward WM_LOW, less the ready
-       writes of R, are at WM_LOW or below while a read is counted and no
-       write is urgent or blocking. Reads waiting at the ports cannot be
-       seen, so the first case does not wait for a counted read. The reads
-       go to the other rank if it has issuable reads or R has none,
-       otherwise to R.
-   * - 5
-     - D on the other rank, or with one rank configured the other direction
-       on R.
+     - D on the other rank, or with one rank configured D on R, which
+       continues the phase.
 
 Each bank has at most one owner, and an ACT opens only the owner's row. While
 the bank is not held, the owner is chosen again in every cycle as the bank's
-first entry in the order of the groups below, and within a group the older
-entry comes first. An entry that waits on a predecessor
+first entry in the order of the groups below. Within a group an entry of a
+port below its guaranteed rate comes first, and among those of equal standing
+the older entry comes first. An entry that waits on a predecessor
 or a read result, or that is in none of the groups, never becomes the owner.
 
 The owner groups are listed below, highest first.
@@ -1184,7 +1227,8 @@ The owner groups are listed below, highest first.
      - class-3 entries, including a write, RMW or scrub that has inherited
        class 3 from a read waiting on it
    * - 3
-     - entries of the current batch that hit the open row
+     - entries of the current batch that hit the open row, while that row
+       has served fewer than ROW_RUN CAS since its ACT (section 10.5.4)
    * - 4
      - other entries of the current batch
    * - 5
@@ -1216,10 +1260,14 @@ other. An urgent write that holds the bank of an urgent read ends the read
 batch through the pressing exit once its row is open, and the read takes the
 bank after the write's CAS.
 
-A PRE closes the open row only when it is not the owner's row and either no
-entry of the current batch hits that row or the owner is urgent or of class
-3. When such an owner needs another row, the CASs of the other entries to the
-open row wait until its PRE has issued. A bank with no work of the current
+A PRE closes the open row only when it is not the owner's row and the owner
+is urgent or of class 3, or when it is not the owner's row, the row is not in
+a protected run (section 10.5.4) and no entry of the current batch hits it.
+Hits of a row that has served ROW_RUN CAS since its ACT do not count in this
+rule, so the oldest entry of the current batch takes the bank whether or not
+it hits. While the owner needs another row and is urgent or of class 3, or
+the open row has served ROW_RUN CAS, the CASs of the other entries to the open
+row wait until the owner's PRE has issued. A bank with no work of the current
 batch is owned by an entry of the next batch, so rows for the next batch open
 while the current batch runs, on either rank.
 
@@ -1231,6 +1279,85 @@ it is queued.
 The current and next batch are offered to admission on ``batch_hint``
 (``cur_write``, ``cur_rank``, ``next_write``, ``next_rank``).
 
+Row runs and page policy
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+For each bank the scheduler counts the CAS issued to the open row since its
+ACT and the cycles since the bank's last ACT or CAS. A row is in a protected
+run while each of the following holds:
+
+* its rank has the current batch,
+* it has served at least two CAS since its ACT,
+* its last CAS was issued fewer than SCHED_ROW.ROW_IDLE cycles ago,
+* it has served fewer than SCHED_ROW.ROW_RUN CAS since its ACT.
+
+A row in a protected run is closed by neither a PRE nor an auto-precharge
+unless the bank's owner is urgent or of class 3. A row that has served one
+CAS is never protected, so the rows of a flood of row misses are not kept.
+The protection lapses when the rank's batch ends, so rows change while the
+other rank carries the bus. Once a row has served ROW_RUN CAS, its hits rank
+in group 4 of the owner order and no longer hold off a PRE (section 10.5.3),
+so a stream cannot keep a bank from another row's entries until the age cap.
+Two streams that share a bank with different rows are therefore served in
+runs of about ROW_RUN lines.
+
+CTRL.PAGE_POLICY selects when a row is closed besides the PRE of an owner and
+PREA. The three policies are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 36
+
+   * - Policy
+     - Auto-precharge on a CAS
+     - Idle close
+   * - open (0)
+     - never
+     - never
+   * - closed (1)
+     - on every CAS, except while another entry holds the bank for that row
+     - never
+   * - adaptive (2)
+     - when no other queued entry hits the row, the row is not in a
+       protected run once the CAS has issued, and either an entry of one of
+       the owner groups (section 10.5.3) waits for another row of the bank
+       or PAGE_IDLE is 0
+     - a PRE once the row has had no ACT or CAS for PAGE_IDLE cycles, no
+       queued entry hits it, and it is not in a protected run
+
+A queued entry is any entry in the queue, including one that waits on a
+predecessor or a read result. Under the adaptive policy an RMW or scrub
+never auto-precharges on its read CAS, and a row is never closed only
+because no queued entry hits it at that moment, because the next lines of a
+stream reach the queue a few cycles behind its last CAS.
+
+The idle close is a PRE that belongs to no entry. It takes the PRE slot (DFI
+phase 1) in a cycle in which no owner's PRE is picked, lowest flat bank index
+(``{rank, bg, ba}``) first, and it passes the same checks as an owner's PRE:
+the timing engine's PRE mask, no PRE to the bank of that cycle's ACT or CAS,
+and maintenance commands and PREA first. The rules of this section are
+decided from the state two cycles before the command is on the interface, so
+an idle close is issued no earlier than PAGE_IDLE + 2 cycles after the row's
+last ACT or CAS.
+
+The value 0 of each field turns its rule off as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field at 0
+     - Effect
+   * - ROW_IDLE
+     - No row is protected.
+   * - ROW_RUN
+     - No run limit. Hits keep group 3 and hold off a PRE for as long as
+       they come, so an entry for another row may wait until it is urgent.
+   * - PAGE_IDLE
+     - Under the adaptive policy a CAS auto-precharges whenever no other
+       queued entry hits its row and the row is not protected, and an open
+       row with no queued hit is closed at once.
+
 Age cap
 ~~~~~~~
 
@@ -1238,7 +1365,8 @@ The age cap margin is ``(ENTRIES + 2 x MIN_BATCH) x slot + 2 x ceil(tRFC/4) +
 ceil(max(tXS, tXSDLL)/4) + 8`` cycles, where ``slot = ceil((max(tRAS, AL + CWL
 + 4 + tWR) + tRP + tRCD + tFAW + T_RTW + AL + CWL + 4 + tWTR_L)/4) + 4``. At
 DDR4-3200 with 8 Gb devices, 48 entries and MIN_BATCH 8 the slot is 50 cycles
-and the margin 3744 cycles. Rank batches leave the margin unchanged. An urgent
+and the margin 3744 cycles. Direction phases and rank batches leave the
+margin unchanged, because the pressing exit is never held off. An urgent
 entry is pressing, so it ends the current batch as soon as it is ready with
 its row open unless the batch has a ready urgent entry of its own, and ACT
 and PRE serve it ahead of every preparation. A rank switch
@@ -1288,6 +1416,15 @@ recommended values are listed below.
    * - SCHED_BATCH.GUAR_FLOOR
      - 32
      - Batches cut to 16 CAS would leave 84%
+   * - SCHED_ROW.ROW_IDLE
+     - 16
+     - Reset value
+   * - SCHED_ROW.ROW_RUN
+     - 32
+     - Reset value
+   * - SCHED_ROW.PAGE_IDLE
+     - 32
+     - Reset value
    * - SCHED_AGE.AGE_THRESH
      - 1024
      - Reset value

@@ -17,10 +17,12 @@ rtl/tdmc_age_matrix.sv
 rtl/tdmc_sched_mode.sv
 rtl/tdmc_sched_maint.sv
 rtl/tdmc_sched_owner.sv
+rtl/tdmc_sched_rows.sv
 rtl/tdmc_sched_pick.sv
 rtl/tdmc_sched.sv
 rtl/chk/tdmc_timing_chk.sv
 rtl/chk/tdmc_sched_chk.sv
+rtl/chk/tdmc_sched_entry_chk.sv
 rtl/chk/tdmc_timing_bind.sv
 rtl/chk/tdmc_sched_bind.sv
 dv/unit/sched/tdmc_sched_ref_timing.sv
