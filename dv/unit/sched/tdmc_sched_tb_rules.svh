@@ -42,6 +42,8 @@
   longint      last_write_at      [MAX_RANKS];
 
   int unsigned errors_before;
+  longint      feed_from;
+  longint      feed_until;
   bit          phase_skipped;
 
   // Batch hint history
@@ -212,6 +214,8 @@
   bit          run_closed_full;
   bit          run_closed_own_left;
   longint      run_closed_last;
+  longint      run_closed_first;
+  longint      dir_first;
   bit          cas_other_work;
   bit          rank_closed;
   bit          rank_closed_write;
@@ -233,6 +237,13 @@
 
     run_closed = 1'b0;
     rank_closed = 1'b0;
+    if ($test$plusargs("rules_cas_trace") && cmd.cas.valid) begin
+      $display(
+          "[rules] %0d CAS %s rank %0d, current %s %0d, next %s %0d, reads %0d/%0d writes %0d/%0d",
+          cycle, dir_name(cmd.cas.write), cmd.cas.rank, dir_name(batch_hint.cur_write),
+          batch_hint.cur_rank, dir_name(batch_hint.next_write), batch_hint.next_rank, work_of(
+          1'b0, 0), work_of(1'b0, 1), work_of(1'b1, 0), work_of(1'b1, 1));
+    end
     if (cmd.cas.valid) begin
       bit          write;
       int unsigned rank;
@@ -249,6 +260,7 @@
         run_closed_full     = dir_full;
         run_closed_own_left = dir_own_left;
         run_closed_last     = last_cas_at;
+        run_closed_first    = dir_first;
         dir_open            = 1'b0;
       end
       if ((rank_length != 0) && ((rank_now != rank) || run_closed)) begin
@@ -266,6 +278,7 @@
         dir_length      = 0;
         dir_length_work = 0;
         dir_full        = 1'b1;
+        dir_first       = cycle;
       end
       dir_length++;
       if (other_work) begin
@@ -488,6 +501,8 @@
       add_stream(OP_WRITE, 0, 0, 0, 1, 6, 2, 3);
     end
     feed_cycles = 3000;
+    feed_from = cycle + 200;
+    feed_until = cycle + feed_cycles;
     n = 0;
     while ((n < feed_cycles) || (!tb_idle() && (n < feed_cycles + 20000))) begin
       if (n < feed_cycles) begin
@@ -497,7 +512,7 @@
       n++;
       if (run_closed) begin
         check_phase_run(phase_cas);
-        if (RANKS > 1) begin
+        if ((RANKS > 1) && (cycle < feed_until)) begin
           check_turn_rank();
         end
       end
@@ -561,8 +576,12 @@
     end
 
     // The 8-entry queue can run dry of ready entries of a direction, which
-    // ends a phase early, so the exact length is checked at product size
-    if (run_closed_full && run_closed_own_left && (ENTRIES > 8)) begin
+    // ends a phase early, so the exact length is checked at product size.
+    // While the queue fills and drains a watermark may turn a phase, so only
+    // phases between the first 200 cycles and the end of the feed count.
+    if (run_closed_full && run_closed_own_left && (ENTRIES > 8) &&
+        (run_closed_first >= feed_from) &&
+        (run_closed_last < feed_until)) begin
       dir_runs_checked++;
       rule_check(run_closed_length == phase_cas, $sformatf(
                  "%s phase ended at %0d held %0d CAS with both directions working throughout, SCHED_PHASE %0d",
@@ -590,6 +609,8 @@
     int unsigned cur_rank_last;
     longint      started_at;
     int unsigned started_count;
+    bit          low_writes;
+    bit          low_writes_ended;
     rules_begin("rules: the other rank's batch follows inside a phase");
     if (RANKS < 2) begin
       $display("[tb]   not run: with one rank every batch of a phase is on that rank");
@@ -612,6 +633,7 @@
     cur_rank_last  = int'(batch_hint.cur_rank);
     started_at     = -1;
     started_count  = 0;
+    low_writes     = 1'b0;
     n              = 0;
     while ((n < 3000) || (!tb_idle() && (n < 23000))) begin
       if (n < 3000) begin
@@ -619,12 +641,13 @@
       end
       rules_step();
       n++;
+      low_writes_ended = low_writes;
 
       // The announcement is read one cycle after the batch starts, and only
       // where the phase has room for two more batches, so that no turn of
       // the phase is due
       if ((started_at >= 0) && (cycle == started_at + 1)) begin
-        if ((started_count + 2 * batch <= 128) && (work_of(
+        if ((started_count + 2 * batch <= 128) && !(batch_hint.cur_write && low_writes) && (work_of(
                 batch_hint.cur_write, 1 - int'(batch_hint.cur_rank)
             ) != 0)) begin
           announced++;
@@ -648,14 +671,21 @@
       end
       if ((batch_hint.cur_write != cur_write_last) || (int'(batch_hint.cur_rank) != cur_rank_last))
           begin
-        started_at    = cycle;
+        // Writes turn to reads at WM_LOW, counted less the ready writes of
+        // the batch's rank (specification, Next batch and row preparation),
+        // so such write batches are left out, with two writes of margin for
+        // the scheduler's lag
+        started_at = cycle;
+        low_writes = batch_hint.cur_write &&
+            (work_of(1'b1) <=
+             work_of(1'b1, int'(batch_hint.cur_rank)) + int'(cfg_bus.cfg.sched.wm_low) + 2);
         started_count = (dir_open && (dir_write == batch_hint.cur_write)) ? dir_length : 0;
       end
       cur_write_last = batch_hint.cur_write;
       cur_rank_last  = int'(batch_hint.cur_rank);
 
       if (rank_closed && (rank_closed_length == batch) && rank_closed_other_left &&
-          (rank_closed_dir_length < 128)) begin
+          (rank_closed_dir_length < 128) && !(rank_closed_write && low_writes_ended)) begin
         follows++;
         rule_check(!run_closed && (int'(cmd.cas.rank) != rank_closed_rank), $sformatf(
                    "%s batch of rank %0d ended by its length %0d CAS into the phase, and the next CAS is a %s of rank %0d",
@@ -946,7 +976,7 @@
     in_burst = 0;
     next_at  = cycle + 20;
     n        = 0;
-    while ((rows < 3) || (!tb_idle() && (n < 20000))) begin
+    while ((rows < 3) || (cycle < next_at) || (!tb_idle() && (n < 20000))) begin
       if (rows < 3) begin
         if ((cycle >= next_at) && (pending_q.size() == 0)) begin
           pending_q.push_back(make_req(
