@@ -545,8 +545,9 @@ covered.
        fails, see the known issues. The phase-cap phase of
        ``unit_sched_rules`` (port 2's writes in the banks of port 0's read
        stream, the first write CAS due within PRE, ACT and CAS of the last
-       read, with no read between) fails at product size, see the known
-       issues.
+       read, with no read between) passes at product size, the first write
+       following the last read by at most 24 cycles against 27, and fails
+       at the proof size, see the known issues.
    * - R29
      - A class-3 read T holds bank k after its ACT. Port 3 then reads a line
        queued behind port 1's write A, which is for another row of bank k,
@@ -589,8 +590,8 @@ covered.
        per ACT, batches of 15.6 and 15.8 CAS and direction phases of 27.8 CAS.
        The row idle phase of ``unit_sched_rules`` also requires a row change
        owed at the end of rank 0's batch to be made before rank 0's next
-       CAS. That part held in all 24 cases on the current scheduler, and
-       the phase fails on the protection itself, see the known issues.
+       CAS. The phase passes at both sizes, with 25 such changes at product
+       size.
    * - R31
      - Port 0 floods row misses into bank group 0 while port 2 streams reads
        across all four bank groups at a guarantee of 0.2 lines a cycle.
@@ -607,9 +608,8 @@ covered.
        rank 0 at RATE_GUAR 51 under the flood, at 8 Gb and 16 Gb) fails,
        see the known issues. The one-CAS phase of ``unit_sched_rules``
        (misses to one bank with ROW_IDLE 64, each PRE due within four cycles
-       of becoming legal) passes at both sizes, but the current scheduler
-       also closes rows that served two CAS or more, so the pass does not
-       yet show the rule.
+       of becoming legal) passes at both sizes, as does the row idle phase
+       that protects rows of two CAS or more.
    * - R32
      - One rank carries two read streams on the same banks and no writes.
        Port 0's hits keep owner precedence and the PRE exception, and once
@@ -622,9 +622,10 @@ covered.
        row takes the bank.
      - The row run phases of ``unit_sched_rules`` (two read streams on one
        bank of one rank, port 2 at its read quota, with two ranks and with
-       one rank configured) fail, see the known issues. They require the
-       bank to change hands within two CAS after ROW_RUN and every entry to
-       issue before AGE_THRESH.
+       one rank configured) require the bank to change hands within two CAS
+       after ROW_RUN and every entry to issue before AGE_THRESH. They pass at
+       product size (51 hand-overs, longest wait 123 cycles) and fail at the
+       proof size by one CAS, see the known issues.
    * - F1
      - A REF, a ZQCS or the PREA ahead of them reaches the DFI while
        ``dfi_ctrlupd_req`` waits for ``dfi_ctrlupd_ack`` to fall, because the

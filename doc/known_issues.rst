@@ -79,28 +79,20 @@ failure and does not fail CI. The reason given is what the failing run showed.
        opened for a current-batch owner, and the PRE of 71 of them coming
        from a current-batch entry that was not pressing.
    * - ``unit_sched_rules``
-     - Eight of the nine phases fail at product size and four of the seven
-       run at the proof size (``make -f dv/unit/sched/unit.mk run-rules``,
+     - Every phase passes at product size and four of the seven that run at
+       the proof size fail (``make -f dv/unit/sched/unit.mk run-rules``,
        seeds 1 and 2, which give the same result because the phases draw no
-       random stimulus). Direction phases held 352 to 380 read CAS and 29 to
-       84 write CAS with the other direction working, against SCHED_PHASE 64
-       and 16, and one read phase started on rank 1 although rank 0 had been
-       written less recently. A write batch that started inside a phase
-       announced reads on ``batch_hint``, and one that ended by its length
-       was followed by reads instead of the other rank's writes. A row that
-       had served two or more CAS was closed two to four cycles after its
-       last CAS for a class-0 owner of another row while its rank held the
-       batch (ROW_IDLE 16). Under the adaptive policy rows were
-       auto-precharged with no other row wanted, so each row of a stream
-       arriving in bursts was opened up to four times, and at the proof size
-       a row stayed open 36 cycles after its last CAS with no hit queued
-       (PAGE_IDLE 32). After a read phase reached SCHED_PHASE with port 2's
-       writes waiting, reads went on until an entry waited 420 cycles. Two
-       streams on one bank kept their rows for 35 CAS or more with the other
-       row waiting (ROW_RUN 32), and an entry waited 423 cycles against
-       AGE_THRESH 400, with one rank or two configured. The phase for rows
-       that served one CAS passes at both sizes, and at the proof size the
-       phase with SCHED_PHASE 64 and the phase cap into writes pass.
+       random stimulus). At the proof size, with one rank configured, the
+       first two read phases under SCHED_PHASE 64 and RANK_BATCH 16 held 306
+       and 304 CAS while two writes were counted, although later phases held
+       64, and the first read phase under SCHED_PHASE 16 held 32 CAS. With
+       port 2's writes waiting on rows of port 0's reads, read phases held
+       about 380 CAS and a write waited 415 cycles against AGE_THRESH 400, so
+       the one-rank form of review row R28 is still open. Rows of two streams
+       sharing a bank served 35 CAS with the other row waiting since the 32nd
+       (ROW_RUN 32), one more than the two picks that the state two cycles
+       before a command allows, although the bank changed hands 35 times and
+       no entry waited more than 90 cycles.
    * - ``test_dr26_write_only_share``
      - Port 2, guaranteed 0.199 lines a cycle and writing only, completes
        0.098 lines a cycle at 8 Gb and 0.086 at 16 Gb (49.3% and 43.0% of
