@@ -133,13 +133,15 @@ refresh running. The requirement's target is given beside each.
 | Utilization, random 64-byte accesses, 70% reads | 63.2% (8 Gb), 62.6% (16 Gb) | 55% | `test_perf_random` |
 | Worst share of ports 1 to 3 under a port-0 read row-miss flood | 104.2% (8 Gb), 99.6% (16 Gb) of guaranteed | 95% | `test_perf_share` |
 | Worst share of ports 1 to 3 under a port-0 write row-miss flood | 110.7% (8 Gb), 110.9% (16 Gb) of guaranteed | 95% | `test_perf_share_write` |
+| Share of a port streaming 2 KB reads at a guarantee of 0.2 lines a cycle under a port-0 read row-miss flood | 51.7% (8 Gb), 46.2% (16 Gb) of guaranteed | 95% | `test_dr31_stream_share` |
 | Partial-write share of port 1 under a port-0 flood | 0.187 lines a cycle | 0.119 | `test_dr11_partial_share` |
 | Worst top-class read under the flood | 155 cycles (8 Gb), 260 (16 Gb) | 204, 284 | `test_perf_latency` |
 | Worst top-class read of a line just written on rank 0 | 157 cycles (8 Gb), 238 (16 Gb) | 204, 284 | `test_perf_latency` |
 | Unloaded top-class read, AR to last R beat, refresh off | 32.0 cycles mean | | `test_perf_latency` |
 
-The streaming target is missed. `doc/known_issues.rst` lists it with every
-other failing test and every limit.
+The streaming target is missed, and so is the share of a streaming port under
+the flood. `doc/known_issues.rst` lists them with every other failing test and
+every limit.
 
 `test_perf_random` also counts the ACTs whose row is closed before any CAS
 uses it: 4,967 of 45,426 (10.9%) at 8 Gb and 4,866 of 44,913 (10.8%) at
@@ -150,6 +152,11 @@ and the reason for each cycle without a CAS as `SCHEDMON` lines (defined in
 on average and 4,465 of 4,566 end by the idle exit, in `test_perf_random`
 7.3, in `test_perf_share` 4.2, in `test_perf_share_write` 3.9, in
 `test_dr11_partial_share` 4.0 and in `test_perf_latency` 2.6 under the flood.
+The same lines give CAS per ACT and the length of each run of CAS of one
+direction, both taken from the DRAM command trace. In `test_perf_stream` at
+8 Gb there are 3.46 CAS per ACT and such runs hold 21.4 CAS on average, and
+with the ports of each rank in different banks (`test_perf_stream_split`) 4.06
+and 22.4.
 
 The CAS slots lost in the measurement windows, by cause, are listed below as a
 share of all slots in percent. The causes are derived in the testbench from the
@@ -229,7 +236,9 @@ build machines, so `make pnr` lays it out unit by unit (see Layout below).
 at a time, from the same `syn/config.mk` and `syn/constraints.sdc`. The top of
 each run is a flat-port wrapper from `rtl/tdmc_pnr.f`, whose ports are the unit
 ports of `tdmc_top` with each interface split into its signals. Every wrapper
-port gets the SDC budget of 30% of the period (5% for hold), and the resets,
+port gets the SDC budget of 30% of the period (5% for hold), counted from the
+clock at one register of the block, because the logic on the other side of a
+port hangs on the same clock tree. The resets,
 which are synchronous, are timed as data once the flow has buffered them. Hold
 is repaired to 20 ps rather than to zero, because the parasitics extracted after
 detailed routing take a few ps from the estimate that the repair works on.
@@ -251,7 +260,8 @@ and at `pclk` (10,000 ps, in `regs` only). Every figure in a row comes from
 `make pnr RUN=<run>` for the run named in it. The port front end, four in
 `tdmc_top`, is laid out once, and the scheduler at 16 of its 48 entries. A die
 is sized by its cells or by its pins, whichever needs more, so the wide line
-interfaces of the write path set its utilization to 4%.
+interfaces of the write path set its utilization to 4%, and the 4,861 pins of
+the maintenance run set its utilization to 10%.
 
 | Run | Units | Size | Cells | Area um2 | WNS/WHS WC | WNS/WHS BC | DRC | Routed nets | Hours | Peak GB |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -261,7 +271,7 @@ interfaces of the write path set its utilization to 4%.
 | `regs` | `tdmc_csr`, `tdmc_errmgr`, `tdmc_scrub` | full | not finished | | | | | | | |
 | `wpath` | `tdmc_wpath` | full | not finished | | | | | | | |
 | `port` | `tdmc_port` | one of four | not finished | | | | | | | |
-| `admit` | `tdmc_admit`, `tdmc_addr_map` | full | not finished | | | | | | | |
+| `admit` | `tdmc_admit`, `tdmc_addr_map` | full | stopped after clock tree synthesis, -504.7 ps setup | | | | | | | |
 | `maint` | `tdmc_refresh`, `tdmc_init`, `tdmc_dfi` | full | not finished | | | | | | | |
 | `sched` | `tdmc_sched` | 16 entries | not finished | | | | | | | |
 
@@ -279,9 +289,22 @@ corner. Hours and peak memory are summed and taken over all of its steps.
 The read path reached global routing with +590.0 ps of setup slack at the
 slow corner and no hold violation, and its detailed routing, which needs
 about 11 GB, was stopped in its first iteration to free the machine. The
-write path run stopped after detailed placement. The other six runs have not
-been started. One layout run of about 30,000 cells needs the machine to
-itself for several hours.
+write path run stopped after detailed placement. One layout run of about
+30,000 cells needs the machine to itself for several hours.
+
+The admission run placed 27,883 cells and was stopped after clock tree
+synthesis, where its worst setup slack at the slow corner was -504.7 ps on 258
+endpoints, every one an output of the exclusive-monitor snoop. The snoop was
+the arbitration's combinational result. It is now registered, and the
+exclusive check takes the registered snoop of the cycle before into account,
+so `make synth SYNTH_TOP=tdmc_pnr_admit` shows no failing snoop path. The
+wrapper's ten ready outputs still miss the 30% port budget before placement
+by up to 255.8 ps (see `doc/known_issues.rst`), so the run was not started
+again. The maintenance run first stopped in clock tree synthesis, because
+counting the port delays from the ideal clock edge made about 3,000
+input-to-register paths fail hold by the tree's insertion delay and the hold
+repair reached its buffer limit. With the delays counted from the clock at a
+register of the block, 828 endpoints needed 1,132 hold buffers.
 
 ### Gate-level simulation
 
