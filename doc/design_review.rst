@@ -540,11 +540,14 @@ covered.
        counts the cycles in which it has an issuable entry in the other
        direction that does not wait behind an entry of its own port for the
        same bank.
-     - ``unit_sched_rules`` (phase cap turning to writes on rows held by the
-       last read batch) passes at the proof size and fails at product size,
-       and ``test_dr26_write_only_share`` (port 2 writes at a guarantee of
-       0.2 lines a cycle against three 2 KB read streams, at 8 Gb and 16 Gb)
-       fails, see the known issues.
+     - ``test_dr26_write_only_share`` (port 2 writes at a guarantee of 0.2
+       lines a cycle against three 2 KB read streams, at 8 Gb and 16 Gb)
+       fails, see the known issues. The phase-cap phase of
+       ``unit_sched_rules`` (port 2's writes in the banks of port 0's read
+       stream, the first write CAS due within PRE, ACT and CAS of the last
+       read, with no read between) passes at product size, the first write
+       following the last read by at most 24 cycles against 27, and fails
+       at the proof size, see the known issues.
    * - R29
      - A class-3 read T holds bank k after its ACT. Port 3 then reads a line
        queued behind port 1's write A, which is for another row of bank k,
@@ -590,6 +593,10 @@ covered.
        CAS and direction phases of 22.4 and 22.0 CAS. Before those rules the
        figures were 68.6% and 67.8% with 2.69 and 2.73 CAS per ACT, and 80.2%
        and 78.5% with 3.63 and 3.69.
+       The row idle phase of ``unit_sched_rules`` also requires a row change
+       owed at the end of rank 0's batch to be made before rank 0's next
+       CAS. The phase passes at both sizes, with 25 such changes at product
+       size.
    * - R31
      - Port 0 floods row misses into bank group 0 while port 2 streams reads
        across all four bank groups at a guarantee of 0.2 lines a cycle.
@@ -607,7 +614,10 @@ covered.
        86.7% (16 Gb) for its worst port, and ``test_perf_share_write``
        passes at seed 50 with 107.5% and 104.4%. ``test_dr31_stream_share`` (port 2 streams 2 KB reads over
        rank 0 at RATE_GUAR 51 under the flood, at 8 Gb and 16 Gb) fails,
-       see the known issues.
+       see the known issues. The one-CAS phase of ``unit_sched_rules``
+       (misses to one bank with ROW_IDLE 64, each PRE due within four cycles
+       of becoming legal) passes at both sizes, as does the row idle phase
+       that protects rows of two CAS or more.
    * - R32
      - One rank carries two read streams on the same banks and no writes.
        Port 0's hits keep owner precedence and the PRE exception, and once
@@ -618,8 +628,12 @@ covered.
      - Once a row has served ROW_RUN CAS since its ACT, its hits lose owner
        precedence and the PRE exception, and the oldest entry for another
        row takes the bank.
-     - ``unit_sched_rules`` (bank changing hands after ROW_RUN CAS, with
-       two ranks and with one rank configured) fails, see the known issues.
+     - The row run phases of ``unit_sched_rules`` (two read streams on one
+       bank of one rank, port 2 at its read quota, with two ranks and with
+       one rank configured) require the bank to change hands within two CAS
+       after ROW_RUN and every entry to issue before AGE_THRESH. They pass at
+       product size (51 hand-overs, longest wait 123 cycles) and fail at the
+       proof size by one CAS, see the known issues.
    * - F1
      - A REF, a ZQCS or the PREA ahead of them reaches the DFI while
        ``dfi_ctrlupd_req`` waits for ``dfi_ctrlupd_ack`` to fall, because the
