@@ -1234,17 +1234,98 @@ The current and next batch are offered to admission on ``batch_hint``
 Age cap
 ~~~~~~~
 
-The age cap margin is ``(ENTRIES + 2 x MIN_BATCH) x slot + 2 x ceil(tRFC/4) +
-ceil(max(tXS, tXSDLL)/4) + 8`` cycles, where ``slot = ceil((max(tRAS, AL + CWL
-+ 4 + tWR) + tRP + tRCD + tFAW + T_RTW + AL + CWL + 4 + tWTR_L)/4) + 4``. At
-DDR4-3200 with 8 Gb devices, 48 entries and MIN_BATCH 8 the slot is 50 cycles
-and the margin 3744 cycles. Rank batches leave the margin unchanged. An urgent
-entry is pressing, so it ends the current batch as soon as it is ready with
-its row open unless the batch has a ready urgent entry of its own, and ACT
-and PRE serve it ahead of every preparation. A rank switch
-costs less than the turnaround already counted in each slot. The bound is
-derived by reasoning and checked by an assertion in simulation. It is not yet
-proved.
+The age cap is the longest time an entry stays in the queue, counted from its
+insert while its rank is not blocked for maintenance. It is
+
+``cap = AGE_THRESH + 3 x ENTRIES x S + ENTRIES x B + X + N x M``
+
+in controller cycles. An nCK value ``n`` enters as ``ceil(n/4)``. The terms are
+listed below with the rule that bounds each of them. The floors of 13, 11, 14
+and 8 nCK are the spacing that the two pick stages give by themselves (ACT to
+PRE, PRE to ACT, ACT to CAS and a change of direction), which exceeds short
+programmed timings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 44 48
+
+   * - Term
+     - Value
+     - Bounding rule
+   * - A
+     - ``ceil((max(tRAS, AL + CWL + 4 + tWR, AL + tRTP, 13) + max(tRP, 11) +
+       max(tRCD, 14) + tFAW) / 4)``
+     - One row change. An urgent owner gets its PRE as soon as the open row's
+       own recovery allows, because no hit of the current batch outranks it
+       and row runs never hold a row against it (section 10.5.3). Its ACT
+       waits at most one four-activate window.
+   * - T
+     - ``ceil((max(T_RTW, 8) + max(AL + CWL + 4 + tWTR_L, 8) + 2 x T_RTRS) / 4)``
+     - One turn of the bus each way, each with a rank switch. The pressing
+       exit ends the batch once the urgent entry is ready (section 10.5.2).
+   * - R
+     - merge latency, from the read CAS of an RMW or scrub to its read result
+     - The read path has fixed stages after the PHY returns the data within
+       its read latency limit (tphy_rdlat from ``dfi_rddata_en``).
+   * - S
+     - ``2 x A + T + R + 4``
+     - One access. The second row change is for the write CAS of an RMW,
+       whose row the closed page policy precharges with the merge read and
+       the idle page close may close while the result returns. The 4 cycles
+       are the owner and pick stages.
+   * - 3 x ENTRIES
+     - number of accesses
+     - Older urgent entries come first, oldest first, in the CAS pick and in
+       the owner order. The entry's own access, those of the ENTRIES - 1
+       entries that are older or hold a bank when it turns urgent, and for
+       each of these at most two accesses of younger pressing entries. Such
+       an entry can take the bank only in the cycle in which an urgent entry
+       becomes ready (its predecessor's final CAS, its merge result), because
+       the owner stages see that one cycle late, and pressing entries never
+       take a bank from each other.
+   * - B
+     - ``RANK_BATCH x max(ceil(tCCD_L/4), 3)``
+     - The pressing exit waits while the current batch has a ready urgent
+       entry of its own, until the length exit. Each CAS of the batch follows
+       the one before within tCCD_L, or within three cycles before the idle
+       exit ends the batch. One such wait per access of an urgent entry.
+   * - X
+     - ``ceil(max(tXS, tXSDLL) / 4)``
+     - One self-refresh exit, for an entry queued while its rank is in
+       self-refresh.
+   * - M
+     - ``ceil(max(tRFC, tZQCS, tZQoper, tMOD) / 4) + A``
+     - One REF, ZQCS, ZQCL or MR write that closes the rank: its busy time
+       after the block, which counts, and the row it closed opened again.
+   * - N
+     - ``2 + floor(W / floor(T_REFI/4))``, with ``W = AGE_THRESH + 3 x ENTRIES
+       x S + ENTRIES x B + X``
+     - The closing maintenance commands within one cap: one a refresh
+       interval and two more.
+
+A partial write is therefore counted with both of its CASs, its merge read and
+a second row change, whatever the page policy and PAGE_IDLE. MIN_BATCH,
+SCHED_PHASE, ROW_IDLE, ROW_RUN, PAGE_IDLE, GUAR_FLOOR and the watermarks do not
+enter the margin. Each of their rules ends or shortens a batch or a row run, or
+holds a row against an owner that is neither urgent nor of class 3, so any
+value of these fields keeps the bound.
+
+The bound does not hold, and the cap is not defined, in the cases listed below.
+
+* RANK_BATCH 0. The length exit is then off, and younger urgent entries of the
+  current batch can hold off the pressing exit without limit.
+* More than one closing maintenance command per refresh interval, such as
+  postponed refreshes issued back to back or MR writes in a loop. Each extra
+  command adds M.
+* A PHY that returns read data later than its read latency limit.
+
+Two examples follow. At DDR4-3200 with 8 Gb devices and read DBI (CL 26,
+T_RTW 16), 48 entries, AGE_THRESH 1024, RANK_BATCH 25 and a merge latency of 14
+cycles, A is 33, T 13, S 97, B 75, X 256, M 173 and N 8, and the cap is 20,232
+cycles. In the proof configuration (every timing at 1 nCK but CL 6, CWL 5,
+tRC 5 and tCCD and tRRD 4, AGE_THRESH 1, RANK_BATCH 4, merge latency 6,
+T_REFI 1560) A is 10, T 5, S 35, B 12, X 1 and M 11, and the cap is 982 cycles
+at 8 entries (N 4) and 258 cycles at 2 entries (N 2).
 
 An entry's earliest CAS is three cycles after it is queued. A request chained
 behind another can issue its CAS three cycles after its predecessor's final
