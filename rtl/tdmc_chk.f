@@ -10,6 +10,7 @@ rtl/chk/tdmc_maint_chk.sv
 rtl/chk/tdmc_port_chk.sv
 rtl/chk/tdmc_profiler_chk.sv
 rtl/chk/tdmc_sched_chk.sv
+rtl/chk/tdmc_sched_age_chk.sv
 rtl/chk/tdmc_scrub_chk.sv
 rtl/chk/tdmc_timing_chk.sv
 rtl/chk/tdmc_wpath_chk.sv

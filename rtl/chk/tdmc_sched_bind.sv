@@ -1,5 +1,5 @@
 // ============================================================================
-// tdmc_sched_bind.sv : binds the scheduler checker into the scheduler
+// tdmc_sched_bind.sv : binds the scheduler checkers into the scheduler
 // ============================================================================
 bind tdmc_sched tdmc_sched_chk #(
     .ENTRIES(ENTRIES),
@@ -56,4 +56,23 @@ bind tdmc_sched tdmc_sched_chk #(
     .ref_gnt          (maint_ref.gnt),
     .init_close       (maint_init.close),
     .bus_idle         (bus_idle)
+);
+
+bind tdmc_sched tdmc_sched_age_chk #(
+    .ENTRIES(ENTRIES)
+) u_sched_age_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cfg         (csr.cfg),
+    .insert_valid(queue.insert_valid),
+    .insert_idx  (queue.insert_idx),
+    .valid       (valid),
+    .waiting     (waiting),
+    .urgent      (urgent),
+    .entry       (entry),
+    .older       (older),
+    .cas         (cmd.cas),
+    .result_valid(rd_result.valid),
+    .result_info (rd_result.info),
+    .rank_block  (rank_block)
 );

@@ -92,8 +92,6 @@ module tdmc_sched_chk
   logic     [MAX_RANKS-1:0][15:0] mnt_ok_q;
   logic     [MAX_RANKS-1:0]       block_q;
   logic     [  ENTRIES-1:0]       valid_q;
-  logic     [  ENTRIES-1:0][19:0] wait_cycles;
-  logic     [         19:0]       age_cap;
   logic                           init_req_q;
   logic                           ref_req_q;
   mnt_cmd_t                       init_cmd_q;
@@ -132,28 +130,6 @@ module tdmc_sched_chk
     end
   end
 
-  // ==========================================================================
-  // Age cap
-  // ==========================================================================
-  // The cap is age_thresh plus a margin of (ENTRIES + 2 min_batch) slots of
-  // one full row cycle each, two refresh cycle times and one self-refresh
-  // exit. Cycles in which the rank of the entry is blocked are not counted.
-  always_comb begin
-    logic [19:0] row_cycle;
-    logic [19:0] slot;
-    logic [19:0] wl_wr;
-    logic [19:0] xs_max;
-    wl_wr = 20'(cfg.timing.al) + 20'(cfg.timing.cwl) + 20'd4 + 20'(cfg.timing.t_wr);
-    row_cycle = ((20'(cfg.timing.t_ras) > wl_wr) ? 20'(cfg.timing.t_ras) : wl_wr) +
-        20'(cfg.timing.t_rp) + 20'(cfg.timing.t_rcd) + 20'(cfg.timing.t_faw) +
-        20'(cfg.timing.t_rtw) + wl_wr - 20'(cfg.timing.t_wr) + 20'(cfg.timing.t_wtr_l);
-    slot = ((row_cycle + 20'd3) >> 2) + 20'd4;
-    xs_max = (cfg.timing.t_xsdll > cfg.timing.t_xs) ? 20'(cfg.timing.t_xsdll) :
-        20'(cfg.timing.t_xs);
-    age_cap = 20'(cfg.sched.age_thresh) + slot * (20'(ENTRIES) + 20'(2 * cfg.sched.min_batch)) +
-        (((20'(cfg.timing.t_rfc) + 20'd3) >> 2) << 1) + ((xs_max + 20'd3) >> 2) + 20'd8;
-  end
-
   logic [ENTRIES-1:0][ENTRIES-1:0] older_col;
 
   always_comb begin
@@ -165,20 +141,6 @@ module tdmc_sched_chk
   end
 
   for (genvar i = 0; i < ENTRIES; i++) begin : g_age
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        wait_cycles[i] <= '0;
-      end else if (insert_valid && (insert_idx == ENTRY_W'(i))) begin
-        wait_cycles[i] <= '0;
-      end else if (valid[i] && !rank_block[entry[i].addr.rank] && (wait_cycles[i] != '1)) begin
-        wait_cycles[i] <= wait_cycles[i] + 20'd1;
-      end
-    end
-
-    a_age_cap :
-    assert property (@(posedge clk) disable iff (!rst_n) !valid[i] || (wait_cycles[i] <= age_cap))
-    else $error("entry %0d waited past the age cap", i);
-
     // A retire this cycle may still name the predecessor of a waiting entry
     a_pred_order :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -21,6 +21,7 @@ rtl/tdmc_sched_pick.sv
 rtl/tdmc_sched.sv
 rtl/chk/tdmc_timing_chk.sv
 rtl/chk/tdmc_sched_chk.sv
+rtl/chk/tdmc_sched_age_chk.sv
 rtl/chk/tdmc_timing_bind.sv
 rtl/chk/tdmc_sched_bind.sv
 dv/unit/sched/tdmc_sched_ref_timing.sv
