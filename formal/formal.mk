@@ -14,7 +14,7 @@ TIMING_TASKS := timing_bmc timing_bg_bmc timing_rank_bmc timing_kind timing_bg_k
                 timing_rank_kind timing_short_kind age_inv maint_kind maint_rank_kind \
                 maint_unit_kind
 CODING_TASKS := $(foreach mode,secded byteinv wordinv raw,$(mode)_rdbi $(mode)_nordbi)
-PROVE_TASKS  := age_pdr age_small_bmc maint_cover maint_unit_rank_kind maint_unit_cover
+PROVE_TASKS  := age_pdr age_small_pdr age_kind age_small_kind maint_cover maint_unit_rank_kind maint_unit_cover
 
 TIMING_RUNS := $(addprefix sched.,$(TIMING_TASKS))
 PROVE_RUNS  := $(addprefix sched.,$(PROVE_TASKS))
@@ -75,7 +75,7 @@ maint-unit-sim:
 age-short-sim:
 	$(MAKE) --no-print-directory -f $(ROOT)/formal/sched/formal.mk ROOT=$(ROOT) \
 	  BUILD_DIR=$(BUILD_DIR)/age_short \
-	  SIM_PARAMS="-GPROFILE=3 -GAGE_THRESH=1 -GMNT_GAP=57" formal-sim
+	  SIM_PARAMS="-GPROFILE=3 -GAGE_THRESH=1" formal-sim
 
 # ----------------------------------------------------------------------------
 # Completion and order

@@ -4,24 +4,30 @@
 module tdmc_sched_formal
   import tdmc_pkg::*;
 #(
-    parameter int unsigned ENTRIES    = 8,
-    parameter int unsigned RANKS      = 1,
-    parameter int unsigned BANKS      = 2,
+    parameter int unsigned ENTRIES     = 8,
+    parameter int unsigned RANKS       = 1,
+    parameter int unsigned BANKS       = 2,
     // Banks of the two slots: 0 banks 0 and 1 of bank group 0, 1 bank 0 of
     // bank groups 0 and 1 (BANKS 5), 2 bank 0 of ranks 0 and 1 (RANKS 2)
-    parameter int unsigned LAYOUT     = 0,
-    parameter int unsigned AGE_THRESH = 4,
-    parameter int unsigned MIN_BATCH  = 1,
+    parameter int unsigned LAYOUT      = 0,
+    parameter int unsigned AGE_THRESH  = 4,
+    parameter int unsigned MIN_BATCH   = 1,
+    // Batch, phase and row registers. RANK_BATCH 0 is outside the age cap.
+    parameter int unsigned RANK_BATCH  = 0,
+    parameter int unsigned SCHED_PHASE = 0,
+    parameter int unsigned ROW_IDLE    = 0,
+    parameter int unsigned ROW_RUN     = 0,
+    parameter int unsigned PAGE_IDLE   = 0,
     // Age proof only: read results within RESULT_LAT cycles of the CAS, and
     // maintenance grants at least MNT_GAP cycles apart (0 leaves both free)
-    parameter int unsigned RESULT_LAT = 0,
-    parameter int unsigned MNT_GAP    = 0,
-    parameter int unsigned RESULT_W   = 4,
-    parameter int unsigned PROFILE    = 1,
+    parameter int unsigned RESULT_LAT  = 0,
+    parameter int unsigned MNT_GAP     = 0,
+    parameter int unsigned RESULT_W    = 4,
+    parameter int unsigned PROFILE     = 1,
     // Maintenance proof: symbolic maintenance timings, and free rank masks,
     // block, close and hold on both maintenance sources (1), or the refresh
     // and initialization units as the sources (2)
-    parameter int unsigned MAINT      = 0
+    parameter int unsigned MAINT       = 0
 ) (
     input logic clk,
 
@@ -96,6 +102,14 @@ module tdmc_sched_formal
   endfunction
 
   req_op_e [ENTRIES-1:0] shadow_op;
+
+  function automatic int max2(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic int max4(int a, int b, int c, int d);
+    return max2(max2(a, b), max2(c, d));
+  endfunction
 
   // ==========================================================================
   // Programmed timings in nCK
@@ -208,12 +222,20 @@ module tdmc_sched_formal
   // ==========================================================================
   // Age cap at this size
   // ==========================================================================
-  localparam int ROW_CYCLE = ((T_RAS > WL_BURST + T_WR) ? T_RAS : WL_BURST + T_WR) + T_RP + T_RCD +
-      T_FAW + T_RTW + WL_BURST + T_WTR_L;
-  localparam int SLOT = (ROW_CYCLE + 3) / 4 + 4;
-  localparam int XS_MAX = (T_XS > T_XSDLL) ? T_XS : T_XSDLL;
-  localparam int AGE_CAP = AGE_THRESH + (ENTRIES + 2 * MIN_BATCH) * SLOT + 2 * ((T_RFC + 3) / 4) +
-      (XS_MAX + 3) / 4 + 8;
+  // Row change, bus turn, access slot, batch, maintenance and self-refresh
+  // exit terms of the interface specification, in cycles. The floors 13, 11,
+  // 14 and 8 nCK are the spacing that the pick pipeline gives by itself.
+  localparam int T_REFI = 1560;
+  localparam int CAP_CLOSE = max4(T_RAS, WL_BURST + T_WR, T_AL + T_RTP, 13);
+  localparam int CAP_ROW = (CAP_CLOSE + max2(T_RP, 11) + max2(T_RCD, 14) + T_FAW + 3) / 4;
+  localparam int CAP_TURN = (max2(T_RTW, 8) + max2(WL_BURST + T_WTR_L, 8) + 2 * T_RTRS + 3) / 4;
+  localparam int CAP_SLOT = 2 * CAP_ROW + CAP_TURN + RESULT_LAT + 4;
+  localparam int CAP_BATCH = RANK_BATCH * max2((T_CCD_L + 3) / 4, 3);
+  localparam int CAP_EXIT = (max2(T_XS, T_XSDLL) + 3) / 4;
+  localparam int CAP_SCHED = AGE_THRESH + 3 * ENTRIES * CAP_SLOT + ENTRIES * CAP_BATCH + CAP_EXIT;
+  localparam int CAP_MNT = (max4(T_RFC, T_ZQCS, T_ZQOPER, T_MOD) + 3) / 4 + CAP_ROW;
+  localparam int CAP_MNT_COUNT = 2 + CAP_SCHED / (T_REFI / 4);
+  localparam int AGE_CAP = CAP_SCHED + CAP_MNT_COUNT * CAP_MNT;
 
   // ==========================================================================
   // Reset
@@ -283,7 +305,7 @@ module tdmc_sched_formal
     cfg.timing.t_zqcs      = 10'(t_zqcs);
     cfg.timing.t_zqoper    = 10'(t_zqoper);
     cfg.timing.t_zqinit    = 11'(t_zqinit);
-    cfg.timing.t_refi      = 16'd1560;
+    cfg.timing.t_refi      = 16'(T_REFI);
     cfg.sched.wm_high      = 6'd6;
     cfg.sched.wm_low       = 6'd2;
     cfg.sched.min_batch    = 8'(MIN_BATCH);
@@ -291,6 +313,11 @@ module tdmc_sched_formal
     cfg.sched.age_thresh   = 12'(AGE_THRESH);
     cfg.sched.escal_time   = 12'd0;
     cfg.sched.page_policy  = policy_q;
+    cfg.sched.rank_batch   = 8'(RANK_BATCH);
+    cfg.sched.sched_phase  = 8'(SCHED_PHASE);
+    cfg.sched.row_idle     = 8'(ROW_IDLE);
+    cfg.sched.row_run      = 8'(ROW_RUN);
+    cfg.sched.page_idle    = 8'(PAGE_IDLE);
     cfg.misc.prof_quota    = 6'(ENTRIES);
     if (MAINT == 2) begin
       cfg.refresh           = source_cfg_q.refresh;
@@ -1847,19 +1874,8 @@ module tdmc_sched_formal
 `endif
 
 `ifdef PROVE_AGE
-  // The timing rules are assumed here. timing_kind proves them at profile 1.
-  // The bounded task at two entries leaves them to the design.
-`ifndef AGE_BOUNDED
-  always_comb begin
-    if (rst_n) begin
-      assume (ok_act_closed && ok_trc && ok_trp && ok_trrd_s && ok_trrd_l && ok_tfaw &&
-              ok_act_trfc && ok_tras && ok_trtp && ok_twr && ok_cas_open && ok_trcd &&
-              ok_tccd_s && ok_tccd_l && ok_twtr_s && ok_twtr_l && ok_trtw && ok_trank &&
-              ok_ref_closed && ok_ref_trp && ok_ref_trfc);
-    end
-  end
-`endif
-
+  // The timing rules are left to the design, not assumed, because their
+  // proofs run at other batch and row settings.
   for (genvar e = 0; e < ENTRIES; e++) begin : g_age_cap
     always_comb begin
       if (rst_n) begin
@@ -1869,7 +1885,14 @@ module tdmc_sched_formal
   end
 `endif
 
+`ifdef AGE_INVARIANTS
+  `define AGE_QUEUE_INV
+`endif
 `ifdef PROVE_AGE_INV
+  `define AGE_QUEUE_INV
+`endif
+
+`ifdef AGE_QUEUE_INV
   // ==========================================================================
   // Queue invariants for the age proof
   // ==========================================================================
@@ -1902,6 +1925,8 @@ module tdmc_sched_formal
         a_inv_retire : assert (!retiring[e] || !sched_valid[e]);
         a_inv_op : assert (!queued[e] || (shadow_op[e] == u_sched.entry[e].op));
         a_inv_wait : assert (!sched_valid[e] || (13'(wait_cycles[e]) <= sched_age[e]));
+        a_inv_urgent :
+        assert (!sched_valid[e] || (wait_cycles[e] <= 12'(AGE_THRESH)) || u_sched.urgent[e]);
         a_inv_read_out : assert (read_out[e] == (sched_waiting[e] && !read_on_bus[e]));
         a_inv_read_cas : assert (!read_on_bus[e] || sched_waiting[e]);
         a_inv_read_op :

@@ -4,9 +4,10 @@
 module tdmc_sched_formal_sva
   import tdmc_pkg::*;
 #(
-    parameter int unsigned ENTRIES   = 8,
-    parameter int unsigned BANKS     = 2,
-    parameter bit          CHECK_AGE = 1'b1
+    parameter int unsigned ENTRIES    = 8,
+    parameter int unsigned BANKS      = 2,
+    parameter int unsigned RESULT_LAT = 6,
+    parameter bit          CHECK_AGE  = 1'b1
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -482,19 +483,40 @@ module tdmc_sched_formal_sva
   logic [ENTRIES-1:0][15:0] wait_cycles;
   logic [       15:0]       age_cap;
 
+  function automatic int unsigned larger(int unsigned a, int unsigned b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic int unsigned ceil4(int unsigned nck);
+    return (nck + 3) / 4;
+  endfunction
+
+  // Row change, bus turn, access slot, batch, self-refresh exit and
+  // maintenance terms. The floors 13, 11, 14 and 8 nCK are the spacing of
+  // the pick pipeline.
   always_comb begin
-    int unsigned wl_wr;
-    int unsigned row_cycle;
+    int unsigned close;
+    int unsigned row;
+    int unsigned turn;
     int unsigned slot;
-    int unsigned xs_max;
-    wl_wr = wl_burst + int'(timing.t_wr);
-    row_cycle = ((int'(timing.t_ras) > wl_wr) ? int'(timing.t_ras) : wl_wr) + int'(timing.t_rp) +
-        int'(timing.t_rcd) + int'(timing.t_faw) + int'(timing.t_rtw) + wl_burst +
-        int'(timing.t_wtr_l);
-    slot = (row_cycle + 3) / 4 + 4;
-    xs_max = (timing.t_xs > timing.t_xsdll) ? int'(timing.t_xs) : int'(timing.t_xsdll);
-    age_cap = 16'(int'(sched.age_thresh) + (ENTRIES + 2 * int'(sched.min_batch)) * slot +
-                  2 * ((int'(timing.t_rfc) + 3) / 4) + (xs_max + 3) / 4 + 8);
+    int unsigned batch;
+    int unsigned exit_time;
+    int unsigned sched_part;
+    int unsigned mnt;
+    int unsigned mnt_count;
+    close =
+        larger(larger(timing.t_ras, wl_burst + timing.t_wr), larger(timing.al + timing.t_rtp, 13));
+    row = ceil4(close + larger(timing.t_rp, 11) + larger(timing.t_rcd, 14) + timing.t_faw);
+    turn =
+        ceil4(larger(timing.t_rtw, 8) + larger(wl_burst + timing.t_wtr_l, 8) + 2 * timing.t_rtrs);
+    slot = 2 * row + turn + RESULT_LAT + 4;
+    batch = sched.rank_batch * larger(ceil4(timing.t_ccd_l), 3);
+    exit_time = ceil4(larger(timing.t_xs, timing.t_xsdll));
+    sched_part = sched.age_thresh + 3 * ENTRIES * slot + ENTRIES * batch + exit_time;
+    mnt = ceil4(
+        larger(larger(timing.t_rfc, timing.t_zqcs), larger(timing.t_zqoper, timing.t_mod))) + row;
+    mnt_count = 2 + sched_part / (timing.t_refi / 4);
+    age_cap = 16'(sched_part + mnt_count * mnt);
   end
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_age

@@ -4,13 +4,18 @@
 module tdmc_sched_sim
   import tdmc_pkg::*;
 #(
-    parameter int unsigned PROFILE    = 1,
-    parameter int unsigned AGE_THRESH = 4,
-    parameter int unsigned MNT_GAP    = 278,
+    parameter int unsigned PROFILE     = 1,
+    parameter int unsigned AGE_THRESH  = 4,
+    parameter int unsigned MNT_GAP     = 390,
+    parameter int unsigned RANK_BATCH  = 4,
+    parameter int unsigned SCHED_PHASE = 8,
+    parameter int unsigned ROW_IDLE    = 4,
+    parameter int unsigned ROW_RUN     = 4,
+    parameter int unsigned PAGE_IDLE   = 4,
     // Every maintenance and power command at random timings, without the
     // age cap, from the driver (1) or from the refresh and initialization
     // units (2)
-    parameter int unsigned MAINT      = 0
+    parameter int unsigned MAINT       = 0
 );
 
   localparam int unsigned ENTRIES = 8;
@@ -59,13 +64,18 @@ module tdmc_sched_sim
   logic         [         11:0]      since_grant;
 
   tdmc_sched_formal #(
-      .ENTRIES   (ENTRIES),
-      .BANKS     (BANKS),
-      .AGE_THRESH(AGE_THRESH),
-      .RESULT_LAT(RESULT_LAT),
-      .MNT_GAP   (MNT_GAP),
-      .PROFILE   (PROFILE),
-      .MAINT     (MAINT)
+      .ENTRIES    (ENTRIES),
+      .BANKS      (BANKS),
+      .AGE_THRESH (AGE_THRESH),
+      .RESULT_LAT (RESULT_LAT),
+      .MNT_GAP    (MNT_GAP),
+      .RANK_BATCH (RANK_BATCH),
+      .SCHED_PHASE(SCHED_PHASE),
+      .ROW_IDLE   (ROW_IDLE),
+      .ROW_RUN    (ROW_RUN),
+      .PAGE_IDLE  (PAGE_IDLE),
+      .PROFILE    (PROFILE),
+      .MAINT      (MAINT)
   ) u_harness (
       .clk              (clk),
       .insert_valid     (insert_valid),
@@ -328,9 +338,10 @@ module tdmc_sched_sim
 endmodule
 
 bind tdmc_sched_formal tdmc_sched_formal_sva #(
-    .ENTRIES  (ENTRIES),
-    .BANKS    (BANKS),
-    .CHECK_AGE(MAINT == 0)
+    .ENTRIES   (ENTRIES),
+    .BANKS     (BANKS),
+    .RESULT_LAT(RESULT_LAT),
+    .CHECK_AGE (MAINT == 0)
 ) u_sva (
     .clk         (clk),
     .rst_n       (rst_n),
