@@ -1237,7 +1237,7 @@ Age cap
 The age cap is the longest time an entry stays in the queue, counted from its
 insert while its rank is not blocked for maintenance. It is
 
-``cap = AGE_THRESH + 3 x ENTRIES x S + ENTRIES x B + X + N x M``
+``cap = AGE_THRESH + 3 x ENTRIES x S + X + N x M``
 
 in controller cycles. An nCK value ``n`` enters as ``ceil(n/4)``. The terms are
 listed below with the rule that bounds each of them. The floors of 13, 11, 14
@@ -1267,8 +1267,15 @@ programmed timings.
      - merge latency, from the read CAS of an RMW or scrub to its read result
      - The read path has fixed stages after the PHY returns the data within
        its read latency limit (tphy_rdlat from ``dfi_rddata_en``).
+   * - B
+     - ``RANK_BATCH x max(ceil(tCCD_L/4), 3)``
+     - The pressing exit waits while the current batch has a ready entry of
+       its own that is urgent (for an urgent entry) or pressing (for a
+       pressing one), until the length exit. Each CAS of the batch follows
+       the one before within tCCD_L, or within three cycles before the idle
+       exit ends the batch.
    * - S
-     - ``2 x A + T + R + 4``
+     - ``2 x A + T + R + B + 4``
      - One access. The second row change is for the write CAS of an RMW,
        whose row the closed page policy precharges with the merge read and
        the idle page close may close while the result returns. The 4 cycles
@@ -1283,12 +1290,6 @@ programmed timings.
        becomes ready (its predecessor's final CAS, its merge result), because
        the owner stages see that one cycle late, and pressing entries never
        take a bank from each other.
-   * - B
-     - ``RANK_BATCH x max(ceil(tCCD_L/4), 3)``
-     - The pressing exit waits while the current batch has a ready urgent
-       entry of its own, until the length exit. Each CAS of the batch follows
-       the one before within tCCD_L, or within three cycles before the idle
-       exit ends the batch. One such wait per access of an urgent entry.
    * - X
      - ``ceil(max(tXS, tXSDLL) / 4)``
      - One self-refresh exit, for an entry queued while its rank is in
@@ -1299,7 +1300,7 @@ programmed timings.
        after the block, which counts, and the row it closed opened again.
    * - N
      - ``2 + floor(W / floor(T_REFI/4))``, with ``W = AGE_THRESH + 3 x ENTRIES
-       x S + ENTRIES x B + X``
+       x S + X``
      - The closing maintenance commands within one cap: one a refresh
        interval and two more.
 
@@ -1321,11 +1322,11 @@ The bound does not hold, and the cap is not defined, in the cases listed below.
 
 Two examples follow. At DDR4-3200 with 8 Gb devices and read DBI (CL 26,
 T_RTW 16), 48 entries, AGE_THRESH 1024, RANK_BATCH 25 and a merge latency of 14
-cycles, A is 33, T 13, S 97, B 75, X 256, M 173 and N 8, and the cap is 20,232
-cycles. In the proof configuration (every timing at 1 nCK but CL 6, CWL 5,
+cycles, A is 33, T 13, B 75, S 172, X 256, M 173 and N 10, and the cap is
+27,778 cycles. In the proof configuration (every timing at 1 nCK but CL 6, CWL 5,
 tRC 5 and tCCD and tRRD 4, AGE_THRESH 1, RANK_BATCH 4, merge latency 6,
-T_REFI 1560) A is 10, T 5, S 35, B 12, X 1 and M 11, and the cap is 982 cycles
-at 8 entries (N 4) and 258 cycles at 2 entries (N 2).
+T_REFI 1560) A is 10, T 5, B 12, S 47, X 1 and M 11, and the cap is 1,174
+cycles at 8 entries (N 4) and 306 cycles at 2 entries (N 2).
 
 An entry's earliest CAS is three cycles after it is queued. A request chained
 behind another can issue its CAS three cycles after its predecessor's final

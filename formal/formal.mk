@@ -23,9 +23,9 @@ CODING_RUNS := $(addprefix coding.,$(CODING_TASKS))
 .PHONY: formal formal-prove $(TIMING_RUNS) $(PROVE_RUNS) $(CODING_RUNS) sched-sim maint-sim \
         maint-unit-sim age-short-sim
 
-formal: $(TIMING_RUNS) $(CODING_RUNS) sched-sim maint-sim maint-unit-sim
+formal: $(TIMING_RUNS) $(CODING_RUNS) sched-sim maint-sim maint-unit-sim age-short-sim
 
-formal-prove: $(PROVE_RUNS) age-short-sim
+formal-prove: $(PROVE_RUNS)
 
 # ----------------------------------------------------------------------------
 # One SymbiYosys task

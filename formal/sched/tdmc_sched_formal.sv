@@ -229,10 +229,10 @@ module tdmc_sched_formal
   localparam int CAP_CLOSE = max4(T_RAS, WL_BURST + T_WR, T_AL + T_RTP, 13);
   localparam int CAP_ROW = (CAP_CLOSE + max2(T_RP, 11) + max2(T_RCD, 14) + T_FAW + 3) / 4;
   localparam int CAP_TURN = (max2(T_RTW, 8) + max2(WL_BURST + T_WTR_L, 8) + 2 * T_RTRS + 3) / 4;
-  localparam int CAP_SLOT = 2 * CAP_ROW + CAP_TURN + RESULT_LAT + 4;
   localparam int CAP_BATCH = RANK_BATCH * max2((T_CCD_L + 3) / 4, 3);
+  localparam int CAP_SLOT = 2 * CAP_ROW + CAP_TURN + RESULT_LAT + CAP_BATCH + 4;
   localparam int CAP_EXIT = (max2(T_XS, T_XSDLL) + 3) / 4;
-  localparam int CAP_SCHED = AGE_THRESH + 3 * ENTRIES * CAP_SLOT + ENTRIES * CAP_BATCH + CAP_EXIT;
+  localparam int CAP_SCHED = AGE_THRESH + 3 * ENTRIES * CAP_SLOT + CAP_EXIT;
   localparam int CAP_MNT = (max4(T_RFC, T_ZQCS, T_ZQOPER, T_MOD) + 3) / 4 + CAP_ROW;
   localparam int CAP_MNT_COUNT = 2 + CAP_SCHED / (T_REFI / 4);
   localparam int AGE_CAP = CAP_SCHED + CAP_MNT_COUNT * CAP_MNT;

@@ -509,10 +509,10 @@ module tdmc_sched_formal_sva
     row = ceil4(close + larger(timing.t_rp, 11) + larger(timing.t_rcd, 14) + timing.t_faw);
     turn =
         ceil4(larger(timing.t_rtw, 8) + larger(wl_burst + timing.t_wtr_l, 8) + 2 * timing.t_rtrs);
-    slot = 2 * row + turn + RESULT_LAT + 4;
     batch = sched.rank_batch * larger(ceil4(timing.t_ccd_l), 3);
+    slot = 2 * row + turn + RESULT_LAT + batch + 4;
     exit_time = ceil4(larger(timing.t_xs, timing.t_xsdll));
-    sched_part = sched.age_thresh + 3 * ENTRIES * slot + ENTRIES * batch + exit_time;
+    sched_part = sched.age_thresh + 3 * ENTRIES * slot + exit_time;
     mnt = ceil4(
         larger(larger(timing.t_rfc, timing.t_zqcs), larger(timing.t_zqoper, timing.t_mod))) + row;
     mnt_count = 2 + sched_part / (timing.t_refi / 4);

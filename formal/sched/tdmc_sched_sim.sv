@@ -330,8 +330,13 @@ module tdmc_sched_sim
         if (mnt_count[op] == 0) $fatal(1, "no %s issued", mnt_op_e'(op));
       end
     end
-    $display("PASS %0d cycles, %0d CAS, page policy %0d, longest wait %0d cycles", CYCLES,
-             cas_count, page_policy, max_wait);
+    // The harness and the assertion module compute the cap separately
+    if ((MAINT == 0) && (int'(u_harness.u_sva.age_cap) != u_harness.AGE_CAP)) begin
+      $fatal(1, "age cap %0d of the assertions against %0d of the harness",
+             u_harness.u_sva.age_cap, u_harness.AGE_CAP);
+    end
+    $display("PASS %0d cycles, %0d CAS, page policy %0d, longest wait %0d of %0d cycles", CYCLES,
+             cas_count, page_policy, max_wait, u_harness.u_sva.age_cap);
     $finish;
   end
 

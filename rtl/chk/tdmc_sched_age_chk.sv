@@ -112,11 +112,10 @@ module tdmc_sched_age_chk
       ) + larger(
         write_end + wait_t'(cfg.timing.t_wtr_l), wait_t'(8)) + wait_t'(2 * cfg.timing.t_rtrs)
     );
-    slot = (row << 1) + turn + wait_t'(merge_max) + wait_t'(4);
     batch = wait_t'(cfg.sched.rank_batch) * larger(ceil4(wait_t'(cfg.timing.t_ccd_l)), wait_t'(3));
+    slot = (row << 1) + turn + wait_t'(merge_max) + batch + wait_t'(4);
     exit_time = ceil4(larger(wait_t'(cfg.timing.t_xs), wait_t'(cfg.timing.t_xsdll)));
-    sched_part = wait_t'(cfg.sched.age_thresh) + wait_t'(3 * ENTRIES) * slot +
-        wait_t'(ENTRIES) * batch + exit_time;
+    sched_part = wait_t'(cfg.sched.age_thresh) + wait_t'(3 * ENTRIES) * slot + exit_time;
     mnt = ceil4(
       larger(
         larger(
