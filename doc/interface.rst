@@ -1300,7 +1300,7 @@ programmed timings.
        after the block, which counts, and the row it closed opened again.
    * - N
      - ``2 + floor(W / floor(T_REFI/4))``, with ``W = AGE_THRESH + 3 x ENTRIES
-       x S + X``
+       x S + X``, or 2 when ``floor(T_REFI/4)`` is 0
      - The closing maintenance commands within one cap: one a refresh
        interval and two more.
 

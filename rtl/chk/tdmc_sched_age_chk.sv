@@ -125,16 +125,10 @@ module tdmc_sched_age_chk
           wait_t'(cfg.timing.t_zqoper), wait_t'(cfg.timing.t_mod)))
     ) + row;
 
-    // One closing maintenance command per refresh interval, and two more
+    // One closing maintenance command per refresh interval, and two more.
+    // The checker is not synthesized, so it divides.
     interval = wait_t'(cfg.timing.t_refi) >> 2;
-    mnt_count = wait_t'(2);
-    if (interval != '0) begin
-      for (int k = 1; k <= 64; k++) begin
-        if (wait_t'(k) * interval <= sched_part) begin
-          mnt_count = wait_t'(2 + k);
-        end
-      end
-    end
+    mnt_count = wait_t'(2) + ((interval != '0) ? sched_part / interval : '0);
     age_cap = sched_part + mnt_count * mnt;
   end
 
@@ -142,6 +136,16 @@ module tdmc_sched_age_chk
   // Waiting time
   // ==========================================================================
   wait_t [ENTRIES-1:0] wait_cycles;
+  logic  [       11:0] thresh_q;
+
+  // Urgency is registered from the threshold of the cycle before
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      thresh_q <= '0;
+    end else begin
+      thresh_q <= cfg.sched.age_thresh;
+    end
+  end
 
   for (genvar i = 0; i < ENTRIES; i++) begin : g_wait
     always_ff @(posedge clk) begin
@@ -168,7 +172,7 @@ module tdmc_sched_age_chk
 
     a_age_urgent :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !valid[i] || (wait_cycles[i] <= wait_t'(cfg.sched.age_thresh)) || urgent[i])
+        !valid[i] || (wait_cycles[i] <= wait_t'(thresh_q)) || urgent[i])
     else $error("entry %0d waited past AGE_THRESH and is not urgent", i);
 
     a_age_merge_op :
