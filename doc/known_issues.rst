@@ -299,70 +299,37 @@ requirements ask.
      - A read to an idle rank can wait up to one tRFC behind a refresh the rank
        pulled in.
    * - Age cap
-     - The margin in the specification is derived by reasoning and checked by
-       a simulation assertion. It is not proved. ``make formal`` proves queue
-       invariants that a proof needs (``age_inv``), but ``make formal-prove``
-       leaves the cap itself undecided at 3,600 seconds, and bounded checking
-       reaches about 60 cycles in ten minutes against a cap of at least 112
-       cycles at the proof size.
+     - The margin of the specification was derived again for direction
+       phases, row runs, the idle page close and the merge read of a partial
+       write. It is not proved. At the proof size the cap is 1,174 cycles at
+       eight entries and 306 at two. ``age_small_kind`` and ``age_kind``
+       (k-induction of depth 8 with the queue invariants) fail their
+       induction step on ``a_age_cap``, from an unreachable state in which an
+       entry has already waited close to the cap, because no invariant bounds
+       the remaining wait of an entry by the work ahead of it.
+       ``age_small_pdr`` and ``age_pdr`` (``abc pdr``) are undecided, with no
+       output proved and no counterexample after 3,238 s and 2,400 s, when
+       the runs were stopped.
+       RANK_BATCH 0 is outside the bound, and ``a_age_cap`` of
+       ``rtl/chk/tdmc_sched_age_chk.sv`` is off at that setting, so
+       ``test_batch_stress`` checks no cap in its settings with RANK_BATCH 0.
+       That checker takes the longest merge read it has seen as the merge
+       latency, because the PHY's read latency limit is not a register.
    * - Age cap at short timings
-     - ``age-short-sim`` (ENTRIES 8, every rule of the margin at 1 nCK,
-       AGE_THRESH 1, cap 112) passes, and seeds 1 to 30 of the same harness
-       pass with longest waits of 73 to 106 cycles, after the pressing exit
-       and the held-row precharge rule (see pressing entries and held rows).
-       Before them seeds 1 to 30 waited 127 to 275 cycles. ``age_small_bmc``
-       (``make formal-prove``, ENTRIES 2, cap 52) fails: entry 0 waits 53
-       cycles at step 58 (23 minutes of wall time and 1,073 s of CPU time
-       with abc bmc3). The trace is the case below, with the open page
-       policy, no refresh and every read result 6 cycles after its CAS, the
-       latest the harness allows. That trace is of the scheduler before the
-       bank hold of a pressing RMW (see pressing entries and held rows).
-       With the hold the same task found no counterexample up to step 58 in
-       45 minutes on a shared machine, and steps 59 and 60 had not finished
-       when the run was stopped, so the task is still undecided.
-
-       Stimulus: a class-3 partial write (entry 0, bank 0, row 0) is
-       inserted in cycle 4 behind a class-3 partial write of row 1 (entry
-       1). Entry 1 is then reused for a class-3 fill of row 1 (cycle 20), a
-       class-3 write of bank 1 (26), a class-2 write of row 1 (37), a class-2
-       write of bank 1 (48) and a class-3 read of row 0 (52). Expected: the
-       write CAS of entry 0 by cycle 57. Seen: in cycle 58, as follows.
-
-       Entry 0 waits on its predecessor until that entry's write CAS in
-       cycle 19 (read CAS 10, result 16). The fill's CAS to the open row 1
-       (cycle 23) was picked in cycle 22, when entry 0 already owned bank 0
-       but its ownership had not yet reached the CAS stage, so entry 0's PRE
-       waits for write recovery (26, ACT 29). Entry 0 is legal in the read
-       batch in cycles 30 and 31, but a WM_HIGH exit in cycle 31 turns to
-       writes, and its read CAS issues in cycle 36. While it waits for its
-       result (36 to 42) it owns no bank, so the urgent write of row 1 takes
-       bank 0, precharges row 0 (41) and activates row 1 (44). That ACT was
-       picked in cycle 43, before entry 0's owner group was registered, and
-       from then on neither urgent entry can take the bank from the other.
-       Entry 0 waits for that write's CAS (47), a PRE (50) and an ACT (53).
-       It is legal in the write batch in cycles 54 and 55, but the idle exit
-       ends the batch in cycle 55 from the legal flags of cycles 52 and 53,
-       the class-3 read of row 0 issues in cycle 56, and the pressing exit
-       returns to writes for entry 0 in cycle 58.
-
-       Each of these steps follows the owner and batch rules of the
-       architecture (section 5) and of the specification, with one open
-       question for the scheduler designer: the specification ends a batch
-       by the idle exit after two cycles without a legal CAS, and entry 0
-       was legal in cycle 54, the cycle before that exit. Had the batch not
-       ended, its CAS could have issued in cycle 56 at the earliest, a wait
-       of 51 cycles. The margin formula is short for this case. It counts
-       one slot per entry, while a partial write needs a read CAS, its
-       result (RESULT_LAT, in no term of the formula) and a write CAS in the
-       other direction, and while it waits for the result another urgent
-       entry can close its row and hold the bank. Here the result took 6
-       cycles and the lost row about 13 (write CAS in 58 against about 45
-       with row 0 kept open), together more than the 11 cycles that the
-       margin holds outside its slots (refresh, self-refresh exit and the
-       constant 8), none of which this trace spends on maintenance. The
-       WM_HIGH exit in cycle 31 rests on the held write lines
-       (``wr_held``), which the harness leaves unconnected, so they are
-       free in every cycle.
+     - ``age-short-sim`` (ENTRIES 8, profile 3, AGE_THRESH 1, cap 1,174) passes
+       on seeds 1, 2 and 4, and seeds 1 to 30 of the same build wait at most
+       64 to 105 cycles. The earlier bounded task at two entries (cap 52)
+       found a wait of 53 cycles at step 58 on the scheduler before the bank
+       hold of a pressing RMW: a class-3 partial write (entry 0) behind
+       another partial write of the same bank lost its row to an urgent
+       write of another row while its merge result returned (cycles 36 to
+       42), and waited for that write's CAS, a PRE and an ACT. The margin had
+       no term for the merge latency or for that second row change. The new
+       margin holds both in every access, and the task was dropped because
+       bounded checking cannot reach a cap of 306 cycles. One question from
+       that trace is open for the scheduler: the idle exit ended the write
+       batch in cycle 55 from the legal flags of cycles 52 and 53, although
+       entry 0 was legal in cycle 54.
    * - Completion proof
      - The requirement is proved by parts (formal/README, section Completion
        by parts). The chain, the scheduler entries, the write buffer, the

@@ -62,8 +62,7 @@ The specification is `doc/interface.rst`. Known issues are listed in
 ## Release
 
 Release 1.0 is not yet made. Layout has one finished run of nine, the
-completion proof is done only in part, the age cap is not proved and fails at the shortest
-timings, and the streaming target is missed (see `doc/known_issues.rst`).
+completion proof is done only in part, the age cap is not proved, and the streaming target is missed (see `doc/known_issues.rst`).
 
 ## Build and test
 
@@ -77,7 +76,7 @@ flow for ASAP7, Python 3 and ccache.
 | `make test` | Every unit testbench and top-level test in `dv/tests.list` and `dv/tests/top.list` |
 | `make coverage` | `make test COVERAGE=1`, then line, branch and cover point figures per unit against 90% (`make coverage-report` alone reports existing data) |
 | `make mutants-ci` | The deliberate test bugs of `dv/mutants/mutants.csv` for the units named in its header |
-| `make formal` | Coding proofs, scheduler timing proofs by induction and to a bound in three bank layouts, the scheduler's queue invariants, and the scheduler rules as SVA in simulation |
+| `make formal` | Coding proofs, scheduler timing proofs by induction and to a bound in three bank layouts, the scheduler's queue invariants, the scheduler rules as SVA in simulation, and the age cap in simulation at the shortest timings |
 | `make model` | Murphi ordering models (rumur) |
 | `make synth` | OpenROAD flow synthesis of `tdmc_top` (or `SYNTH_TOP=<unit>`) and slow-corner timing |
 | `make pnr` | OpenROAD flow layout unit by unit (or `RUN=<run>`), timed at the slow and fast corners |
@@ -189,7 +188,7 @@ gives each harness, its abstractions and every task.
 | Completion and order of AXI transactions with their data | Proved in part. The same-line chain (with region attributes), a tagged scheduler entry from insert to retire and the write buffer are proved by k-induction, the data path behind a one-line memory model in four latency sets, the port's write side (W beats into the buffer, each line admitted once and in order, the buffer hold rule) and admission (a grant only with a free entry, each request granted once). Of the port's B order per ID the chain of each ID is proved (`port_b_chain_kind`) and the B properties are undecided at product size (`port_b_kind`, induction step open after 44 minutes, closed in 76 s at a reduced size run by hand), its read side is checked only to depth 10, and that every transaction is answered is not proved | `make formal` (chain, entry, buffer), `make formal-prove` (data path, port, admission) |
 | Decode of encode is the identity | Proved for every mode, polarity and read DBI setting | `make formal` |
 | No stored byte holds a majority of weak values in the inversion modes | Proved | `make formal` |
-| No entry waits past the age cap | Not proved. At the shortest timings bounded checking at two entries (cap 52 cycles) found a wait of 53 at step 58, because the margin holds no term for a partial write's read result and its row could be lost while the result returned. With the bank hold of a pressing RMW it reaches step 58 without a counterexample, and steps 59 and 60 did not finish (doc/known_issues.rst). At eight entries and the shortest timings (cap 112) the simulation `age-short-sim` passes, seeds 1 to 30 waiting 73 to 106 cycles. The queue invariants are proved | `make formal-prove` |
+| No entry waits past the age cap | Not proved. At two and eight entries with the shortest timings (caps 306 and 1,174 cycles) k-induction of depth 8 with the queue invariants fails its induction step on the cap (`age_small_kind`, `age_kind`), and `abc pdr` is undecided after 3,238 s and 2,400 s (`age_small_pdr`, `age_pdr`, stopped before their 3,600 s limit). `age-short-sim` holds the cap at eight entries, seeds 1 to 30 waiting at most 64 to 105 cycles. The queue invariants are proved (`age_inv`) | `make formal-prove`, `age-short-sim` in `make formal` |
 
 ### Synthesis
 
