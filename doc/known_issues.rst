@@ -353,7 +353,8 @@ requirements ask.
        the remaining wait of an entry by the work ahead of it.
        ``age_small_pdr`` and ``age_pdr`` (``abc pdr``) are undecided, with no
        output proved and no counterexample after 3,238 s and 2,400 s, when
-       the runs were stopped.
+       the runs were stopped. The pdr tasks ran only on the scheduler before
+       direction phases and row runs were merged.
        RANK_BATCH 0 is outside the bound, and ``a_age_cap`` of
        ``rtl/chk/tdmc_sched_age_chk.sv`` is off at that setting, so
        ``test_batch_stress`` checks no cap in its settings with RANK_BATCH 0.
@@ -361,8 +362,8 @@ requirements ask.
        latency, because the PHY's read latency limit is not a register.
    * - Age cap at short timings
      - ``age-short-sim`` (ENTRIES 8, profile 3, AGE_THRESH 1, cap 1,174) passes
-       on seeds 1, 2 and 4, and seeds 1 to 30 of the same build wait at most
-       64 to 105 cycles. The earlier bounded task at two entries (cap 52)
+       on seeds 1, 2 and 4 with the direction phases and row runs, and seeds 1
+       to 30 of the same build wait at most 66 to 100 cycles. The earlier bounded task at two entries (cap 52)
        found a wait of 53 cycles at step 58 on the scheduler before the bank
        hold of a pressing RMW: a class-3 partial write (entry 0) behind
        another partial write of the same bank lost its row to an urgent

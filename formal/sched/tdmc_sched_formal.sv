@@ -1664,7 +1664,8 @@ module tdmc_sched_formal
   logic [ENTRIES-1:0][11:0] wait_cycles;
   logic                     blocked;
 
-  assign blocked = ref_block || ref_close;
+  // The scheduler's own rank block, which also stops its entry ages
+  assign blocked = |u_sched.rank_block;
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_wait
     always_ff @(posedge clk) begin
@@ -1944,6 +1945,9 @@ module tdmc_sched_formal
         a_inv_retire : assert (!retiring[e] || !sched_valid[e]);
         a_inv_op : assert (!queued[e] || (shadow_op[e] == u_sched.entry[e].op));
         a_inv_wait : assert (!sched_valid[e] || (13'(wait_cycles[e]) <= sched_age[e]));
+        a_inv_age_urgent :
+        assert (!sched_valid[e] || (sched_age[e] <= 13'(AGE_THRESH)) ||
+                u_sched.g_entry[e].u_entry.own_urgent);
         a_inv_urgent :
         assert (!sched_valid[e] || (wait_cycles[e] <= 12'(AGE_THRESH)) || u_sched.urgent[e]);
         a_inv_read_out : assert (read_out[e] == (sched_waiting[e] && !read_on_bus[e]));
