@@ -1466,7 +1466,7 @@ recommended values are listed below.
      - Below the 16 writes that the write reservations count
    * - SCHED_WM.MIN_BATCH
      - 16
-     - Reset value, which the age cap margin uses
+     - Reset value
    * - SCHED_WM.WR_IDLE_EXIT
      - 8
      - Reset value

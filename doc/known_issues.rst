@@ -263,6 +263,25 @@ requirements ask.
        group rank, to every pair of the 48x48 owner compare and of the ACT
        and PRE picks. No synthesis has been run since, so the +235 ps slack
        of the owner choice is not confirmed.
+   * - Direction phases
+     - The scheduler still runs the rank batches of the specification
+       (section Scheduling), one batch per rank and direction while the other
+       direction has work. The direction phases of the architecture, with
+       rank batches alternating inside a phase, SCHED_BATCH.SCHED_PHASE, a
+       guaranteed-rate floor counted over the phase and a deficit counted
+       only for entries not waiting behind their own port in the same bank,
+       were built and measured but are not in this build, because three
+       tests that pass here failed with them: ``test_perf_random`` 55.5% and
+       54.7% against 55%, ``test_perf_share`` 91.2% and 92.2% against 95%,
+       and ``test_owner_stress`` 103 cycles against 94. The same build gave
+       ``test_perf_stream`` 67.6% and 66.3%, ``test_perf_stream_split``
+       70.2% and 68.4% and ``test_dr26_write_only_share`` 74.2% and 75.8% of
+       the share (8 Gb and 16 Gb, seeds of ``dv/tests/top.list``, ``make -s
+       -f dv/tb.mk sim``). Together with row runs the streaming figures were
+       67.0% and 66.3%, and 69.3% and 68.1%. SCHED_PHASE is held by the
+       register file and has no effect. With current-batch heads always
+       ahead of next-batch heads at admission, the phase build gave 67.4% and
+       65.8% in place of 67.6% and 66.3%, so admission keeps its turns.
    * - Turn for owed writes
      - The architecture turns reads to writes only by the watermarks, the
        pressing entries and the guaranteed-rate exit. A port that only
