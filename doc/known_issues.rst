@@ -129,18 +129,22 @@ failure and does not fail CI. The reason given is what the failing run showed.
        same figures, so the stream is not held back by its own issue limit.
        A quarter of the stream's lines fall in bank group 0, which matches
        review row R31, but where they wait has not been traced.
-   * - ``test_owner_stress``
-     - Fails at its CI seed 57 with a top-class read of 114 cycles against
-       94 (one write of its line ahead), and at seeds 2 (112 against 95.2)
-       and 3 (101 against 94), while seeds 1 and 4 pass with 84 and 92
-       (``make -f dv/tb.mk sim``, scheduler with direction phases and row
-       runs). Before that scheduler was merged, the same tests passed with
-       80, 84, 94, 87 and 89 at seeds 57, 1, 2, 3 and 4. On the merged
-       scheduler without the REF that gives way to a top-class request and
-       without the age and class held through a block, seeds 2 and 57 pass
-       (91 and 81) and seed 3 fails (101). Removing only the held age and
-       class gives 106 at seed 57, and removing only the REF that gives way
-       gives 103. None of these reads has been traced.
+   * - ``test_rc5_refresh_zq_limit``
+     - Top-class reads miss the latency-class bound when rank 0 may postpone
+       eight refreshes and ZQCS falls due every 1,024 cycles (POSTPONE_MAX 8,
+       ZQ_INTERVAL 1, 8 Gb, seed 59, ``make test``). Port 0 keeps 32 requests
+       on rank 0, 80% of them writes, port 1 loads rank 1, port 2 streams
+       top-class reads of rank 0 at one line in eight cycles, and port 3
+       (class 3) issues 400 single reads of rank 0, 40 to 160 cycles apart.
+       Each port 3 read must end within twice its unloaded mean plus one
+       tRFC, 202.1 cycles. The worst takes 212 cycles. It took 266 before a
+       REF requested on a closed rank gave way to a top-class request, an
+       entry's age and class were held while its rank is blocked, and a
+       pressing read on a held row could issue while its rank closes. With
+       those rules and the direction phases of the architecture the worst
+       was 184, so the rest of the miss comes from the rank batches of this
+       build, and it has not been traced. The 16 Gb run
+       (``test_rc5_refresh_zq_limit_16gb``) passes.
 
 Missed targets
 ==============
