@@ -409,11 +409,12 @@ requirements ask.
        clock stop rules of the DFI unit.
    * - Clock target
      - Met before placement, with ideal clocks and no wire load: ``make
-       synth`` of the full design gives +163.7 ps at 2,500 ps. The run took
-       the RTL before the owner order by inherited class, the bank hold of a
-       pressing RMW, the turn for owed writes and the mask of an
-       unconfigured rank, which are therefore not timed. The owner choice
-       had +235.3 ps in that run.
+       synth`` of the full design gives +130.4 ps at 2,500 ps, the worst path
+       running from the profiler into the owner hold. The run took the RTL
+       before the row runs, the idle-timed page close, the owner order by
+       guaranteed rate, the held age and class of a blocked rank, the
+       pressing read on a held row and the registered exclusive-monitor
+       snoop, which are therefore not timed.
    * - Admission ready outputs
      - ``make synth SYNTH_TOP=tdmc_pnr_admit`` times the ten ready outputs of
        the admission wrapper (``port_rd_ready``, ``port_wr_ready``,

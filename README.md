@@ -208,23 +208,25 @@ ports are left out because resets are not yet buffered.
 
 | Figure | Value | Command |
 | --- | --- | --- |
-| Worst setup slack, `clk` at 2,500 ps | +163.7 ps | `make synth` |
+| Worst setup slack, `clk` at 2,500 ps | +130.4 ps | `make synth` |
 | Worst setup slack, `pclk` at 10,000 ps | +6,767.7 ps | `make synth` |
-| Cells | 669,485 | `make synth` |
-| Area | 91,334.4 um2 | `make synth` |
-| Run time, peak memory | 3 h 03 min, 2.6 GB | `make synth` |
+| Cells | 671,579 | `make synth` |
+| Area | 91,587.7 um2 | `make synth` |
+| Run time, peak memory | 1 h 55 min of synthesis, 2.6 GB | `make synth` |
 
-No path fails. The worst paths run from the read path into the ports'
-response order (+163.7 ps), from a port's write request into the profiler's
-outstanding count (+187.8 ps) and from the profiler into the scheduler's bank
-owner hold (+235.3 ps). The largest units are the 48 scheduler entries
-(90,048 cells), the ports' read reorder logic and write buffers (63,348 and
-63,036 over four ports), the scheduler's pick stage (60,360) and its owner
-choice (55,508). The run took the RTL of the commit before the owner order
-by inherited class, the bank hold of a pressing RMW, the turn for owed writes
-and the mask of an unconfigured rank. Those changes add registered sums and
-a few gates ahead of the owner and mode registers and have not been
-synthesized.
+No path fails. The worst paths run from the profiler into the scheduler's bank
+owner hold (+130.4 ps), from the read path into the ports' response order
+(+163.7 ps) and from a port's write request into the profiler's outstanding
+count (+187.8 ps). The largest units are the 48 scheduler entries (90,048
+cells), the ports' read reorder logic and write buffers (63,348 and 63,036
+over four ports), the scheduler's pick stage (61,056) and its owner choice
+(54,458). The run took the RTL of the commit before the scheduler fields of
+SCHED_BATCH and SCHED_ROW were added. The row runs, the idle-timed page close,
+the owner order by guaranteed rate, the held age and class of a blocked rank,
+the pressing read on a held row and the registered exclusive-monitor snoop
+came later and have not been synthesized. The row state adds per-bank counters
+ahead of the owner registers, and the owner compare one bit beside the group
+rank.
 
 The design is far above the 40,000 cells that one layout run can take on the
 build machines, so `make pnr` lays it out unit by unit (see Layout below).
