@@ -447,16 +447,25 @@ requirements ask.
        register narrows the walk, SCRUB_POS is read only and the smallest
        capacity is 2^25 lines, so no run scrubs a storm line twice.
    * - Layout
-     - One ``make pnr`` run of nine has finished. The timing engine routes
+     - Two ``make pnr`` runs of nine have finished. The timing engine routes
        with no DRC violation and meets 2,500 ps at the slow and fast corners
        (+86.6 ps setup and +58.2 ps hold at the slow corner, ``make pnr
-       RUN=timing``). The read path reached global routing (+590.0 ps setup
-       at the slow corner, no hold violation) and its detailed routing was
-       stopped in the first iteration, the write path run stopped after
-       detailed placement, and the other six runs were not started, so
-       eight units are not shown to route or to meet timing after layout.
-       The scheduler run is at 16 of 48 entries, and its cell count at that
-       size has not been measured.
+       RUN=timing``, with port delays counted from the ideal clock edge). The
+       maintenance run routes every net with no DRC violation and meets setup
+       at both corners and hold at the slow corner, but fails hold at the fast
+       corner by 18.4 ps on register-to-output paths such as
+       ``phymstr_late`` (``make pnr RUN=maint``), because the flow repairs hold
+       at the slow corner only. The admission run was stopped after clock
+       tree synthesis at -504.7 ps setup on the exclusive-monitor snoop
+       outputs, which are now registered, and the admission wrapper's ready
+       outputs still miss the port budget before placement (row above). The
+       read path reached global routing (+590.0 ps setup at the slow corner,
+       no hold violation) and its detailed routing was stopped in the first
+       iteration, the write path run stopped after detailed placement, and
+       the profiler, register, port and scheduler runs were not started, so
+       seven units are not shown to route and meet timing after layout. The
+       scheduler run is at 16 of 48 entries, and its cell count at that size
+       has not been measured.
    * - Gate-level simulation
      - ``make gate`` runs at ENTRIES=16, not 48. There ``test_smoke`` and the
        reset check from X in all three reset orders pass. The full-size

@@ -273,7 +273,7 @@ the maintenance run set its utilization to 10%.
 | `wpath` | `tdmc_wpath` | full | not finished | | | | | | | |
 | `port` | `tdmc_port` | one of four | not finished | | | | | | | |
 | `admit` | `tdmc_admit`, `tdmc_addr_map` | full | stopped after clock tree synthesis, -504.7 ps setup | | | | | | | |
-| `maint` | `tdmc_refresh`, `tdmc_init`, `tdmc_dfi` | full | not finished | | | | | | | |
+| `maint` | `tdmc_refresh`, `tdmc_init`, `tdmc_dfi` | full | 19,506 | 2,118.3 | +232.6 / +75.3 | +646.2 / -18.4 | 0 | 21,655 of 21,655 | 1.5 | 9.1 |
 | `sched` | `tdmc_sched` | 16 entries | not finished | | | | | | | |
 
 The timing engine run is the only one finished. It was made in two parts
@@ -305,7 +305,14 @@ again. The maintenance run first stopped in clock tree synthesis, because
 counting the port delays from the ideal clock edge made about 3,000
 input-to-register paths fail hold by the tree's insertion delay and the hold
 repair reached its buffer limit. With the delays counted from the clock at a
-register of the block, 828 endpoints needed 1,132 hold buffers.
+register of the block, 828 endpoints needed 1,132 hold buffers, and the run
+routed every net with no DRC violation and met setup at both corners and hold
+at the slow corner. It fails hold at the fast corner by 18.4 ps, on outputs
+such as `phymstr_late` that leave a register directly: the flow repairs hold
+at the slow corner only, where these paths have +75 ps or more. Its reset is
+timed with +1,068.7 ps recovery and +189.2 ps removal slack at the slow
+corner. The hours in its row count only the final run from synthesis, not
+the two stopped before it.
 
 ### Gate-level simulation
 
