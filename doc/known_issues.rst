@@ -458,7 +458,8 @@ requirements ask.
        at the slow corner only. The admission run was stopped after clock
        tree synthesis at -504.7 ps setup on the exclusive-monitor snoop
        outputs, which are now registered, and the admission wrapper's ready
-       outputs still miss the port budget before placement (row above). The
+       outputs still miss the port budget before placement (see Admission
+       ready outputs). The
        read path reached global routing (+590.0 ps setup at the slow corner,
        no hold violation) and its detailed routing was stopped in the first
        iteration, the write path run stopped after detailed placement, and
