@@ -44,7 +44,8 @@ BL8 burst.
   bank-group alternation, write-drain watermarks, CAS batches of one rank and
   direction with a length and an announced next batch, a guaranteed-rate
   exit, an exit for urgent and top-class entries once their row is open, and
-  one owner per bank for ACT and PRE.
+  one owner per bank for ACT and PRE, with row runs (ROW_IDLE, ROW_RUN) and
+  an idle-timed page close (PAGE_IDLE) under the adaptive page policy.
 - Timing engine for every DDR4 constraint, programmed in DRAM clocks.
 - Per-rank refresh with postponement and pull-in, ZQCS with a deferral limit,
   power-down and self-refresh with DRAM clock stop, initialization with a
@@ -61,8 +62,10 @@ The specification is `doc/interface.rst`. Known issues are listed in
 
 ## Release
 
-Release 1.0 is not yet made. Layout has one finished run of nine, the
-completion proof is done only in part, the age cap is not proved, and the streaming target is missed (see `doc/known_issues.rst`).
+Release 1.0 is not yet made. Layout has two finished runs of nine, one of
+them failing hold at the fast corner, the direction phases of the scheduler
+are not built, the completion proof is done only in part, the age cap is not
+proved, and the streaming target is missed (see `doc/known_issues.rst`).
 
 ## Build and test
 
