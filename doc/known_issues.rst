@@ -17,48 +17,44 @@ failure and does not fail CI. The reason given is what the failing run showed.
    * - Test
      - Reason
    * - ``test_perf_stream``
-     - With row runs, the guaranteed-rate order inside the owner groups and
-       the adaptive policy that closes a row only for an entry of another
-       row or after PAGE_IDLE cycles, utilization is 66.9% at 8 Gb and 64.1%
-       at 16 Gb (seed 25, ``make -s -f dv/tb.mk sim``), with 4.15 and 3.99
-       CAS per ACT (42,828 CAS and 10,317 ACTs at 8 Gb). The build before
-       these rules gave 68.6% and 67.8% with 2.69 and 2.73 CAS per ACT
-       (43,932 CAS and 16,303 ACTs at 8 Gb). The batches still average 9.3
-       CAS at 8 Gb, most of them ending by the idle exit, so the turnarounds
-       and not the row changes set the figure. The earlier history follows.
-       Utilization 65.6% at 8 Gb and 63.8% at 16 Gb against the 85% target
-       (seed 25, 64,000-cycle windows, ``make test COVERAGE=1``) with bank
-       owners, the announced next batch and admission without rounds, and
-       65.6% and 63.4% after the pressing exit. With the owner order by
-       inherited class and the turn for owed writes it is 68.6% and 67.8%
-       (same test and build). The monitor then showed CAS batches of 9.6 on
-       average at 8 Gb, 4,465 of 4,566 of them ending by the idle exit, and
-       the current batch holding 9.5 of the queued entries against 11.9 for
-       the next and 21.0 for the other pairs.
-       Guaranteed rates of 0 or 32 in place of the reset 64 gave 67.8% and
-       68.2% at 8 Gb, but 32 took the 16 Gb top-class read under the flood in
+     - Utilization is 65.8% at 8 Gb and 65.4% at 16 Gb against the 85% target
+       (seed 25, 64,000-cycle windows, ``make test COVERAGE=1``), with 3.98
+       and 4.35 CAS per ACT, CAS batches of 8.7 and 8.9 on average (4,233 of
+       4,864 ending by the idle exit at 8 Gb) and runs of one direction of
+       25.3 and 26.1 CAS. The lost-slot table of the README gives the causes.
+       Before row runs and the idle-timed page close it was 68.6% and 67.8%
+       with 2.69 and 2.73 CAS per ACT and batches of 9.6 CAS. Row runs keep a
+       stream's row open until an owner of another row closes it, so fewer
+       rows are ready when a batch starts. The rank batches of this build run
+       one batch per rank and direction while the other direction has work,
+       and the batches stay short; the direction phases of the architecture
+       are not built (see features below). Guaranteed rates of 0 or 32 in
+       place of the reset 64 gave 67.8% and 68.2% at 8 Gb on an earlier
+       build, but 32 took the 16 Gb top-class read under the flood in
        ``test_perf_latency`` to 410 cycles against 284, so the rates stay as
-       the test sets them. Earlier schedulers reached 62.6% and 60.5% (rank
-       batches with row guards) and 68.3% and 66.7% (direction only).
+       the test sets them.
    * - ``test_perf_stream_split``
      - The traffic of ``test_perf_stream`` with the two ports of each rank
        32 KB apart, so that they stream in different banks. Utilization is
-       70.4% at 8 Gb and 67.6% at 16 Gb against the 85% target (seed 25,
-       ``make -s -f dv/tb.mk sim``) with 5.32 and 5.05 CAS per ACT. The build
+       69.0% at 8 Gb and 68.4% at 16 Gb against the 85% target (seed 25,
+       ``make test COVERAGE=1``) with 4.97 and 5.21 CAS per ACT. The build
        before row runs and the idle-timed close gave 80.2% and 78.5% with
        3.63 and 3.69 CAS per ACT. The batches at the start of which rows are
-       open hold fewer hits (7.5 against 11.0 at 8 Gb on the monitor), because
-       a row left by one stream now stays open until an owner of another row
-       closes it with its own PRE. Single runs with ROW_IDLE 0, ROW_RUN 0,
-       PAGE_IDLE 0, 8, 128 or 255, or the open policy, gave between 67.6% and
-       73.8% at 8 Gb, so no one field accounts for the drop, and the spread
-       between such runs is about as large as the differences.
+       open hold fewer hits (7.5 against 11.0 at 8 Gb on the monitor of an
+       earlier run), because a row left by one stream now stays open until an
+       owner of another row closes it with its own PRE. Single runs with
+       ROW_IDLE 0, ROW_RUN 0, PAGE_IDLE 0, 8, 128 or 255, or the open policy,
+       gave between 67.6% and 73.8% at 8 Gb, so no one field accounts for the
+       drop, and the spread between such runs is about as large as the
+       differences.
    * - ``unit_sched_prep``
-     - In the class-0 random mix 9.6% of the ACTs are closed by a PRE before
-       any CAS to their row (210 of 2,180 at seed 1), against a limit of 2%.
-       It was 8.0% (170 of 2,122) before the two owner changes made for
-       ``test_owner_stress``, and which of them adds closed rows, and how,
-       has not been traced. A monitor of the scheduler at seed 1 found that
+     - In the class-0 random mix 8.5% of the ACTs are closed by a PRE before
+       any CAS to their row (183 of 2,159 at seed 1, ``make test
+       COVERAGE=1``), against a limit of 2%. The build before the row runs
+       and the refresh and latency changes gave 9.6% (210 of 2,180), and
+       8.0% (170 of 2,122) came before the two owner changes made for
+       ``test_owner_stress``. Which change adds or removes closed rows, and
+       how, has not been traced. A monitor of the scheduler at seed 1 found that
        146 of the 210 rows were opened for an owner of the current batch,
        the last batch exit before their PRE was the idle exit, and the PRE
        came from a current-batch entry of a later batch. This takeover is
@@ -79,25 +75,29 @@ failure and does not fail CI. The reason given is what the failing run showed.
        opened for a current-batch owner, and the PRE of 71 of them coming
        from a current-batch entry that was not pressing.
    * - ``unit_sched_rules``
-     - Every phase passes at product size and four of the seven that run at
-       the proof size fail (``make -f dv/unit/sched/unit.mk run-rules``,
-       seeds 1 and 2, which give the same result because the phases draw no
-       random stimulus). At the proof size, with one rank configured, the
-       first two read phases under SCHED_PHASE 64 and RANK_BATCH 16 held 306
-       and 304 CAS while two writes were counted, although later phases held
-       64, and the first read phase under SCHED_PHASE 16 held 32 CAS. With
-       port 2's writes waiting on rows of port 0's reads, read phases held
-       about 380 CAS and a write waited 415 cycles against AGE_THRESH 400, so
-       the one-rank form of review row R28 is still open. Rows of two streams
-       sharing a bank served 35 CAS with the other row waiting since the 32nd
-       (ROW_RUN 32), one more than the two picks that the state two cycles
-       before a command allows, although the bank changed hands 35 times and
-       no entry waited more than 90 cycles.
+     - The phases of direction phases fail, because direction phases are not
+       built (see features below), and the row-run hand-over fails at the
+       proof size (``make -f dv/unit/sched/unit.mk run-rules``, seeds 1 and
+       2, which give the same result because the phases draw no random
+       stimulus). At product size the phase-length phases see read phases
+       of up to 64 CAS under SCHED_PHASE 16, a write batch that ended by its
+       length is followed by reads instead of the other rank's writes, and
+       after a read phase reached SCHED_PHASE with port 2's writes waiting
+       the next CAS is not a write. Row idle protection and its lapse, the
+       one-CAS row, the idle page close and the hand-over after ROW_RUN pass
+       at product size. At the proof size, with one rank, rows of two streams
+       sharing a bank served 35 CAS with the other row waiting since the
+       32nd (ROW_RUN 32), one more than the two picks that the state two
+       cycles before a command allows, although the bank changed hands 35
+       times and no entry waited more than 90 cycles.
    * - ``test_dr26_write_only_share``
      - Port 2, guaranteed 0.199 lines a cycle and writing only, completes
-       0.098 lines a cycle at 8 Gb and 0.086 at 16 Gb (49.3% and 43.0% of
-       its share) while ports 0, 1 and 3 stream 2 KB reads (seed 56),
-       against 95%. Before the turn for owed writes (see features below) it
+       0.084 lines a cycle at 8 Gb and 0.092 at 16 Gb (42.1% and 46.1% of
+       its share) while ports 0, 1 and 3 stream 2 KB reads (seed 56,
+       ``make test COVERAGE=1``), against 95%. The build before row runs gave
+       0.098 and 0.086 (49.3% and 43.0%). The direction phases with the
+       deficit of the architecture gave 74.2% and 75.8% in a build that is
+       not kept (see features below). Before the turn for owed writes (see features below) it
        completed 0.062 and 0.060. A signal trace of that build at 8 Gb showed
        port 2 below its rate in almost every cycle, with about 15 queued
        writes, 6 of them with their rows open, about 7 banks owned through
@@ -120,14 +120,14 @@ failure and does not fail CI. The reason given is what the failing run showed.
        from builds without coverage.
    * - ``test_dr31_stream_share``
      - Port 2, guaranteed 0.199 lines a cycle (RATE_GUAR 51) and streaming
-       2 KB reads over rank 0, completes 0.103 lines a cycle at 8 Gb and
-       0.092 at 16 Gb (51.7% and 46.2% of its share) while port 0 floods row
+       2 KB reads over rank 0, completes 0.127 lines a cycle at 8 Gb and
+       0.137 at 16 Gb (63.7% and 68.8% of its share) while port 0 floods row
        misses into bank group 0 of rank 0 and ports 1 and 3 run as in
-       ``test_perf_share``, against 95% (seed 62, run on the RTL of main at
-       d8478b5). Ports 1 and 3 get 106.0% and 105.9% at 8 Gb, 95.8% and
-       99.1% at 16 Gb. Keeping 4 or 16 bursts outstanding on port 2 gave the
-       same figures, so the stream is not held back by its own issue limit.
-       A quarter of the stream's lines fall in bank group 0, which matches
+       ``test_perf_share``, against 95% (seed 62, ``make test COVERAGE=1``).
+       Before row runs and the owner order by guaranteed rate port 2 got
+       71.8% and 74.3%. Keeping 4 or 16 bursts outstanding on port 2 gave
+       the same figures, so the stream is not held back by its own issue
+       limit. A quarter of the stream's lines fall in bank group 0, as in
        review row R31, but where they wait has not been traced.
    * - ``test_rc5_refresh_zq_limit``
      - Top-class reads miss the latency-class bound when rank 0 may postpone
@@ -159,49 +159,50 @@ measured it.
    * - Target
      - Status
    * - Streaming utilization 85%
-     - Missed: 66.9% (8 Gb) and 64.1% (16 Gb), ``test_perf_stream``, and
-       70.4% and 67.6%, ``test_perf_stream_split``, with row runs and the
-       idle-timed close (see above). Before them, with bank owners, the
-       announced next batch and admission without rounds, 68.6% and 67.8%
-       with CAS batches of 9.6 and 10.0 on average. The best figures of any
-       scheduler are these and 73.5% (an earlier attempt not kept).
+     - Missed: 65.8% (8 Gb) and 65.4% (16 Gb), ``test_perf_stream``, and
+       69.0% and 68.4%, ``test_perf_stream_split``, with row runs and the
+       idle-timed page close (``make test COVERAGE=1``). Before those rules,
+       with bank owners, the announced next batch and admission without
+       rounds, 68.6% and 67.8%, and 80.2% and 78.5%. The best figures of any
+       scheduler are these and 73.5% (an earlier attempt not kept). The
+       direction phases of the architecture are not built (see features
+       below).
    * - Random utilization 55%
-     - Met: 62.3% (8 Gb) and 60.7% (16 Gb), ``test_perf_random`` (seed 26),
-       with 11.6% and 11.4% of the ACTs closed before any CAS (see
+     - Met: 62.4% (8 Gb) and 61.5% (16 Gb), ``test_perf_random`` (seed 26),
+       with 11.2% and 11.0% of the ACTs closed before any CAS (see
        ``unit_sched_prep``). Before row runs and the idle-timed close it was
        63.2% and 62.6% with 10.9% and 10.8%.
    * - 95% of the guaranteed share under a port-0 flood
-     - Met: 104.2% (8 Gb) and 99.6% (16 Gb) for full lines,
-       ``test_perf_share``, 110.7% and 110.9% while port 0 floods write row
-       misses, ``test_perf_share_write``, and 0.187 lines a cycle against
-       0.119 for partial writes, ``test_dr11_partial_share``. A port that
-       only writes gets 49.3% (8 Gb) and 43.0% (16 Gb) of its share against
-       three read streams, ``test_dr26_write_only_share``, and a port that
-       streams 2 KB reads at a guarantee of 0.2 lines a cycle under the flood
-       gets 51.7% and 46.2%, ``test_dr31_stream_share``, where ports 1 and 3
-       fall to 90.0% at 16 Gb.
+     - Met for ports that issue random full lines: 97.8% (8 Gb) and 100.0%
+       (16 Gb), ``test_perf_share``, 110.5% and 109.1% while port 0 floods
+       write row misses, ``test_perf_share_write``, and 0.213 lines a cycle
+       against 0.119 for partial writes, ``test_dr11_partial_share``. Missed
+       for a port that only writes, 42.1% (8 Gb) and 46.1% (16 Gb) of its
+       share against three read streams, ``test_dr26_write_only_share``,
+       and for a port that streams 2 KB reads at a guarantee of 0.2 lines a
+       cycle under the flood, 63.7% and 68.8%, ``test_dr31_stream_share``.
    * - Latency-class bound
-     - Missed in ``test_owner_stress`` (see above), met in the other tests,
-       with a limit found by reasoning (see two class-3 reads of one bank
-       under features not built or limited). Worst 158 cycles against 204
-       (8 Gb) and 263 against 284 (16 Gb) under the flood, 155 and 247 for
-       a read of a line just written on rank 0, ``test_perf_latency`` (seed
-       33). With a row conflict on the read's bank timed against a forced
-       refresh, 188 against 204 (8 Gb) and 269 against 284 (16 Gb),
-       ``test_refresh_row_conflict``. The bound moved from 202 and 282
-       because the unloaded latency rose by one cycle (an ACT now follows
-       its entry's insertion by four cycles). With the latency port's reads
-       on a rank and direction that are neither current nor next, 184
-       against 204 (8 Gb) and 252 against 284 (16 Gb),
-       ``test_dr25_top_class_other_batch``. With forced ZQCS under a
-       constant top-class read stream in the short timing set, 82 against
-       90, ``test_zq_top_class``. Under random partial writes, RMW chains
-       and class-3 reads in the short timing set,
-       ``test_owner_stress`` fails (see above). With eight postponed
-       refreshes and ZQCS due, 184 against 202.1 (8 Gb, seed 59) and 261
-       against 283.1 (16 Gb, seed 60), ``test_rc5_refresh_zq_limit`` and
-       ``test_rc5_refresh_zq_limit_16gb``, also 184 in the coverage build
-       before the merge.
+     - Missed with eight postponed refreshes and ZQCS due at 8 Gb, 212
+       against 202.1 (``test_rc5_refresh_zq_limit``, see above), and at
+       seed 2 of ``test_owner_stress``, 96 against 95.2, which CI does not
+       run (``make -s -f dv/tb.mk sim``, seeds 1, 3 and 4 give 85, 90 and
+       81 against 94, and CI's seed 57 gives 82 against 94). A limit found by
+       reasoning is listed under features (two class-3 reads of one bank).
+       Met in the other tests (``make test COVERAGE=1``): worst 181 cycles
+       against 204 (8 Gb) and 257 against 284 (16 Gb) under the flood, 173
+       and 244 for a read of a line just written on rank 0,
+       ``test_perf_latency`` (seed 33). With a row conflict on the read's
+       bank timed against a forced refresh, 189 against 204 and 270 against
+       284, ``test_refresh_row_conflict``. With the latency port's reads on
+       a rank and direction that are neither current nor next, 170 against
+       204 and 259 against 284, ``test_dr25_top_class_other_batch``. With
+       forced ZQCS under a constant top-class read stream in the short
+       timing set, 82 against 90, ``test_zq_top_class``. With eight
+       postponed refreshes and ZQCS due at 16 Gb, 261 against 283.1,
+       ``test_rc5_refresh_zq_limit_16gb``. A top-class read holding a bank
+       against an inheriting write of another row across forced refreshes
+       ends within 206 (8 Gb) and 285 (16 Gb) cycles against the bounds of
+       237 and 317 that ``test_dr29_press_hand_over`` derives.
    * - Coverage: 90% of lines and branches, every cover point
      - Met, ``make coverage`` (figures in the README). Eight cover point bins
        are reached by no passing test and are listed with their reasons in
@@ -209,12 +210,9 @@ measured it.
        read DBI on, an exclusive failure on a read, which cannot exist, and
        the DFI init handshake with a command pending.
    * - CI time: 30 minutes on eight cores
-     - Met in CPU time, not in the last run's wall time. A fresh clone took
-       32.0 minutes of wall time and 138 minutes of CPU time, with ``make
-       formal`` running beside ``make test COVERAGE=1`` while a synthesis, a
-       layout run on three cores and a bounded proof shared the machine. The
-       run before it, of 139 CPU minutes with only a synthesis beside it,
-       took 23.0 minutes.
+     - Met. A fresh clone took 15.9 minutes of wall time and 92.8 minutes of
+       CPU time, with ``make formal`` running beside ``make test
+       COVERAGE=1`` and a layout run on the machine for most of that time.
 
 Features not built or limited
 =============================

@@ -101,27 +101,26 @@ of each step and the compiler cache hits. The units and the top-level
 testbench are compiled once, with coverage, and the mutant copies reuse those
 builds from the cache.
 
-A fresh clone ran `.ci/run` with an empty HOME on eight cores in 32.0 minutes
-of wall time and 138 minutes of CPU time (user and system), against the aims
-of 30 minutes and about 180 minutes. A full-size synthesis, a layout run on
-three cores and a bounded proof shared the machine, and the previous run, of
-139 CPU minutes with only the synthesis beside it, took 23.0 minutes. It ran
-73 tests that passed, 0 unexpected failures and 4 known failures, and 29 of
-the 30 mutants were killed (m04 survives, as listed). Its coverage step
-failed because two tests listed as known failures passed and wrote coverage
-data. The commits after it take those two off the lists, which
-`make coverage-report` on the same build then passed, and change only the
-README and the documents otherwise. The steps are listed below.
+A fresh clone ran `.ci/run` with an empty HOME on eight cores in 15.9 minutes
+of wall time and 92.8 minutes of CPU time (user and system), against the aims
+of 30 minutes and about 180 minutes, with a layout run beside it for most of
+that time. It ran 75 tests that passed, 0 unexpected failures and
+7 known failures. Its mutant step failed, because the port's new size
+parameters had moved nine recorded mutant lines and one of them (m34) then
+matched three lines near its old number. The commit after it records the
+moved lines, and `make mutants-ci` on the same build then killed 29 of the 30
+mutants (m04 survives, as listed). The other commits after it change only the
+README and the documents. The steps are listed below.
 
 | Step | Wall s | CPU s (user and system) |
 | --- | --- | --- |
-| `make lint` | 72 | 195 |
-| `make elab` | 75 | 86 |
-| `make -f dv/tb.mk tb-lint` | 74 | 66 |
-| `make formal` (beside the tests) | 1,200 | 1,749 |
-| `make test COVERAGE=1` | 1,426 | 6,499 |
-| `make coverage-report` | 6 | 5 |
-| `make mutants-ci` | 258 | 1,411 |
+| `make lint` | 45 | 155 |
+| `make elab` | 43 | 52 |
+| `make -f dv/tb.mk tb-lint` | 44 | 44 |
+| `make formal` (beside the tests) | 444 | 1,097 |
+| `make test COVERAGE=1` | 655 | 4,293 |
+| `make coverage-report` | 4 | 3 |
+| `make mutants-ci` | 153 | 1,011 |
 
 ## Measured results
 
@@ -131,34 +130,35 @@ refresh running. The requirement's target is given beside each.
 
 | Figure | Measured | Target | Test |
 | --- | --- | --- | --- |
-| Utilization, four ports streaming 2 KB bursts | 68.6% (8 Gb), 67.8% (16 Gb), CAS batches of 9.6 and 10.0 on average | 85% | `test_perf_stream` |
-| Utilization, random 64-byte accesses, 70% reads | 63.2% (8 Gb), 62.6% (16 Gb) | 55% | `test_perf_random` |
-| Worst share of ports 1 to 3 under a port-0 read row-miss flood | 104.2% (8 Gb), 99.6% (16 Gb) of guaranteed | 95% | `test_perf_share` |
-| Worst share of ports 1 to 3 under a port-0 write row-miss flood | 110.7% (8 Gb), 110.9% (16 Gb) of guaranteed | 95% | `test_perf_share_write` |
-| Share of a port streaming 2 KB reads at a guarantee of 0.2 lines a cycle under a port-0 read row-miss flood | 51.7% (8 Gb), 46.2% (16 Gb) of guaranteed | 95% | `test_dr31_stream_share` |
-| Partial-write share of port 1 under a port-0 flood | 0.187 lines a cycle | 0.119 | `test_dr11_partial_share` |
-| Worst top-class read under the flood | 158 cycles (8 Gb), 263 (16 Gb) | 204, 284 | `test_perf_latency` |
-| Worst top-class read of a line just written on rank 0 | 155 cycles (8 Gb), 247 (16 Gb) | 204, 284 | `test_perf_latency` |
+| Utilization, four ports streaming 2 KB bursts | 65.8% (8 Gb), 65.4% (16 Gb), 3.98 and 4.35 CAS per ACT | 85% | `test_perf_stream` |
+| The same with the two ports of each rank 32 KB apart, in different banks | 69.0% (8 Gb), 68.4% (16 Gb), 4.97 and 5.21 CAS per ACT | 85% | `test_perf_stream_split` |
+| Utilization, random 64-byte accesses, 70% reads | 62.4% (8 Gb), 61.5% (16 Gb) | 55% | `test_perf_random` |
+| Worst share of ports 1 to 3 under a port-0 read row-miss flood | 97.8% (8 Gb), 100.0% (16 Gb) of guaranteed | 95% | `test_perf_share` |
+| Worst share of ports 1 to 3 under a port-0 write row-miss flood | 110.5% (8 Gb), 109.1% (16 Gb) of guaranteed | 95% | `test_perf_share_write` |
+| Share of a port streaming 2 KB reads at a guarantee of 0.2 lines a cycle under a port-0 read row-miss flood | 63.7% (8 Gb), 68.8% (16 Gb) of guaranteed | 95% | `test_dr31_stream_share` |
+| Share of a port that only writes, at a guarantee of 0.2 lines a cycle, against three read streams | 42.1% (8 Gb), 46.1% (16 Gb) of guaranteed | 95% | `test_dr26_write_only_share` |
+| Partial-write share of port 1 under a port-0 flood | 0.213 lines a cycle | 0.119 | `test_dr11_partial_share` |
+| Worst top-class read under the flood | 181 cycles (8 Gb), 257 (16 Gb) | 204, 284 | `test_perf_latency` |
+| Worst top-class read of a line just written on rank 0 | 173 cycles (8 Gb), 244 (16 Gb) | 204, 284 | `test_perf_latency` |
 | Unloaded top-class read, AR to last R beat, refresh off | 32.0 cycles mean | | `test_perf_latency` |
 
-The streaming target is missed, and so is the share of a streaming port under
-the flood. `doc/known_issues.rst` lists them with every other failing test and
-every limit.
+The streaming target is missed, and so are the shares of a streaming port under
+the flood and of a port that only writes. `doc/known_issues.rst` lists them
+with every other failing test and every limit. The figures are those of the
+`.ci/run` below (`make test COVERAGE=1`).
 
 `test_perf_random` also counts the ACTs whose row is closed before any CAS
-uses it: 4,967 of 45,426 (10.9%) at 8 Gb and 4,866 of 44,913 (10.8%) at
-16 Gb, against 1.8% before the bank owners. The scheduler monitor of every
-performance test prints batch lengths, batch end causes, queue composition
-and the reason for each cycle without a CAS as `SCHEDMON` lines (defined in
-`dv/README.rst`). In `test_perf_stream` at 8 Gb the CAS batches hold 9.6 CAS
-on average and 4,465 of 4,566 end by the idle exit, in `test_perf_random`
-7.3, in `test_perf_share` 4.2, in `test_perf_share_write` 3.9, in
-`test_dr11_partial_share` 4.0 and in `test_perf_latency` 2.6 under the flood.
-The same lines give CAS per ACT and the length of each run of CAS of one
-direction, both taken from the DRAM command trace. In `test_perf_stream` at
-8 Gb there are 3.46 CAS per ACT and such runs hold 21.4 CAS on average, and
-with the ports of each rank in different banks (`test_perf_stream_split`) 4.06
-and 22.4.
+uses it: 5,059 of 45,024 (11.2%) at 8 Gb and 4,848 of 44,239 (11.0%) at
+16 Gb. The scheduler monitor of every performance test prints batch lengths,
+batch end causes, queue composition and the reason for each cycle without a
+CAS as `SCHEDMON` lines (defined in `dv/README.rst`). In `test_perf_stream` at
+8 Gb the CAS batches hold 8.7 CAS on average and 4,233 of 4,864 end by the
+idle exit, in `test_perf_random` 7.1, in `test_perf_share` 3.8, in
+`test_perf_share_write` 3.8, in `test_dr11_partial_share` 4.7 and in
+`test_perf_latency` 2.7 under the flood. The same lines give CAS per ACT and
+the length of each run of CAS of one direction, both taken from the DRAM
+command trace. In `test_perf_stream` at 8 Gb such runs hold 25.3 CAS on
+average, and 26.9 in `test_perf_stream_split`.
 
 The CAS slots lost in the measurement windows, by cause, are listed below as a
 share of all slots in percent. The causes are derived in the testbench from the
@@ -166,19 +166,19 @@ DRAM command trace and the programmed timings.
 
 | Cause | stream 8 Gb | stream 16 Gb | random 8 Gb | random 16 Gb | share 8 Gb | share 16 Gb | share write 8 Gb | share write 16 Gb |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| Read-to-write turnaround | 3.1 | 3.0 | 0.8 | 0.8 | 2.2 | 2.2 | 2.7 | 2.2 |
-| Write-to-read turnaround | 1.2 | 1.1 | 0.4 | 0.4 | 1.8 | 2.0 | 2.4 | 1.9 |
-| Rank switch | 4.4 | 4.1 | 7.8 | 7.5 | 9.6 | 9.4 | 9.4 | 9.5 |
-| Same bank group (tCCD_L) | 0.7 | 0.7 | 3.1 | 3.1 | 5.2 | 5.1 | 5.0 | 5.0 |
-| Row miss, no other CAS | 4.1 | 3.6 | 4.9 | 4.3 | 12.5 | 13.4 | 13.7 | 13.0 |
-| tFAW and tRRD | 0.8 | 0.9 | 5.3 | 5.4 | 4.8 | 4.5 | 4.1 | 4.0 |
-| Refresh and ZQ | 3.6 | 5.9 | 3.4 | 5.0 | 3.1 | 5.0 | 3.0 | 4.9 |
+| Read-to-write turnaround | 2.9 | 2.8 | 0.8 | 0.9 | 2.6 | 2.1 | 2.2 | 2.7 |
+| Write-to-read turnaround | 1.1 | 1.0 | 0.4 | 0.5 | 2.2 | 1.9 | 1.7 | 1.9 |
+| Rank switch | 4.8 | 4.6 | 7.9 | 7.7 | 9.6 | 9.7 | 10.2 | 9.6 |
+| Same bank group (tCCD_L) | 0.9 | 0.7 | 3.4 | 3.2 | 5.2 | 5.1 | 5.1 | 4.8 |
+| Row miss, no other CAS | 3.9 | 3.0 | 5.5 | 5.2 | 14.5 | 13.4 | 14.6 | 14.4 |
+| tFAW and tRRD | 0.4 | 0.5 | 5.6 | 5.5 | 4.3 | 4.6 | 4.0 | 4.3 |
+| Refresh and ZQ | 3.4 | 5.4 | 3.2 | 4.9 | 3.2 | 4.6 | 2.4 | 3.3 |
 | No queued work | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 |
-| Mode-switch wait | 5.5 | 5.2 | 1.2 | 1.2 | 2.7 | 2.6 | 3.1 | 2.5 |
-| Other | 7.9 | 7.6 | 9.9 | 9.6 | 9.9 | 9.4 | 10.1 | 10.3 |
-| Used | 68.6 | 67.8 | 63.2 | 62.6 | 48.2 | 46.3 | 46.5 | 46.8 |
+| Mode-switch wait | 4.3 | 4.0 | 1.3 | 1.2 | 3.3 | 2.7 | 2.6 | 3.5 |
+| Other | 12.5 | 12.6 | 9.4 | 9.3 | 9.6 | 9.6 | 10.4 | 9.5 |
+| Used | 65.8 | 65.4 | 62.4 | 61.5 | 45.5 | 46.4 | 46.8 | 46.1 |
 
-`make coverage` measured 99.3% of the design's lines and 98.8% of its branch
+`make coverage` measured 99.3% of the design's lines and 98.9% of its branch
 arms against the 90% target. Of the 151 cover point bins, 143 are hit, every
 batch-end cause of the scheduler among them, and 8 are listed with their
 reasons in `dv/cov/exclusions.txt` (six raw-storage bins with DBI on, one bin
