@@ -540,14 +540,15 @@ covered.
        counts the cycles in which it has an issuable entry in the other
        direction that does not wait behind an entry of its own port for the
        same bank.
-     - ``test_dr26_write_only_share`` (port 2 writes at a guarantee of 0.2
-       lines a cycle against three 2 KB read streams, at 8 Gb and 16 Gb)
-       fails, see the known issues. The phase-cap phase of
+     - Not built: the direction phases are not in this build (see the known
+       issues). ``test_dr26_write_only_share`` (port 2 writes at a guarantee
+       of 0.2 lines a cycle against three 2 KB read streams, at 8 Gb and
+       16 Gb) fails with 42.1% and 46.1% of the share. The phase-cap phase of
        ``unit_sched_rules`` (port 2's writes in the banks of port 0's read
        stream, the first write CAS due within PRE, ACT and CAS of the last
-       read, with no read between) passes at product size, the first write
-       following the last read by at most 24 cycles against 27, and fails
-       at the proof size, see the known issues.
+       read, with no read between) fails at both sizes. With the phases
+       built and not kept it gave 74.2% and 75.8%, and the unit phase passed
+       at product size.
    * - R29
      - A class-3 read T holds bank k after its ACT. Port 3 then reads a line
        queued behind port 1's write A, which is for another row of bank k,
@@ -564,14 +565,13 @@ covered.
      - ``test_dr29_press_hand_over`` (this sequence in three orders, timed
        across forced refreshes of the rank, with the testbench watchdog and
        a bound on the read of port 3 and the write CAS of port 1, at 8 Gb
-       and 16 Gb) passes at seed 61. With row runs and the owner order by
-       guaranteed rate (main at 03eeee5) the read of port 3 took at most 214
-       cycles at 8 Gb and 283 at 16 Gb against the test's bound of 237 and
+       and 16 Gb) passes at seed 61, with the read of port 3 at most 206
+       cycles at 8 Gb and 285 at 16 Gb against the test's bound of 237 and
        317, which adds the row change and turnaround behind A to the
-       latency-class bound (204 and 284). In 7 and 14 of the 24 samples a
-       write batch of rank 0 was current while T held the bank and the read
-       waited behind A. Before those rules it also passed, with 214 and 287
-       cycles.
+       latency-class bound (204 and 284). The rule of the fix belongs to the
+       direction phases, which are not built. The scheduler of this build
+       does not hang in this sequence, because its pressing exit ends the
+       batch for a ready pressing entry of another rank and direction.
    * - R30
      - Row protection (ROW_IDLE) applied between batches keeps a rank's last
        row for 16 cycles after its last CAS, so every row change between
@@ -585,18 +585,14 @@ covered.
        85.6% and 81% for batches of 25, 22, 20 and 16.
      - ``test_perf_stream`` and ``test_perf_stream_split`` (both address
        layouts, with the monitor's batch and direction-phase lengths and
-       CAS per ACT) fail, see the known issues. At seed 25 with row runs and
-       the idle-timed close (main at 03eeee5) the shared-bank layout gave
-       67.0% (8 Gb) and 66.3% (16 Gb) with 3.46 CAS per ACT, batches of 8.1
-       and 8.0 CAS and direction phases of 21.4 and 21.5 CAS, and the split
-       layout 69.3% and 68.1% with 4.06 and 4.04 CAS per ACT, batches of 8.6
-       CAS and direction phases of 22.4 and 22.0 CAS. Before those rules the
-       figures were 68.6% and 67.8% with 2.69 and 2.73 CAS per ACT, and 80.2%
-       and 78.5% with 3.63 and 3.69.
-       The row idle phase of ``unit_sched_rules`` also requires a row change
-       owed at the end of rank 0's batch to be made before rank 0's next
-       CAS. The phase passes at both sizes, with 25 such changes at product
-       size.
+       CAS per ACT) fail, see the known issues. With row runs and the
+       idle-timed close the shared-bank layout gives 65.8% (8 Gb) and 65.4%
+       (16 Gb) with 3.98 and 4.35 CAS per ACT, and the split layout 69.0% and
+       68.4% with 4.97 and 5.21. Before those rules the figures were 68.6%
+       and 67.8% with 2.69 and 2.73 CAS per ACT, and 80.2% and 78.5% with
+       3.63 and 3.69. The row idle phase of ``unit_sched_rules`` also
+       requires a row change owed at the end of rank 0's batch to be made
+       before rank 0's next CAS, and passes at both sizes.
    * - R31
      - Port 0 floods row misses into bank group 0 while port 2 streams reads
        across all four bank groups at a guarantee of 0.2 lines a cycle.
@@ -608,16 +604,14 @@ covered.
      - Only rows that have served at least two CAS are protected. Within
        each owner group, entries of a port below its guaranteed rate go
        first, then the oldest.
-     - ``test_perf_share`` and ``test_perf_share_write`` passed at 8 Gb and
-       16 Gb before row runs and the owner order by guaranteed rate. On main
-       at 03eeee5 ``test_perf_share`` fails at seed 32, with 88.4% (8 Gb) and
-       86.7% (16 Gb) for its worst port, and ``test_perf_share_write``
-       passes at seed 50 with 107.5% and 104.4%. ``test_dr31_stream_share`` (port 2 streams 2 KB reads over
-       rank 0 at RATE_GUAR 51 under the flood, at 8 Gb and 16 Gb) fails,
-       see the known issues. The one-CAS phase of ``unit_sched_rules``
-       (misses to one bank with ROW_IDLE 64, each PRE due within four cycles
-       of becoming legal) passes at both sizes, as does the row idle phase
-       that protects rows of two CAS or more.
+     - ``test_perf_share`` passes with 97.8% (8 Gb) and 100.0% (16 Gb) for
+       its worst port and ``test_perf_share_write`` with 110.5% and 109.1%.
+       ``test_dr31_stream_share`` (port 2 streams 2 KB reads over rank 0 at
+       RATE_GUAR 51 under the flood, at 8 Gb and 16 Gb) fails with 63.7% and
+       68.8%, see the known issues. The one-CAS phase of
+       ``unit_sched_rules`` (misses to one bank with ROW_IDLE 64, each PRE
+       due within four cycles of becoming legal) passes at both sizes, as
+       does the row idle phase that protects rows of two CAS or more.
    * - R32
      - One rank carries two read streams on the same banks and no writes.
        Port 0's hits keep owner precedence and the PRE exception, and once
