@@ -568,10 +568,11 @@ covered.
        and 16 Gb) passes at seed 61, with the read of port 3 at most 206
        cycles at 8 Gb and 285 at 16 Gb against the test's bound of 237 and
        317, which adds the row change and turnaround behind A to the
-       latency-class bound (204 and 284). The rule of the fix belongs to the
-       direction phases, which are not built. The scheduler of this build
-       does not hang in this sequence, because its pressing exit ends the
-       batch for a ready pressing entry of another rank and direction.
+       latency-class bound (204 and 284). The review state (a write batch
+       of rank 0 current while T held the bank and the read waited behind A)
+       was reached in 6 of 24 samples at 8 Gb and 3 of 24 at 16 Gb, and no
+       sample hung. The rule of the fix belongs to the direction phases,
+       which are not built.
    * - R30
      - Row protection (ROW_IDLE) applied between batches keeps a rank's last
        row for 16 cycles after its last CAS, so every row change between
