@@ -243,6 +243,7 @@ module tdmc_sched_pick
     logic cas_clash;
     logic act_lost;
     logic pre_lost;
+    logic [NUM_BANKS-1:0] bank_taken;
     act_lost = |(act_win & lose);
     pre_lost = |(pre_win & lose);
     act_clash = (mnt_sel && mnt_sel_cmd.rank_mask[act_d.rank]) ||
@@ -252,13 +253,22 @@ module tdmc_sched_pick
 
     act_go = act_d.valid && !act_clash && !act_lost;
     cas_go = cas_d.valid && !cas_clash;
-    pre_go = pre_d.valid && !pre_lost && !prea_sel && !(mnt_sel && mnt_sel_cmd.rank_mask[pre_d.rank]) &&
-        !(act_d.valid && ({act_d.rank, act_d.bg, act_d.ba} == {pre_d.rank, pre_d.bg, pre_d.ba})) &&
-        !(cas_d.valid && ({cas_d.rank, cas_d.bg, cas_d.ba} == {pre_d.rank, pre_d.bg, pre_d.ba}));
+
+    // Banks of this cycle's ACT and CAS, which no PRE may name
+    bank_taken = '0;
+    if (act_d.valid) begin
+      bank_taken[{act_d.rank, act_d.bg, act_d.ba}] = 1'b1;
+    end
+    if (cas_d.valid) begin
+      bank_taken[{cas_d.rank, cas_d.bg, cas_d.ba}] = 1'b1;
+    end
+
+    pre_go = pre_d.valid && !pre_lost && !prea_sel &&
+        !(mnt_sel && mnt_sel_cmd.rank_mask[pre_d.rank]) &&
+        !bank_taken[{pre_d.rank, pre_d.bg, pre_d.ba}];
     idle_go = idle_d.valid && !pre_d.valid && !prea_sel &&
         !(mnt_sel && mnt_sel_cmd.rank_mask[idle_d.rank]) &&
-        !(act_d.valid && ({act_d.rank, act_d.bg, act_d.ba} == {idle_d.rank, idle_d.bg, idle_d.ba})) &&
-        !(cas_d.valid && ({cas_d.rank, cas_d.bg, cas_d.ba} == {idle_d.rank, idle_d.bg, idle_d.ba}));
+        !bank_taken[{idle_d.rank, idle_d.bg, idle_d.ba}];
   end
 
   assign cas_picked = cas_go ? cas_win : '0;
