@@ -196,17 +196,22 @@ PNR_PARAMS_sched := ENTRIES 16
 
 # The die must also hold the wrapper pins (about 41 a micron of edge), so
 # units with wide line interfaces get a lower utilization than the config's
-PNR_UTIL_profiler := 35
+PNR_UTIL_profiler := 24
 PNR_UTIL_regs     := 25
 PNR_UTIL_wpath    := 4
 PNR_UTIL_admit    := 30
 PNR_UTIL_maint    := 10
 
+# The 4,860 pins of the maintenance run need one hold buffer each at a 50 ps
+# margin, which exceeds the resizer's buffer limit in clock tree synthesis
+PNR_HOLD_maint    := 30
+
 PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK) \
                DESIGN_NAME=$(PNR_TOP_$*) NUM_CORES=$(PNR_CORES) \
                $(if $(PNR_PARAMS_$*),VERILOG_TOP_PARAMS="$(PNR_PARAMS_$*)") \
-               $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*))
+               $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*)) \
+               $(if $(PNR_HOLD_$*),HOLD_SLACK_MARGIN=$(PNR_HOLD_$*))
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
