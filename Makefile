@@ -202,8 +202,9 @@ PNR_UTIL_wpath    := 4
 PNR_UTIL_admit    := 30
 PNR_UTIL_maint    := 10
 
-# The 4,860 pins of the maintenance run need one hold buffer each at a 50 ps
-# margin, which exceeds the resizer's buffer limit in clock tree synthesis
+# At a 50 ps margin the hold repair of the maintenance run, with its 4,860
+# pins, stopped at the resizer's buffer limit after 3,095 hold buffers in
+# clock tree synthesis
 PNR_HOLD_maint    := 30
 
 PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
