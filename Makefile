@@ -202,10 +202,14 @@ PNR_UTIL_wpath    := 4
 PNR_UTIL_admit    := 30
 PNR_UTIL_maint    := 10
 
-# At a 50 ps margin the hold repair of the maintenance run, with its 4,860
-# pins, stopped at the resizer's buffer limit after 3,095 hold buffers in
-# clock tree synthesis
+# Output paths of the runs with thousands of ports lost up to 38 ps of hold
+# slack between global and detailed routing (the maintenance run ended at
+# -18.4 ps at the fast corner with 20 ps), so they repair with more margin.
+# At 50 ps the maintenance run stopped at the resizer's buffer limit after
+# 3,095 hold buffers in clock tree synthesis, and the profiler run failed
+# detailed placement after 2,299.
 PNR_HOLD_maint    := 30
+PNR_HOLD_wpath    := 50
 
 PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK) \

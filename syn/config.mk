@@ -52,8 +52,8 @@ export PLACE_DENSITY    ?= 0.55
 # ----------------------------------------------------------------------------
 # Timing repair
 # ----------------------------------------------------------------------------
-# Hold is repaired to 50 ps, not to zero, because the parasitics extracted
-# after detailed routing can take that much from the global-route estimate
-# that the repair works on. With 20 ps a routed output path of the
-# maintenance unit ended at -18.4 ps at the fast corner.
-export HOLD_SLACK_MARGIN ?= 50
+# Hold is repaired to 20 ps, not to zero, because the parasitics extracted
+# after detailed routing can take a few ps from the global-route estimate
+# that the repair works on. Runs with thousands of output ports take more
+# (Makefile, PNR_HOLD_*).
+export HOLD_SLACK_MARGIN ?= 20

@@ -244,9 +244,11 @@ port gets the SDC budget of 30% of the period (5% for hold), counted from the
 clock at one register of the block, because the logic on the other side of a
 port hangs on the same clock tree. The resets,
 which are synchronous, are timed as data once the flow has buffered them. Hold
-is repaired to 50 ps rather than to zero, because the parasitics extracted after
-detailed routing can take that much from the estimate that the repair works on
-(with 20 ps the maintenance run ended at -18.4 ps at the fast corner).
+is repaired to 20 ps rather than to zero, because the parasitics extracted after
+detailed routing take a few ps from the estimate that the repair works on. The
+maintenance and write path runs, with thousands of output ports, repair to 30
+and 50 ps, because the maintenance run ended at -18.4 ps at the fast corner
+with 20 ps.
 `make pnr RUN=<run>` takes one run or a list, and the runs go one after another.
 
 After routing, `syn/pnr_sta.tcl` reads the extracted parasitics and reports, at
