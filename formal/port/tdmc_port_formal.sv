@@ -38,7 +38,7 @@ module tdmc_port_formal
   localparam int unsigned IDS = 2;
   localparam int unsigned CNT_W = 8;
   localparam int unsigned LINE_HALF = LINE_W / 2;
-  localparam int unsigned RESPONSE_BOUND = 96;
+  localparam int unsigned AGE_W = 10;
 
   // ==========================================================================
   // Reset
@@ -360,15 +360,15 @@ module tdmc_port_formal
   assign w_beat_out = w_live && r_fire && (rid == AXI_ID_W'(w_id)) && (w_beats_ahead == '0);
 
   // Cycles since the witness AR handshake
-  logic [7:0] w_age;
+  logic [AGE_W-1:0] w_age;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       w_age <= '0;
     end else if (w_pick) begin
-      w_age <= 8'd1;
+      w_age <= AGE_W'(1);
     end else if (w_live && (w_age != '1)) begin
-      w_age <= w_age + 8'd1;
+      w_age <= w_age + AGE_W'(1);
     end
   end
 
@@ -991,6 +991,259 @@ module tdmc_port_formal
       end
     end
   end
+`ifdef PORT_LIVE
+  // ==========================================================================
+  // Work left before the witness ends
+  // ==========================================================================
+  // The witness and the reads accepted before it are counted in steps: the
+  // pop of a queued burst, the emit, handshake and answer of each line, and
+  // the issue and R handshake of each beat. Reads accepted later are left
+  // out, so the count never rises, and the cycles they take from the
+  // witness are bounded by STALL_MAX.
+  localparam int unsigned WORK_W = 8;
+  localparam int unsigned BURST_WORK = 1 + 3 * 3 + 2 * 4;
+  localparam int unsigned WORK_MAX = OUTSTANDING * BURST_WORK;
+  localparam int unsigned WAIT_MAX = 3 * 4 + 3;
+  localparam int unsigned STALL_MAX = WAIT_MAX - 1;
+  localparam int unsigned STALL_W = 5;
+  localparam int unsigned RESPONSE_BOUND = 1 + WORK_MAX * (STALL_MAX + 1) + STALL_MAX;
+
+  logic [   TXNS-1:0] w_older;
+  logic [   TXNS-1:0] relevant;
+  logic [        1:0] out_relevant;
+  logic [  LINES-1:0] slot_relevant;
+  logic               unsplit_relevant;
+  logic [ WORK_W-1:0] work;
+  logic [ WORK_W-1:0] work_prev;
+  logic [ WORK_W-1:0] work_top;
+  logic [ WORK_W-1:0] work_top_now;
+  logic [STALL_W-1:0] stall;
+  logic [STALL_W-1:0] stall_now;
+  logic               w_first;
+  logic               work_fell;
+
+  always_ff @(posedge clk) begin
+    if (w_pick) begin
+      for (int t = 0; t < TXNS; t++) begin
+        w_older[t] <= u_port.u_rob.txn_valid[t] && !(rob_done && (rob_done_txn == TXN_W'(t)));
+      end
+    end else if (rob_done) begin
+      w_older[rob_done_txn] <= 1'b0;
+    end
+    if (w_pick) begin
+      out_relevant <= '0;
+    end else if (u_port.u_rob.out_push) begin
+      out_relevant[u_port.u_rob.out_tail] <= relevant[u_port.u_rob.seq_txn];
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < TXNS; t++) begin
+      relevant[t] = w_live && (w_older[t] || ((TXN_W'(t) == w_txn) && !w_issued));
+    end
+    unsplit_relevant = u_port.u_rd.split_active && relevant[u_port.u_rd.split.txn];
+    for (int i = 0; i < TXNS; i++) begin
+      if (in_queue[i] && relevant[u_port.u_rd.queue_mem[i].txn]) unsplit_relevant = 1'b1;
+    end
+    for (int l = 0; l < LINES; l++) slot_relevant[l] = (slot_owner[l] & relevant) != '0;
+  end
+
+  always_comb begin
+    work = '0;
+    for (int i = 0; i < TXNS; i++) begin
+      if (in_queue[i] && relevant[u_port.u_rd.queue_mem[i].txn]) begin
+        work = work + WORK_W'(1) + WORK_W'(3) * WORK_W'(u_port.u_rd.queue_mem[i].lines);
+      end
+    end
+    if (u_port.u_rd.split_active && relevant[u_port.u_rd.split.txn]) begin
+      work = work + WORK_W'(3) * WORK_W'(u_port.u_rd.split.lines);
+    end
+    if (u_port.u_rd.req_valid && relevant[req_txn]) work = work + WORK_W'(2);
+    for (int l = 0; l < LINES; l++) begin
+      if (owed[l] && slot_relevant[l]) work = work + WORK_W'(1);
+    end
+    for (int t = 0; t < TXNS; t++) begin
+      if (relevant[t] && u_port.u_rob.txn_valid[t]) begin
+        work = work + WORK_W'(2) * ((u_port.u_rob.seq_active && (u_port.u_rob.seq_txn == TXN_W'(t)))
+                                    ? WORK_W'(u_port.u_rob.seq_left)
+                                    : WORK_W'(u_port.u_rob.txn_left[t]));
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (out_valid[p] && out_relevant[out_pos[p]]) work = work + WORK_W'(1);
+    end
+  end
+
+  // Cycles since the count last fell
+  assign w_first      = w_live && (w_age == AGE_W'(1));
+  assign work_fell    = w_live && !w_first && (work < work_prev);
+  assign stall_now    = (w_first || work_fell) ? '0 : stall;
+  assign work_top_now = w_first ? work : work_top;
+
+  always_ff @(posedge clk) begin
+    work_prev <= work;
+    work_top  <= work_top_now;
+    stall     <= (stall_now == '1) ? stall_now : stall_now + STALL_W'(1);
+  end
+
+  // Cycles until the count next falls, the least over the steps that the
+  // fair environment forces
+  logic               out_full;
+  logic [STALL_W-1:0] issue_wait;
+  logic [STALL_W-1:0] wait_bound;
+  logic               eligible_relevant;
+
+  function automatic logic [STALL_W-1:0] least(logic [STALL_W-1:0] a, logic [STALL_W-1:0] b);
+    least = (a < b) ? a : b;
+  endfunction
+
+  always_comb begin
+    out_full   = u_port.u_rob.out_count == 2'd2;
+    issue_wait = !out_full ? STALL_W'(1) : (rready_low ? STALL_W'(2) : STALL_W'(3));
+    eligible_relevant = 1'b0;
+    for (int t = 0; t < TXNS; t++) begin
+      if (relevant[t] && u_port.u_rob.txn_valid[t] && !u_port.u_rob.txn_has_pred[t] &&
+          (u_port.u_rob.txn_illegal[t] ||
+           (u_port.u_rob.txn_cur_valid[t] &&
+            u_port.u_rob.slot_ready[u_port.u_rob.txn_cur_slot[t]])) &&
+          !(u_port.u_rob.seq_active && (u_port.u_rob.seq_txn == TXN_W'(t)))) begin
+        eligible_relevant = 1'b1;
+      end
+    end
+
+    wait_bound = '1;
+
+    // R queue
+    if (out_valid[0] && out_relevant[out_pos[0]]) begin
+      wait_bound = least(wait_bound, STALL_W'(2) - STALL_W'(rready_low));
+    end else if (out_valid[1] && out_relevant[out_pos[1]]) begin
+      wait_bound = least(wait_bound, STALL_W'(4) - STALL_W'(rready_low));
+    end
+
+    // Beat sequencer
+    if (u_port.u_rob.seq_active && relevant[u_port.u_rob.seq_txn]) begin
+      wait_bound = least(wait_bound, issue_wait);
+    end
+    if (eligible_relevant && !u_port.u_rob.seq_active) begin
+      wait_bound = least(wait_bound, STALL_W'(4));
+    end
+    if (eligible_relevant && u_port.u_rob.seq_active && !relevant[u_port.u_rob.seq_txn]) begin
+      wait_bound = least(wait_bound, STALL_W'(3) * STALL_W'(u_port.u_rob.seq_left) + issue_wait);
+    end
+
+    // Line answers and requests
+    for (int l = 0; l < LINES; l++) begin
+      if (owed[l] && slot_relevant[l]) begin
+        wait_bound = least(wait_bound, STALL_W'(3) - STALL_W'(owed_age[l]));
+      end
+    end
+    if (u_port.u_rd.req_valid && relevant[req_txn]) begin
+      wait_bound = least(wait_bound, STALL_W'(2) - STALL_W'(admit_low));
+    end
+
+    // Split register and queue
+    if (u_port.u_rd.split_active && relevant[u_port.u_rd.split.txn] && !u_port.u_rd.req_valid &&
+        (u_port.u_rd.slot_free != '0)) begin
+      wait_bound = least(wait_bound, STALL_W'(1));
+    end
+    if (!u_port.u_rd.split_active && (u_port.u_rd.queue_count != '0) &&
+        relevant[u_port.u_rd.queue_mem[u_port.u_rd.queue_rd_ptr].txn]) begin
+      wait_bound = least(wait_bound, STALL_W'(1));
+    end
+  end
+
+  always_comb begin
+    if (rst_n && w_live) begin
+      a_live_fall: assert (w_first || (work <= work_prev));
+      a_live_top: assert ((work <= work_top_now) && (work_top_now <= WORK_W'(WORK_MAX)));
+      a_live_stall: assert (stall_now <= STALL_W'(STALL_MAX));
+      a_live_wait: assert (6'(stall_now) + 6'(wait_bound) <= 6'(WAIT_MAX));
+      a_live_started: assert (w_age != '0);
+      a_live_out: assert (!(out_valid[0] && out_witness[out_pos[0]]) || out_relevant[out_pos[0]]);
+      a_live_out_1: assert (!(out_valid[1] && out_witness[out_pos[1]]) || out_relevant[out_pos[1]]);
+      a_live_age: assert (16'(w_age) <= 16'd1 + 16'(work_top_now - work) * 16'(STALL_MAX + 1) +
+                                        16'(stall_now));
+    end
+  end
+
+  // The reads accepted before the witness come ahead of it in the line
+  // stream and in the R order of each ID, and only they hold read slots
+  // while one of their lines waits to be split.
+  always_comb begin
+    if (rst_n) begin
+      a_live_req: assert (!u_port.u_rd.req_valid ||
+                          (u_port.u_rob.txn_valid[req_txn] &&
+                           slot_owner[u_port.u_rd.req.buf_idx[LINE_IDX_W-1:0]][req_txn]));
+      a_live_stream: assert (!(u_port.u_rd.req_valid && !relevant[req_txn]) || !unsplit_relevant);
+      a_live_split: assert (!(u_port.u_rd.split_active && !relevant[u_port.u_rd.split.txn]) ||
+                            !unsplit_relevant);
+      a_live_split_id: assert (!u_port.u_rd.split_active ||
+                               (u_port.u_rd.split.id == u_port.u_rob.txn_id[u_port.u_rd.split.txn]));
+    end
+  end
+
+  for (genvar t = 0; t < TXNS; t++) begin : g_live_txn
+    always_comb begin
+      if (rst_n && w_live) begin
+        a_live_older: assert (!w_older[t] || (u_port.u_rob.txn_valid[t] &&
+                                              !((TXN_W'(t) == w_txn) && !w_issued)));
+        a_live_slots: assert (!unsplit_relevant || relevant[t] || (held_slots[t] == '0));
+      end
+    end
+
+    for (genvar u = 0; u < TXNS; u++) begin : g_other
+      if (u != t) begin : g_pair
+        always_comb begin
+          if (rst_n && u_port.u_rob.txn_valid[t] && u_port.u_rob.txn_valid[u] &&
+              (u_port.u_rob.txn_id[t] == u_port.u_rob.txn_id[u]) && (rank[u] < rank[t])) begin
+            a_live_pred: assert (!relevant[t] || relevant[u]);
+            a_live_split_order: assert ((lines_unsplit[u] == '0) || (held_slots[t] == '0));
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < TXNS; i++) begin : g_live_queue
+    always_comb begin
+      if (rst_n && in_queue[i]) begin
+        a_live_queue_id: assert (u_port.u_rd.queue_mem[i].id ==
+                                 u_port.u_rob.txn_id[u_port.u_rd.queue_mem[i].txn]);
+      end
+      if (rst_n && in_queue[i] && u_port.u_rd.split_active &&
+          (u_port.u_rd.split.id == u_port.u_rd.queue_mem[i].id)) begin
+        a_live_split_rank: assert (rank[u_port.u_rd.split.txn] < rank[u_port.u_rd.queue_mem[i].txn]);
+      end
+    end
+
+    for (genvar j = 0; j < TXNS; j++) begin : g_other
+      if (j != i) begin : g_pair
+        always_comb begin
+          if (rst_n && in_queue[i] && in_queue[j] &&
+              (TXN_W'(TXN_W'(i) - u_port.u_rd.queue_rd_ptr) <
+               TXN_W'(TXN_W'(j) - u_port.u_rd.queue_rd_ptr))) begin
+            a_live_queue: assert (relevant[u_port.u_rd.queue_mem[i].txn] ||
+                                  !relevant[u_port.u_rd.queue_mem[j].txn]);
+            a_live_queue_rank: assert ((u_port.u_rd.queue_mem[i].id != u_port.u_rd.queue_mem[j].id) ||
+                                       (rank[u_port.u_rd.queue_mem[i].txn] <
+                                        rank[u_port.u_rd.queue_mem[j].txn]));
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar l = 0; l < LINES; l++) begin : g_live_slot
+    always_comb begin
+      if (rst_n) begin
+        a_live_answer: assert (!owed[l] || (owed_age[l] <= 2'(ANSWER_LAT - 1)));
+        a_live_held: assert (u_port.u_rd.slot_free[l] || owed[l] || u_port.u_rob.slot_ready[l] ||
+                             (u_port.u_rd.req_valid &&
+                              (u_port.u_rd.req.buf_idx == BUF_W'(l))));
+      end
+    end
+  end
+`endif
 `endif
 
   // ==========================================================================
@@ -1011,9 +1264,9 @@ module tdmc_port_formal
       // The witness beats leave at their place in the order of the ID
       a_w_last: assert (!w_beat_out || (rlast == (w_beats_seen == w_len)));
       a_w_illegal: assert (!w_beat_out || w_legal || (rresp == RESP_SLVERR));
-`ifdef PORT_FAIR
+`ifdef PORT_LIVE
       // The witness ends within RESPONSE_BOUND cycles of its AR handshake
-      a_w_bound: assert (!w_live || (w_age <= 8'(RESPONSE_BOUND)));
+      a_w_bound: assert (!w_live || (w_age <= AGE_W'(RESPONSE_BOUND)));
 `endif
 `ifndef PORT_ORDER_ONLY
       a_w_data: assert (!(w_beat_out && (w_beats_seen == AXI_LEN_W'(w_beat)) && w_legal) ||
