@@ -971,4 +971,385 @@ module tdmc_port_wr_formal
   end
 `endif
 
+`ifdef PORT_WR_LIVE
+  // ==========================================================================
+  // Fair environment
+  // ==========================================================================
+  // WVALID is never low in two cycles in a row, nor BREADY or admission's
+  // ready while they are awaited. A handshaken partial line is merged,
+  // cancelled or dropped within MERGE_LAT cycles and every handshaken line
+  // is released, cancelled or dropped within RELEASE_LAT cycles.
+  localparam int unsigned MERGE_LAT = 3;
+  localparam int unsigned RELEASE_LAT = 6;
+
+  logic                  wvalid_low;
+  logic                  bready_low;
+  logic                  admit_low;
+  logic [LINES-1:0][2:0] line_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wvalid_low <= 1'b0;
+      bready_low <= 1'b0;
+      admit_low  <= 1'b0;
+      line_age   <= '0;
+    end else begin
+      wvalid_low <= !wvalid;
+      bready_low <= bvalid && !bready;
+      admit_low  <= wr_req.valid && !req_ready;
+      for (int l = 0; l < LINES; l++) begin
+        if (req_fire && (lq_head.buf_idx == LINE_IDX_W'(l))) begin
+          line_age[l] <= '0;
+        end else if (admitted[l] && (line_age[l] != '1)) begin
+          line_age[l] <= line_age[l] + 3'd1;
+        end else if (!admitted[l]) begin
+          line_age[l] <= '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (wvalid_low) assume (wvalid);
+      if (bready_low) assume (bready);
+      if (admit_low) assume (req_ready);
+      for (int l = 0; l < LINES; l++) begin
+        if (admitted[l] && partial[l] && !merged[l] && (line_age[l] == 3'(MERGE_LAT - 1))) begin
+          assume ((merge_valid && (merge_line == LINE_IDX_W'(l))) ||
+                  (cancel_valid && (cancel_line == LINE_IDX_W'(l))) ||
+                  (drop_valid && (drop_line == LINE_IDX_W'(l))));
+        end
+        if (admitted[l] && (line_age[l] == 3'(RELEASE_LAT - 1))) begin
+          assume ((release_valid && (release_line == LINE_IDX_W'(l))) ||
+                  (cancel_valid && (cancel_line == LINE_IDX_W'(l))) ||
+                  (drop_valid && (drop_line == LINE_IDX_W'(l))));
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Work left before the witness B
+  // ==========================================================================
+  // The witness and the writes accepted before it are counted in steps:
+  // three for each W beat owed (the beat, and the handshake and settling of
+  // a line it may close), one for each closed line not yet handshaken and
+  // one for each line not yet settled, and two for a B not yet loaded and
+  // one for a B held in the B register.
+  localparam int unsigned WORK_W = 8;
+  localparam int unsigned WRITE_WORK = 3 * 4 + 2;
+  localparam int unsigned WORK_MAX = OUTSTANDING * WRITE_WORK;
+  localparam int unsigned WAIT_MAX = 12;
+  localparam int unsigned STALL_MAX = WAIT_MAX - 1;
+  localparam int unsigned STALL_W = 5;
+  localparam int unsigned AGE_W = 10;
+  localparam int unsigned RESPONSE_BOUND = 1 + WORK_MAX * (STALL_MAX + 1) + STALL_MAX;
+
+  logic [    TXNS-1:0] w_older;
+  logic [    TXNS-1:0] relevant;
+  logic                b_relevant;
+  logic                beats_relevant;
+  logic [  WORK_W-1:0] work;
+  logic [  WORK_W-1:0] work_prev;
+  logic [  WORK_W-1:0] work_top;
+  logic [  WORK_W-1:0] work_top_now;
+  logic [ STALL_W-1:0] stall;
+  logic [ STALL_W-1:0] stall_now;
+  logic [   AGE_W-1:0] w_age;
+  logic                w_first;
+  logic                work_fell;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_age <= '0;
+    end else if (w_pick) begin
+      w_age <= AGE_W'(1);
+    end else if (w_live && (w_age != '1)) begin
+      w_age <= w_age + AGE_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_pick) begin
+      for (int t = 0; t < TXNS; t++) begin
+        w_older[t] <= u_port.u_bresp.txn_valid[t] &&
+                      !(u_port.u_bresp.b_load && (u_port.u_bresp.b_txn == TXN_W'(t)));
+      end
+    end else if (u_port.u_bresp.b_load) begin
+      w_older[u_port.u_bresp.b_txn] <= 1'b0;
+    end
+    if (w_pick) begin
+      b_relevant <= 1'b0;
+    end else if (u_port.u_bresp.b_load) begin
+      b_relevant <= relevant[u_port.u_bresp.b_txn];
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < TXNS; t++) begin
+      relevant[t] = w_live && (w_older[t] || ((TXN_W'(t) == w_txn) && !w_loaded));
+    end
+    beats_relevant = cur_active && relevant[u_port.u_wr.w_burst.txn];
+    for (int i = 0; i < TXNS; i++) begin
+      if (aw_live[i] && relevant[u_port.u_wr.bq_mem[i].txn]) beats_relevant = 1'b1;
+    end
+  end
+
+  always_comb begin
+    work = '0;
+    for (int i = 0; i < TXNS; i++) begin
+      if (aw_live[i] && relevant[u_port.u_wr.bq_mem[i].txn]) begin
+        work = work + WORK_W'(3) * (WORK_W'(aw_mem[i].len) + WORK_W'(1));
+      end
+    end
+    if (cur_active && relevant[u_port.u_wr.w_burst.txn]) work = work + WORK_W'(3) * WORK_W'(cur_left);
+    for (int i = 0; i < LQ; i++) begin
+      if (lq_live[i] && relevant[u_port.u_wr.lq_mem[i].txn]) work = work + WORK_W'(1);
+    end
+    for (int t = 0; t < TXNS; t++) begin
+      if (relevant[t] && u_port.u_bresp.txn_valid[t]) begin
+        work = work + WORK_W'(2) + WORK_W'(u_port.u_bresp.txn_pending[t]);
+      end
+    end
+    if (u_port.u_bresp.bvalid && b_relevant) work = work + WORK_W'(1);
+  end
+
+  // Cycles since the count last fell
+  assign w_first      = w_live && (w_age == AGE_W'(1));
+  assign work_fell    = w_live && !w_first && (work < work_prev);
+  assign stall_now    = (w_first || work_fell) ? '0 : stall;
+  assign work_top_now = w_first ? work : work_top;
+
+  always_ff @(posedge clk) begin
+    work_prev <= work;
+    work_top  <= work_top_now;
+    stall     <= (stall_now == '1) ? stall_now : stall_now + STALL_W'(1);
+  end
+
+  // Cycles until the count next falls, the least over the steps that the
+  // fair environment forces
+  logic               wready_state;
+  logic               ready_relevant;
+  logic [STALL_W-1:0] wait_bound;
+
+  function automatic logic [STALL_W-1:0] least(logic [STALL_W-1:0] a, logic [STALL_W-1:0] b);
+    least = (a < b) ? a : b;
+  endfunction
+
+  always_comb begin
+    wready_state = u_port.u_wr.w_active &&
+                   (!u_port.u_wr.w_need_line || u_port.u_bresp.line_free_any) &&
+                   (u_port.u_wr.w_burst.illegal || !u_port.u_wr.w_line_end || u_port.u_wr.lq_space);
+    ready_relevant = (u_port.u_bresp.b_ready_mask & relevant) != '0;
+
+    wait_bound = '1;
+
+    // B register and B load
+    if (u_port.u_bresp.bvalid && b_relevant) begin
+      wait_bound = least(wait_bound, STALL_W'(2) - STALL_W'(bready_low));
+    end
+    if (ready_relevant && relevant[u_port.u_bresp.b_txn]) begin
+      wait_bound = least(wait_bound, u_port.u_bresp.bvalid ? STALL_W'(2) - STALL_W'(bready_low)
+                                                           : STALL_W'(1));
+    end
+    if (ready_relevant && !relevant[u_port.u_bresp.b_txn]) begin
+      wait_bound = least(wait_bound, u_port.u_bresp.bvalid ? STALL_W'(4) - STALL_W'(bready_low)
+                                                           : STALL_W'(3));
+    end
+
+    // Line handshake and settling
+    if ((lq_count != '0) && relevant[u_port.u_wr.lq_mem[lq_rd_ptr].txn]) begin
+      wait_bound = least(wait_bound, STALL_W'(2) - STALL_W'(admit_low));
+    end
+    for (int k = 0; k < WINDOW; k++) begin
+      if (win_valid[k] && relevant[u_port.u_bresp.line_txn[win_line[k]]] &&
+          !u_port.u_bresp.line_done[win_line[k]]) begin
+        wait_bound = least(wait_bound, STALL_W'(WINDOW - k));
+      end
+    end
+
+    // W beats, which may wait for a buffer line to leave the drop window
+    if (beats_relevant && cur_active && wready_state) begin
+      wait_bound = least(wait_bound, STALL_W'(2) - STALL_W'(wvalid_low));
+    end
+    if (beats_relevant && cur_active && u_port.u_wr.w_need_line && !u_port.u_bresp.line_free_any) begin
+      for (int k = 0; k < WINDOW; k++) begin
+        if (win_valid[k]) wait_bound = least(wait_bound, STALL_W'(WINDOW + 3 - k));
+      end
+      for (int l = 0; l < LINES; l++) begin
+        if (u_port.u_bresp.line_alloc[l] && !u_port.u_bresp.line_window[l] &&
+            u_port.u_bresp.line_done[l] && u_port.u_bresp.line_consumed[l]) begin
+          wait_bound = least(wait_bound, STALL_W'(3));
+        end
+      end
+    end
+    if (beats_relevant && !cur_active) begin
+      wait_bound = least(wait_bound, STALL_W'(WAIT_MAX));
+    end
+  end
+
+  always_comb begin
+    if (rst_n && w_live) begin
+      a_live_fall: assert (w_first || (work <= work_prev));
+      a_live_top: assert ((work <= work_top_now) && (work_top_now <= WORK_W'(WORK_MAX)));
+      a_live_stall: assert (stall_now <= STALL_W'(STALL_MAX));
+      a_live_wait: assert (6'(stall_now) + 6'(wait_bound) <= 6'(WAIT_MAX));
+      a_live_age: assert (16'(w_age) <= 16'd1 + 16'(work_top_now - work) * 16'(STALL_MAX + 1) +
+                                        16'(stall_now));
+      a_live_started: assert (w_age != '0);
+      // The witness B comes within RESPONSE_BOUND cycles of its AW handshake
+      a_w_bound: assert (w_age <= AGE_W'(RESPONSE_BOUND));
+    end
+  end
+
+  // The writes accepted before the witness come ahead of it in W order, in
+  // the line queue and in the B order of each ID
+  always_comb begin
+    if (rst_n) begin
+      a_live_cur: assert (!(cur_active && !relevant[u_port.u_wr.w_burst.txn]) || !beats_relevant);
+      a_live_b: assert (!(w_live && w_loaded) || b_relevant);
+    end
+  end
+
+  for (genvar t = 0; t < TXNS; t++) begin : g_live_txn
+    logic has_burst;
+
+    always_comb begin
+      has_burst = cur_active && (u_port.u_wr.w_burst.txn == TXN_W'(t));
+      for (int i = 0; i < TXNS; i++) begin
+        if (aw_live[i] && (u_port.u_wr.bq_mem[i].txn == TXN_W'(t))) has_burst = 1'b1;
+      end
+    end
+
+    // Each closed line took at least one beat of its burst
+    logic [3:0] queued_lines;
+    logic       burst_queued;
+
+    always_comb begin
+      queued_lines = '0;
+      for (int i = 0; i < LQ; i++) begin
+        if (lq_live[i] && (u_port.u_wr.lq_mem[i].txn == TXN_W'(t))) queued_lines = queued_lines + 4'd1;
+      end
+      burst_queued = 1'b0;
+      for (int i = 0; i < TXNS; i++) begin
+        if (aw_live[i] && (u_port.u_wr.bq_mem[i].txn == TXN_W'(t))) burst_queued = 1'b1;
+      end
+    end
+
+    always_comb begin
+      if (rst_n && u_port.u_bresp.txn_valid[t] && !u_port.u_bresp.txn_wdone[t]) begin
+        a_live_burst: assert (has_burst);
+      end
+      if (rst_n && u_port.u_bresp.txn_valid[t]) begin
+        a_live_pending: assert ((9'(queued_lines) <= u_port.u_bresp.txn_pending[t]) &&
+                                (u_port.u_bresp.txn_pending[t] <= 9'd4) &&
+                                (!burst_queued || (u_port.u_bresp.txn_pending[t] == '0)) &&
+                                (!(cur_active && (u_port.u_wr.w_burst.txn == TXN_W'(t))) ||
+                                 (u_port.u_bresp.txn_pending[t] + 9'(cur_left) <=
+                                  9'(cur.len) + 9'd1)));
+      end
+      if (rst_n && w_live) begin
+        a_live_older: assert (!w_older[t] || (u_port.u_bresp.txn_valid[t] &&
+                                              !((TXN_W'(t) == w_txn) && !w_loaded)));
+      end
+      if (rst_n && beats_relevant && u_port.u_bresp.txn_valid[t] && !relevant[t]) begin
+        a_live_idle: assert ((u_port.u_bresp.txn_pending[t] == '0) && !u_port.u_bresp.txn_wdone[t]);
+      end
+    end
+
+    for (genvar u = 0; u < TXNS; u++) begin : g_other
+      if (u != t) begin : g_pair
+        always_comb begin
+          if (rst_n && u_port.u_bresp.txn_valid[t] && u_port.u_bresp.txn_valid[u] &&
+              (u_port.u_bresp.txn_id[t] == u_port.u_bresp.txn_id[u]) && (rank[u] < rank[t])) begin
+            a_live_pred: assert (!relevant[t] || relevant[u]);
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < TXNS; i++) begin : g_live_bq
+    for (genvar j = 0; j < TXNS; j++) begin : g_other
+      if (j != i) begin : g_pair
+        always_comb begin
+          if (rst_n && aw_live[i] && aw_live[j] &&
+              (TXN_W'(TXN_W'(i) - aw_rd_ptr) < TXN_W'(TXN_W'(j) - aw_rd_ptr))) begin
+            a_live_bq: assert (relevant[u_port.u_wr.bq_mem[i].txn] ||
+                               !relevant[u_port.u_wr.bq_mem[j].txn]);
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < LQ; i++) begin : g_live_lq
+    always_comb begin
+      if (rst_n && lq_live[i] && beats_relevant) begin
+        a_live_lq_first: assert (relevant[u_port.u_wr.lq_mem[i].txn]);
+      end
+      if (rst_n && lq_live[i]) begin
+        a_live_lq_txn: assert (u_port.u_wr.lq_mem[i].txn ==
+                               u_port.u_bresp.line_txn[u_port.u_wr.lq_mem[i].buf_idx]);
+      end
+    end
+
+    for (genvar j = 0; j < LQ; j++) begin : g_other
+      if (j != i) begin : g_pair
+        always_comb begin
+          if (rst_n && lq_live[i] && lq_live[j] &&
+              (LQ_W'(LQ_W'(i) - lq_rd_ptr) < LQ_W'(LQ_W'(j) - lq_rd_ptr))) begin
+            a_live_lq: assert (relevant[u_port.u_wr.lq_mem[i].txn] ||
+                               !relevant[u_port.u_wr.lq_mem[j].txn]);
+          end
+        end
+      end
+    end
+  end
+
+  // Each buffer line is open, queued, in the drop window or leaving, and a
+  // line in the window is settled and released by the time it leaves
+  for (genvar l = 0; l < LINES; l++) begin : g_live_line
+    logic is_open;
+
+    assign is_open = cur_open && (cur_buf == LINE_IDX_W'(l));
+
+    always_comb begin
+      if (rst_n) begin
+        a_live_line: assert (!u_port.u_bresp.line_alloc[l] || is_open || queued[l] || in_window[l] ||
+                             (u_port.u_bresp.line_done[l] && u_port.u_bresp.line_consumed[l]));
+        a_live_admitted: assert (!admitted[l] || in_window[l]);
+        a_live_merge_due: assert (!(admitted[l] && partial[l] && !merged[l]) ||
+                                  (line_age[l] <= 3'(MERGE_LAT - 1)));
+        a_live_release_due: assert (!admitted[l] || (line_age[l] <= 3'(RELEASE_LAT - 1)));
+        a_live_owner: assert (!(u_port.u_bresp.line_alloc[l] && !u_port.u_bresp.line_done[l] &&
+                                !is_open) || u_port.u_bresp.txn_valid[u_port.u_bresp.line_txn[l]]);
+      end
+    end
+  end
+
+  for (genvar k = 0; k < WINDOW; k++) begin : g_live_win
+    always_comb begin
+      if (rst_n && win_valid[k]) begin
+        a_live_win_age: assert (!admitted[win_line[k]] || (line_age[win_line[k]] == 3'(k)));
+        a_live_win_held: assert (admitted[win_line[k]] ||
+                                 (u_port.u_bresp.line_consumed[win_line[k]] &&
+                                  (u_port.u_bresp.line_full[win_line[k]] ||
+                                   u_port.u_bresp.line_done[win_line[k]] ||
+                                   u_port.u_bresp.line_dropped[win_line[k]])));
+        if (k >= MERGE_LAT) begin
+          a_live_win_settled: assert (u_port.u_bresp.line_full[win_line[k]] ||
+                                      u_port.u_bresp.line_done[win_line[k]] ||
+                                      u_port.u_bresp.line_dropped[win_line[k]]);
+        end
+        if (k >= RELEASE_LAT) begin
+          a_live_win_released: assert (u_port.u_bresp.line_consumed[win_line[k]]);
+        end
+      end
+    end
+  end
+`endif
+
+
 endmodule
