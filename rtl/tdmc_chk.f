@@ -24,6 +24,7 @@ rtl/chk/tdmc_rpath_data_chk.sv
 rtl/chk/tdmc_queue_order_chk.sv
 rtl/chk/tdmc_port_hold_chk.sv
 rtl/chk/tdmc_port_witness_chk.sv
+rtl/chk/tdmc_port_live_chk.sv
 rtl/chk/tdmc_admit_bind.sv
 rtl/chk/tdmc_csr_bind.sv
 rtl/chk/tdmc_datapath_bind.sv
@@ -39,4 +40,5 @@ rtl/chk/tdmc_timing_bind.sv
 rtl/chk/tdmc_coding_bind.sv
 rtl/chk/tdmc_axi_order_bind.sv
 rtl/chk/tdmc_port_witness_bind.sv
+rtl/chk/tdmc_port_live_bind.sv
 rtl/chk/tdmc_dpath_bind.sv

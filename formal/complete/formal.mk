@@ -8,11 +8,12 @@
 # The four data path tasks take about ten minutes together, two solvers
 # each, which is more than CI has left, so they run outside CI with the
 # port's product-size tasks and admission. The port's order and bounded
-# response tasks at the reduced size take up to four minutes each and run in
+# response tasks at the reduced sizes take up to six minutes each and run in
 # CI, and its read data task, about eight minutes, does not.
 COMPLETE_CI_TASKS    := dpath.wbuf_kind queue.chain_kind queue.entry_kind port.port_wr_small_kind \
                         port.port_b_chain_small_kind port.port_b_small_kind port.port_rd_small_kind \
-                        port.port_rd_live_kind
+                        port.port_rd_live_kind port.port_rd_live_cover port.port_wr_live_kind \
+                        port.port_wr_live_cover
 COMPLETE_PROVE_TASKS := dpath.dpath_p0_kind dpath.dpath_p1_kind dpath.dpath_p2_kind \
                         dpath.dpath_p3_kind port.port_order_bmc port.port_data_bmc \
                         port.port_b_chain_kind port.port_b_kind port.port_rd_data_small_kind \

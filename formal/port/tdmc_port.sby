@@ -8,6 +8,7 @@ port_cover           cover read_order
 port_rd_small_kind   kind read_inv_small
 port_rd_data_small_kind kind read_inv_data_small
 port_rd_live_kind    live read_live
+port_rd_live_cover   cover read_live
 
 [options]
 bmc: mode bmc

@@ -9,10 +9,13 @@ port_wr_small_kind      kind lines read_lines_small
 port_b_chain_small_kind kind bresp chain read_bresp_small
 port_b_small_kind       kind bresp order read_bresp_small
 port_wr_live_kind       kind live read_live
+port_wr_live_cover      cover live read_live
 
 [options]
 kind: mode prove
 kind: depth 2
+cover: mode cover
+cover: depth 24
 
 [engines]
 lines: smtbmc yices

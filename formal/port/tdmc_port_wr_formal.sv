@@ -1203,6 +1203,13 @@ module tdmc_port_wr_formal
     end
   end
 
+  always_comb begin
+    if (rst_n) begin
+      c_live_b: cover (w_b);
+      c_live_b_behind: cover (w_b && (w_age > AGE_W'(12)));
+    end
+  end
+
   // The writes accepted before the witness come ahead of it in W order, in
   // the line queue and in the B order of each ID
   always_comb begin
