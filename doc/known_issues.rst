@@ -387,15 +387,22 @@ requirements ask.
        path proofs, not on a memory model in the port harness. That a line
        keeps its region attributes is proved only while the region table is
        unchanged. That every accepted transaction is answered (the liveness
-       half of the requirement) is not proved. Behind the port it needs the
-       age cap, which is not proved either. At the port the bounded read
-       response (``port_rd_bound_bmc``, 96 cycles with RREADY and
-       admission's ready never low twice in a row and every line answered
-       within 3 cycles) reached depth 10 of the 97 it needs, so it shows
-       nothing, and the write side has no bounded response task. Of the
-       other bounded responses only the data path's are proved (a write
-       CAS releases its buffer line and a read burst gives its result a
-       fixed number of cycles later).
+       half of the requirement) is proved at the port alone and only at 2
+       transactions and 4 lines: with RREADY, BREADY, WVALID and
+       admission's ready never low twice in a row, read lines answered
+       within 3 cycles and write lines settled within 3 and released within
+       6 cycles, every AR ends within 555 cycles (``port_rd_live_kind``)
+       and every AW gets its B within 348 cycles (``port_wr_live_kind``).
+       These bounds are what the invariants give, not worst cases. At that
+       size the round-robin choice of the reorder buffer and of the B load
+       never has more than one other transaction to prefer, so a starving
+       pointer is not exercised: a copy of the reorder buffer whose pointer
+       stays at 0 passes ``port_rd_live_kind``. The bounded response is not
+       proved at 4 or more transactions or at the product size. Behind the port the
+       answer needs the age cap, which is not proved. Of the other bounded
+       responses only the data path's are proved (a write CAS releases its
+       buffer line and a read burst gives its result a fixed number of
+       cycles later).
    * - Timing proof
      - ``make formal`` proves every scheduler timing rule unbounded by
        k-induction in all three two-bank layouts of the proof harness, each

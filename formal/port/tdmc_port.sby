@@ -9,6 +9,7 @@ port_rd_small_kind   kind read_inv_small
 port_rd_data_small_kind kind read_inv_data_small
 port_rd_live_kind    live read_live
 port_rd_live_cover   cover read_live
+port_rd_live4_kind   live read_live4
 
 [options]
 bmc: mode bmc
@@ -32,6 +33,7 @@ read_data: read_slang -D FORMAL tdmc_pkg.sv tdmc_cfg_if.sv tdmc_line_req_if.sv t
 # The bounded response runs the port at 2 transactions and 4 read slots in a
 # fair environment, the other small tasks at 4 transactions and 8 read slots
 read_live: read_slang -D FORMAL -D PORT_ORDER_ONLY -D PORT_RD_INV -D PORT_FAIR -D PORT_LIVE -G OUTSTANDING=2 -G LINES=4 tdmc_pkg.sv tdmc_cfg_if.sv tdmc_line_req_if.sv tdmc_wdata_if.sv tdmc_rd_result_if.sv tdmc_ram_1r1w.sv tdmc_port_step.sv tdmc_port_burst.sv tdmc_port_rd.sv tdmc_port_rob.sv tdmc_port_wr.sv tdmc_port_wbuf.sv tdmc_port_bresp.sv tdmc_port_excl.sv tdmc_port.sv tdmc_port_formal.sv --top tdmc_port_formal
+read_live4: read_slang -D FORMAL -D PORT_ORDER_ONLY -D PORT_RD_INV -D PORT_FAIR -D PORT_LIVE -G OUTSTANDING=4 -G LINES=8 tdmc_pkg.sv tdmc_cfg_if.sv tdmc_line_req_if.sv tdmc_wdata_if.sv tdmc_rd_result_if.sv tdmc_ram_1r1w.sv tdmc_port_step.sv tdmc_port_burst.sv tdmc_port_rd.sv tdmc_port_rob.sv tdmc_port_wr.sv tdmc_port_wbuf.sv tdmc_port_bresp.sv tdmc_port_excl.sv tdmc_port.sv tdmc_port_formal.sv --top tdmc_port_formal
 read_inv_small: read_slang -D FORMAL -D PORT_ORDER_ONLY -D PORT_RD_INV -G OUTSTANDING=4 -G LINES=8 tdmc_pkg.sv tdmc_cfg_if.sv tdmc_line_req_if.sv tdmc_wdata_if.sv tdmc_rd_result_if.sv tdmc_ram_1r1w.sv tdmc_port_step.sv tdmc_port_burst.sv tdmc_port_rd.sv tdmc_port_rob.sv tdmc_port_wr.sv tdmc_port_wbuf.sv tdmc_port_bresp.sv tdmc_port_excl.sv tdmc_port.sv tdmc_port_formal.sv --top tdmc_port_formal
 read_inv_data_small: read_slang -D FORMAL -D PORT_RD_INV -G OUTSTANDING=4 -G LINES=8 tdmc_pkg.sv tdmc_cfg_if.sv tdmc_line_req_if.sv tdmc_wdata_if.sv tdmc_rd_result_if.sv tdmc_ram_1r1w.sv tdmc_port_step.sv tdmc_port_burst.sv tdmc_port_rd.sv tdmc_port_rob.sv tdmc_port_wr.sv tdmc_port_wbuf.sv tdmc_port_bresp.sv tdmc_port_excl.sv tdmc_port.sv tdmc_port_formal.sv --top tdmc_port_formal
 prep -top tdmc_port_formal

@@ -38,7 +38,7 @@ module tdmc_port_formal
   localparam int unsigned IDS = 2;
   localparam int unsigned CNT_W = 8;
   localparam int unsigned LINE_HALF = LINE_W / 2;
-  localparam int unsigned AGE_W = 10;
+  localparam int unsigned AGE_W = 13;
 
   // ==========================================================================
   // Reset
@@ -1003,9 +1003,11 @@ module tdmc_port_formal
   localparam int unsigned WORK_W = 8;
   localparam int unsigned BURST_WORK = 1 + 3 * 3 + 2 * 4;
   localparam int unsigned WORK_MAX = OUTSTANDING * BURST_WORK;
-  localparam int unsigned WAIT_MAX = 3 * 4 + 3;
+  localparam int unsigned LINE_WAIT = 3 * 4 + 3;
+  localparam int unsigned PICK_WAIT = (TXNS > 2) ? LINE_WAIT : 0;
+  localparam int unsigned WAIT_MAX = LINE_WAIT + PICK_WAIT * (TXNS - 1);
   localparam int unsigned STALL_MAX = WAIT_MAX - 1;
-  localparam int unsigned STALL_W = 5;
+  localparam int unsigned STALL_W = 7;
   localparam int unsigned RESPONSE_BOUND = 1 + WORK_MAX * (STALL_MAX + 1) + STALL_MAX;
 
   logic [   TXNS-1:0] w_older;
@@ -1097,10 +1099,15 @@ module tdmc_port_formal
     least = (a < b) ? a : b;
   endfunction
 
+  // With more than two reads the round-robin pointer may pass over other
+  // eligible reads before it reaches a counted one, one line each
+  logic [TXN_W-1:0] pick_distance;
+
   always_comb begin
     out_full   = u_port.u_rob.out_count == 2'd2;
     issue_wait = !out_full ? STALL_W'(1) : (rready_low ? STALL_W'(2) : STALL_W'(3));
     eligible_relevant = 1'b0;
+    pick_distance = '1;
     for (int t = 0; t < TXNS; t++) begin
       if (relevant[t] && u_port.u_rob.txn_valid[t] && !u_port.u_rob.txn_has_pred[t] &&
           (u_port.u_rob.txn_illegal[t] ||
@@ -1108,6 +1115,9 @@ module tdmc_port_formal
             u_port.u_rob.slot_ready[u_port.u_rob.txn_cur_slot[t]])) &&
           !(u_port.u_rob.seq_active && (u_port.u_rob.seq_txn == TXN_W'(t)))) begin
         eligible_relevant = 1'b1;
+        if (TXN_W'(TXN_W'(t) - u_port.u_rob.rr_ptr) < pick_distance) begin
+          pick_distance = TXN_W'(TXN_W'(t) - u_port.u_rob.rr_ptr);
+        end
       end
     end
 
@@ -1125,10 +1135,11 @@ module tdmc_port_formal
       wait_bound = least(wait_bound, issue_wait);
     end
     if (eligible_relevant && !u_port.u_rob.seq_active) begin
-      wait_bound = least(wait_bound, STALL_W'(4));
+      wait_bound = least(wait_bound, STALL_W'(4) + STALL_W'(PICK_WAIT) * STALL_W'(pick_distance));
     end
     if (eligible_relevant && u_port.u_rob.seq_active && !relevant[u_port.u_rob.seq_txn]) begin
-      wait_bound = least(wait_bound, STALL_W'(3) * STALL_W'(u_port.u_rob.seq_left) + issue_wait);
+      wait_bound = least(wait_bound, STALL_W'(3) * STALL_W'(u_port.u_rob.seq_left) + issue_wait +
+                                     STALL_W'(PICK_WAIT) * STALL_W'(pick_distance));
     end
 
     // Line answers and requests
@@ -1157,11 +1168,11 @@ module tdmc_port_formal
       a_live_fall: assert (w_first || (work <= work_prev));
       a_live_top: assert ((work <= work_top_now) && (work_top_now <= WORK_W'(WORK_MAX)));
       a_live_stall: assert (stall_now <= STALL_W'(STALL_MAX));
-      a_live_wait: assert (6'(stall_now) + 6'(wait_bound) <= 6'(WAIT_MAX));
+      a_live_wait: assert (8'(stall_now) + 8'(wait_bound) <= 8'(WAIT_MAX));
       a_live_started: assert (w_age != '0);
       a_live_out: assert (!(out_valid[0] && out_witness[out_pos[0]]) || out_relevant[out_pos[0]]);
       a_live_out_1: assert (!(out_valid[1] && out_witness[out_pos[1]]) || out_relevant[out_pos[1]]);
-      a_live_age: assert (16'(w_age) <= 16'd1 + 16'(work_top_now - work) * 16'(STALL_MAX + 1) +
+      a_live_age: assert (16'(w_age) <= 16'd1 + 16'(work_top_now - work) * 16'(WAIT_MAX) +
                                         16'(stall_now));
     end
   end
