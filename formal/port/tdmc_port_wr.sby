@@ -10,6 +10,7 @@ port_b_chain_small_kind kind bresp chain read_bresp_small
 port_b_small_kind       kind bresp order read_bresp_small
 port_wr_live_kind       kind live read_live
 port_wr_live_cover      cover live read_live
+port_wr_live4_kind      kind live read_live4
 
 [options]
 kind: mode prove
@@ -28,6 +29,7 @@ read_lines: read_slang -D FORMAL tdmc_pkg.sv tdmc_cfg_if.sv tdmc_line_req_if.sv 
 read_bresp: read_slang -D FORMAL -D PORT_WR_B tdmc_pkg.sv tdmc_cfg_if.sv tdmc_line_req_if.sv tdmc_wdata_if.sv tdmc_rd_result_if.sv tdmc_ram_1r1w.sv tdmc_port_step.sv tdmc_port_burst.sv tdmc_port_rd.sv tdmc_port_rob.sv tdmc_port_wr.sv tdmc_port_wbuf.sv tdmc_port_bresp.sv tdmc_port_excl.sv tdmc_port.sv tdmc_port_wr_formal.sv --top tdmc_port_wr_formal
 read_lines_small: read_slang -D FORMAL -G OUTSTANDING=4 -G LINES=8 tdmc_pkg.sv tdmc_cfg_if.sv tdmc_line_req_if.sv tdmc_wdata_if.sv tdmc_rd_result_if.sv tdmc_ram_1r1w.sv tdmc_port_step.sv tdmc_port_burst.sv tdmc_port_rd.sv tdmc_port_rob.sv tdmc_port_wr.sv tdmc_port_wbuf.sv tdmc_port_bresp.sv tdmc_port_excl.sv tdmc_port.sv tdmc_port_wr_formal.sv --top tdmc_port_wr_formal
 read_live: read_slang -D FORMAL -D PORT_WR_B -D PORT_WR_LIVE -G OUTSTANDING=2 -G LINES=4 tdmc_pkg.sv tdmc_cfg_if.sv tdmc_line_req_if.sv tdmc_wdata_if.sv tdmc_rd_result_if.sv tdmc_ram_1r1w.sv tdmc_port_step.sv tdmc_port_burst.sv tdmc_port_rd.sv tdmc_port_rob.sv tdmc_port_wr.sv tdmc_port_wbuf.sv tdmc_port_bresp.sv tdmc_port_excl.sv tdmc_port.sv tdmc_port_wr_formal.sv --top tdmc_port_wr_formal
+read_live4: read_slang -D FORMAL -D PORT_WR_B -D PORT_WR_LIVE -G OUTSTANDING=4 -G LINES=8 tdmc_pkg.sv tdmc_cfg_if.sv tdmc_line_req_if.sv tdmc_wdata_if.sv tdmc_rd_result_if.sv tdmc_ram_1r1w.sv tdmc_port_step.sv tdmc_port_burst.sv tdmc_port_rd.sv tdmc_port_rob.sv tdmc_port_wr.sv tdmc_port_wbuf.sv tdmc_port_bresp.sv tdmc_port_excl.sv tdmc_port.sv tdmc_port_wr_formal.sv --top tdmc_port_wr_formal
 read_bresp_small: read_slang -D FORMAL -D PORT_WR_B -G OUTSTANDING=4 -G LINES=8 tdmc_pkg.sv tdmc_cfg_if.sv tdmc_line_req_if.sv tdmc_wdata_if.sv tdmc_rd_result_if.sv tdmc_ram_1r1w.sv tdmc_port_step.sv tdmc_port_burst.sv tdmc_port_rd.sv tdmc_port_rob.sv tdmc_port_wr.sv tdmc_port_wbuf.sv tdmc_port_bresp.sv tdmc_port_excl.sv tdmc_port.sv tdmc_port_wr_formal.sv --top tdmc_port_wr_formal
 prep -top tdmc_port_wr_formal
 # The queue memories are proved as flops

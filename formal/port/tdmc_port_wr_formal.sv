@@ -1131,6 +1131,7 @@ module tdmc_port_wr_formal
   // fair environment forces
   logic               wready_state;
   logic               ready_relevant;
+  logic [  TXN_W-1:0] b_distance;
   logic [STALL_W-1:0] wait_bound;
 
   function automatic logic [STALL_W-1:0] least(logic [STALL_W-1:0] a, logic [STALL_W-1:0] b);
@@ -1142,20 +1143,25 @@ module tdmc_port_wr_formal
                    (!u_port.u_wr.w_need_line || u_port.u_bresp.line_free_any) &&
                    (u_port.u_wr.w_burst.illegal || !u_port.u_wr.w_line_end || u_port.u_wr.lq_space);
     ready_relevant = (u_port.u_bresp.b_ready_mask & relevant) != '0;
+    b_distance = '1;
+    for (int t = 0; t < TXNS; t++) begin
+      if (u_port.u_bresp.b_ready_mask[t] && relevant[t] &&
+          (TXN_W'(TXN_W'(t) - u_port.u_bresp.rr_ptr) < b_distance)) begin
+        b_distance = TXN_W'(TXN_W'(t) - u_port.u_bresp.rr_ptr);
+      end
+    end
 
     wait_bound = '1;
 
-    // B register and B load
+    // B register and B load, where the round-robin pointer may load the B
+    // of each other ready write ahead of a counted one
     if (u_port.u_bresp.bvalid && b_relevant) begin
       wait_bound = least(wait_bound, STALL_W'(2) - STALL_W'(bready_low));
     end
-    if (ready_relevant && relevant[u_port.u_bresp.b_txn]) begin
-      wait_bound = least(wait_bound, u_port.u_bresp.bvalid ? STALL_W'(2) - STALL_W'(bready_low)
-                                                           : STALL_W'(1));
-    end
-    if (ready_relevant && !relevant[u_port.u_bresp.b_txn]) begin
-      wait_bound = least(wait_bound, u_port.u_bresp.bvalid ? STALL_W'(4) - STALL_W'(bready_low)
-                                                           : STALL_W'(3));
+    if (ready_relevant) begin
+      wait_bound = least(wait_bound, (u_port.u_bresp.bvalid ? STALL_W'(2) - STALL_W'(bready_low)
+                                                            : STALL_W'(1)) +
+                                     STALL_W'(2) * STALL_W'(b_distance));
     end
 
     // Line handshake and settling

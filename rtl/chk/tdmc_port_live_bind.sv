@@ -65,6 +65,8 @@ bind tdmc_port tdmc_port_live_chk #(
     .lq_raw              (u_wr.lq_mem),
     .lq_rd_ptr           (u_wr.lq_rd_ptr),
     .lq_count            (u_wr.lq_count),
+    .wr_req_fire         (req_fire),
+    .wr_req_fire_line    (req_fire_line),
     .bresp_txn_valid     (u_bresp.txn_valid),
     .bresp_txn_id        (u_bresp.txn_id),
     .bresp_txn_succ_valid(u_bresp.txn_succ_valid),

@@ -83,6 +83,8 @@ module tdmc_port_live_chk
     input logic         [   WLINE_W-1:0] lq_raw        [LINE_QUEUE],
     input logic         [      LQ_W-1:0] lq_rd_ptr,
     input logic         [        LQ_W:0] lq_count,
+    input logic                          wr_req_fire,
+    input logic         [LINE_IDX_W-1:0] wr_req_fire_line,
 
     // Write responses and buffer lines
     input logic [ TXNS-1:0]                 bresp_txn_valid,
@@ -435,6 +437,26 @@ module tdmc_port_live_chk
   end
 
   // ==========================================================================
+  // Witness counts
+  // ==========================================================================
+  int unsigned read_witnesses = 0;
+  int unsigned write_witnesses = 0;
+  int unsigned read_work_max = 0;
+  int unsigned write_work_max = 0;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && rl_live && r_fire && out_final[out_head]) read_witnesses <= read_witnesses + 1;
+    if (rst_n && wl_loaded && b_fire) write_witnesses <= write_witnesses + 1;
+    if (rst_n && rl_live && (32'(rl_work) > read_work_max)) read_work_max <= 32'(rl_work);
+    if (rst_n && wl_live && (32'(wl_work) > write_work_max)) write_work_max <= 32'(wl_work);
+  end
+
+  final begin
+    $display("%m: %0d read and %0d write witnesses, largest work counts %0d and %0d",
+             read_witnesses, write_witnesses, read_work_max, write_work_max);
+  end
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
   // Work counts
@@ -612,14 +634,29 @@ module tdmc_port_live_chk
     end
   end
 
+  // A line past its drop window waits for its merge or release, which the
+  // proof bounds but the product does not, so here it is only known to have
+  // been handshaken
+  logic [LINES-1:0] handshaken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      handshaken <= '0;
+    end else begin
+      for (int l = 0; l < LINES; l++) begin
+        if (!line_alloc[l]) handshaken[l] <= 1'b0;
+        if (wr_req_fire && (wr_req_fire_line == LINE_IDX_W'(l))) handshaken[l] <= 1'b1;
+      end
+    end
+  end
+
   for (genvar l = 0; l < LINES; l++) begin : g_line
     logic is_open;
 
     assign is_open = w_open && (w_buf == LINE_IDX_W'(l));
 
     a_wl_line :
-    assert property (line_alloc[l] |->
-        is_open || in_lq[l] || line_window[l] || (line_done[l] && line_consumed[l]))
+    assert property (line_alloc[l] |-> is_open || in_lq[l] || line_window[l] || handshaken[l])
     else $error("buffer line %0d held outside the open line, line queue and drop window", l);
 
     a_wl_owner :
