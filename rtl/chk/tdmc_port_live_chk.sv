@@ -32,74 +32,74 @@ module tdmc_port_live_chk
     input logic [AXI_ID_W-1:0] bid,
 
     // Read intake, split queue and request register
-    input logic      [      AXI_ID_W-1:0] arid,
-    input logic      [         TXN_W-1:0] ar_txn,
-    input logic      [       SPLIT_W-1:0] queue_raw     [TXNS],
-    input logic      [         TXN_W-1:0] queue_rd_ptr,
-    input logic      [           TXN_W:0] queue_count,
-    input logic                            split_active,
-    input logic      [       SPLIT_W-1:0] split_raw,
-    input logic                            split_emit,
-    input logic                            rd_req_valid,
-    input logic                            rd_req_ready,
-    input line_req_t                       rd_req,
-    input logic      [         LINES-1:0] slot_free,
-    input logic                            slot_alloc,
-    input logic      [         TXN_W-1:0] slot_alloc_txn,
-    input logic      [    LINE_IDX_W-1:0] slot_alloc_idx,
-    input logic                            fill_valid,
-    input logic      [    LINE_IDX_W-1:0] fill_slot,
-    input logic                            rd_drop,
-    input logic      [    LINE_IDX_W-1:0] rd_drop_slot,
+    input logic      [  AXI_ID_W-1:0] arid,
+    input logic      [     TXN_W-1:0] ar_txn,
+    input logic      [   SPLIT_W-1:0] queue_raw     [TXNS],
+    input logic      [     TXN_W-1:0] queue_rd_ptr,
+    input logic      [       TXN_W:0] queue_count,
+    input logic                       split_active,
+    input logic      [   SPLIT_W-1:0] split_raw,
+    input logic                       split_emit,
+    input logic                       rd_req_valid,
+    input logic                       rd_req_ready,
+    input line_req_t                  rd_req,
+    input logic      [     LINES-1:0] slot_free,
+    input logic                       slot_alloc,
+    input logic      [     TXN_W-1:0] slot_alloc_txn,
+    input logic      [LINE_IDX_W-1:0] slot_alloc_idx,
+    input logic                       fill_valid,
+    input logic      [LINE_IDX_W-1:0] fill_slot,
+    input logic                       rd_drop,
+    input logic      [LINE_IDX_W-1:0] rd_drop_slot,
 
     // Reorder buffer
-    input logic [ TXNS-1:0]                rob_txn_valid,
-    input logic [ TXNS-1:0][AXI_ID_W-1:0]  rob_txn_id,
-    input logic [ TXNS-1:0]                rob_txn_succ_valid,
-    input logic [ TXNS-1:0][   TXN_W-1:0]  rob_txn_succ,
-    input logic [ TXNS-1:0][         8:0]  rob_txn_left,
-    input logic [LINES-1:0]                rob_slot_ready,
-    input logic                            seq_active,
-    input logic [    TXN_W-1:0]            seq_txn,
-    input logic [          8:0]            seq_left,
-    input logic                            rob_done,
-    input logic [    TXN_W-1:0]            rob_done_txn,
-    input logic                            out_push,
-    input logic                            out_last,
-    input logic                            out_tail,
-    input logic                            out_head,
-    input logic [          1:0]            out_count,
+    input logic [ TXNS-1:0]               rob_txn_valid,
+    input logic [ TXNS-1:0][AXI_ID_W-1:0] rob_txn_id,
+    input logic [ TXNS-1:0]               rob_txn_succ_valid,
+    input logic [ TXNS-1:0][   TXN_W-1:0] rob_txn_succ,
+    input logic [ TXNS-1:0][         8:0] rob_txn_left,
+    input logic [LINES-1:0]               rob_slot_ready,
+    input logic                           seq_active,
+    input logic [TXN_W-1:0]               seq_txn,
+    input logic [      8:0]               seq_left,
+    input logic                           rob_done,
+    input logic [TXN_W-1:0]               rob_done_txn,
+    input logic                           out_push,
+    input logic                           out_last,
+    input logic                           out_tail,
+    input logic                           out_head,
+    input logic [      1:0]               out_count,
 
     // Write intake, W sequencer and line queue
-    input logic         [     TXN_W-1:0] aw_txn,
-    input logic         [   BURST_W-1:0] bq_raw        [TXNS],
-    input logic         [     TXN_W-1:0] bq_rd_ptr,
-    input logic         [       TXN_W:0] bq_count,
-    input logic                          w_active,
-    input logic         [   BURST_W-1:0] w_burst_raw,
-    input logic         [           8:0] w_left,
-    input logic                          w_open,
-    input logic         [LINE_IDX_W-1:0] w_buf,
-    input logic         [   WLINE_W-1:0] lq_raw        [LINE_QUEUE],
-    input logic         [      LQ_W-1:0] lq_rd_ptr,
-    input logic         [        LQ_W:0] lq_count,
-    input logic                          wr_req_fire,
-    input logic         [LINE_IDX_W-1:0] wr_req_fire_line,
+    input logic [     TXN_W-1:0] aw_txn,
+    input logic [   BURST_W-1:0] bq_raw          [      TXNS],
+    input logic [     TXN_W-1:0] bq_rd_ptr,
+    input logic [       TXN_W:0] bq_count,
+    input logic                  w_active,
+    input logic [   BURST_W-1:0] w_burst_raw,
+    input logic [           8:0] w_left,
+    input logic                  w_open,
+    input logic [LINE_IDX_W-1:0] w_buf,
+    input logic [   WLINE_W-1:0] lq_raw          [LINE_QUEUE],
+    input logic [      LQ_W-1:0] lq_rd_ptr,
+    input logic [        LQ_W:0] lq_count,
+    input logic                  wr_req_fire,
+    input logic [LINE_IDX_W-1:0] wr_req_fire_line,
 
     // Write responses and buffer lines
-    input logic [ TXNS-1:0]                 bresp_txn_valid,
-    input logic [ TXNS-1:0][AXI_ID_W-1:0]   bresp_txn_id,
-    input logic [ TXNS-1:0]                 bresp_txn_succ_valid,
-    input logic [ TXNS-1:0][   TXN_W-1:0]   bresp_txn_succ,
-    input logic [ TXNS-1:0][         8:0]   bresp_txn_pending,
-    input logic [ TXNS-1:0]                 bresp_txn_wdone,
-    input logic                             b_load,
-    input logic [    TXN_W-1:0]             b_txn,
-    input logic [LINES-1:0]                 line_alloc,
-    input logic [LINES-1:0][     TXN_W-1:0] line_txn,
-    input logic [LINES-1:0]                 line_window,
-    input logic [LINES-1:0]                 line_done,
-    input logic [LINES-1:0]                 line_consumed
+    input logic [ TXNS-1:0]               bresp_txn_valid,
+    input logic [ TXNS-1:0][AXI_ID_W-1:0] bresp_txn_id,
+    input logic [ TXNS-1:0]               bresp_txn_succ_valid,
+    input logic [ TXNS-1:0][   TXN_W-1:0] bresp_txn_succ,
+    input logic [ TXNS-1:0][         8:0] bresp_txn_pending,
+    input logic [ TXNS-1:0]               bresp_txn_wdone,
+    input logic                           b_load,
+    input logic [TXN_W-1:0]               b_txn,
+    input logic [LINES-1:0]               line_alloc,
+    input logic [LINES-1:0][   TXN_W-1:0] line_txn,
+    input logic [LINES-1:0]               line_window,
+    input logic [LINES-1:0]               line_done,
+    input logic [LINES-1:0]               line_consumed
 );
 
   // Entries of the split queue, the W burst queue and the line queue, laid
@@ -185,17 +185,17 @@ module tdmc_port_live_chk
   // ==========================================================================
   // Read witness and the reads accepted before it
   // ==========================================================================
-  logic                  rl_live;
-  logic                  rl_pick;
-  logic [     TXN_W-1:0] rl_txn;
-  logic                  rl_issued;
-  logic [      TXNS-1:0] rl_older;
-  logic [      TXNS-1:0] rl_relevant;
-  logic [           1:0] out_relevant;
-  logic [           1:0] out_final;
-  logic [     LINES-1:0] owed;
-  logic [     LINES-1:0][TXN_W-1:0] slot_txn;
-  logic [     TXN_W-1:0] req_txn;
+  logic                        rl_live;
+  logic                        rl_pick;
+  logic [TXN_W-1:0]            rl_txn;
+  logic                        rl_issued;
+  logic [ TXNS-1:0]            rl_older;
+  logic [ TXNS-1:0]            rl_relevant;
+  logic [      1:0]            out_relevant;
+  logic [      1:0]            out_final;
+  logic [LINES-1:0]            owed;
+  logic [LINES-1:0][TXN_W-1:0] slot_txn;
+  logic [TXN_W-1:0]            req_txn;
 
   assign rl_pick = ar_fire && pick_read && !rl_live && !arlock;
 
@@ -253,7 +253,7 @@ module tdmc_port_live_chk
 
   // Place of each open read in the R order of its ID
   logic [TXNS-1:0][TXN_W:0] rl_rank;
-  logic [   TXN_W:0]        ar_open;
+  logic [ TXN_W:0]          ar_open;
 
   always_comb begin
     ar_open = '0;
@@ -280,11 +280,11 @@ module tdmc_port_live_chk
   end
 
   // Queue position of each entry and the lines each read has not split
-  logic [TXNS-1:0]       in_queue;
+  logic [TXNS-1:0]            in_queue;
   logic [TXNS-1:0][TXN_W-1:0] queue_pos;
-  logic [TXNS-1:0][8:0]  lines_unsplit;
-  logic [TXNS-1:0]       holds_slot;
-  logic                  unsplit_relevant;
+  logic [TXNS-1:0][      8:0] lines_unsplit;
+  logic [TXNS-1:0]            holds_slot;
+  logic                       unsplit_relevant;
 
   always_comb begin
     lines_unsplit    = '0;
@@ -316,7 +316,8 @@ module tdmc_port_live_chk
         rl_work = rl_work + WORK_W'(1) + WORK_W'(3) * WORK_W'(queue_mem[i].lines);
       end
     end
-    if (split_active && rl_relevant[split.txn]) rl_work = rl_work + WORK_W'(3) * WORK_W'(split.lines);
+    if (split_active && rl_relevant[split.txn])
+      rl_work = rl_work + WORK_W'(3) * WORK_W'(split.lines);
     if (rd_req_valid && rl_relevant[req_txn]) rl_work = rl_work + WORK_W'(2);
     for (int l = 0; l < LINES; l++) begin
       if (owed[l] && rl_relevant[slot_txn[l]]) rl_work = rl_work + WORK_W'(1);
@@ -340,14 +341,14 @@ module tdmc_port_live_chk
   // ==========================================================================
   // Write witness and the writes accepted before it
   // ==========================================================================
-  logic            wl_live;
-  logic            wl_pick;
+  logic             wl_live;
+  logic             wl_pick;
   logic [TXN_W-1:0] wl_txn;
-  logic            wl_loaded;
+  logic             wl_loaded;
   logic [ TXNS-1:0] wl_older;
   logic [ TXNS-1:0] wl_relevant;
-  logic            b_relevant;
-  logic            wl_beats;
+  logic             b_relevant;
+  logic             wl_beats;
 
   assign wl_pick = aw_fire && pick_write && !wl_live && !awlock;
 
