@@ -379,8 +379,9 @@ requirements ask.
        order, R data, write lines and B order per ID. At the product size
        (16 transactions, 32 lines) its write lines are proved
        (``port_wr_kind``), the induction step of its B properties
-       (``port_b_kind``) was undecided after 44 minutes with bitwuzla, so
-       that task fails, and its read side is checked only to depth 10.
+       (``port_b_kind``) was undecided after 44 minutes with bitwuzla and
+       after 45 minutes with yices, so that task fails, and its read side is
+       checked only to depth 10.
        Exclusive accesses and WRAP and FIXED bursts are outside both port
        harnesses. The port's read data is proved against the fill it was
        given, and the link to the last write of the line rests on the data
