@@ -122,6 +122,10 @@ README and the documents. The steps are listed below.
 | `make coverage-report` | 4 | 3 |
 | `make mutants-ci` | 153 | 1,011 |
 
+`make formal` has since gained the port's bounded response tasks and their
+covers, which took 428 s, 346 s, 5 s and 14 s of wall time (109 s and 99 s
+of CPU for the two proofs) in single runs, so its figure above is low.
+
 ## Measured results
 
 The performance figures below were measured by `make test` on the Verilator
