@@ -398,8 +398,11 @@ requirements ask.
        size the round-robin choice of the reorder buffer and of the B load
        never has more than one other transaction to prefer, so a starving
        pointer is not exercised: a copy of the reorder buffer whose pointer
-       stays at 0 passes ``port_rd_live_kind``. The bounded response is not
-       proved at 4 or more transactions or at the product size. Behind the port the
+       stays at 0 passes ``port_rd_live_kind``. At 4 transactions and 8
+       lines (``port_rd_live4_kind``, ``port_wr_live4_kind``) the induction
+       steps were undecided after 3,000 s with no counterexample, so the
+       bounded response is not proved at 4 or more transactions or at the
+       product size. Behind the port the
        answer needs the age cap, which is not proved. Of the other bounded
        responses only the data path's are proved (a write CAS releases its
        buffer line and a read burst gives its result a fixed number of

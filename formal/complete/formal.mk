@@ -17,7 +17,8 @@ COMPLETE_CI_TASKS    := dpath.wbuf_kind queue.chain_kind queue.entry_kind port.p
 COMPLETE_PROVE_TASKS := dpath.dpath_p0_kind dpath.dpath_p1_kind dpath.dpath_p2_kind \
                         dpath.dpath_p3_kind port.port_order_bmc port.port_data_bmc \
                         port.port_b_chain_kind port.port_b_kind port.port_rd_data_small_kind \
-                        port.port_wr_kind admit.admit_kind complete.complete_bmc \
+                        port.port_wr_kind port.port_rd_live4_kind port.port_wr_live4_kind \
+                        admit.admit_kind complete.complete_bmc \
                         complete.complete_directed_bmc complete.complete_cover
 
 .PHONY: $(COMPLETE_CI_TASKS) $(COMPLETE_PROVE_TASKS)

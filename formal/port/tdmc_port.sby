@@ -20,6 +20,7 @@ kind: mode prove
 kind: depth 2
 live: mode prove
 live: depth 2
+read_live4: timeout 3000
 
 [engines]
 bmc: abc bmc3

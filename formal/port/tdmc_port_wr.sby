@@ -15,6 +15,7 @@ port_wr_live4_kind      kind live read_live4
 [options]
 kind: mode prove
 kind: depth 2
+read_live4: timeout 3000
 cover: mode cover
 cover: depth 24
 

@@ -199,7 +199,7 @@ gives each harness, its abstractions and every task.
 | Property | Status | Command |
 | --- | --- | --- |
 | Every command meets every programmed timing | Proved unbounded by k-induction in three two-bank layouts (21 scheduler rules), and to depth 32 and 20. The maintenance and power rules (tRFC, tXS, tXSDLL, tXP, tXPR, tCKE, tCKESR, tMOD, tMRD, the ZQ times) are proved by k-induction at one and two ranks, with free maintenance sources and with the refresh and initialization units | `make formal`, two-rank unit sources in `make formal-prove` |
-| Completion and order of AXI transactions with their data | Proved in part, by parts. The same-line chain (with region attributes), a tagged scheduler entry from insert to retire and the write buffer are proved by k-induction, the data path behind a one-line memory model in four latency sets, and admission (a grant only with a free entry, each request granted once). The port front end is proved by k-induction at 4 transactions and 8 lines: read lines in AR order with their addresses, R beats in per-ID AR order with RLAST on the last and no beat beyond those owed (`port_rd_small_kind`), each beat with the data and response of its line (`port_rd_data_small_kind`), W beats into the buffer and write lines once and in order (`port_wr_small_kind`), and B in AW order per ID after every line of its write is settled, with its response (`port_b_chain_small_kind`, `port_b_small_kind`). At the product size (16 transactions, 32 lines) the port's write lines are proved, its B properties are undecided (`port_b_kind`) and its read side is checked to depth 10. At 2 transactions and 4 lines, with RREADY, BREADY, WVALID and admission's ready never low twice in a row and line answers within 3 and 6 cycles, every accepted AR ends with its last R beat within 555 cycles (`port_rd_live_kind`) and every accepted AW gets its B within 348 cycles (`port_wr_live_kind`), both by k-induction of depth 2 on a count of the work left ahead of the witness. Behind the port, that every transaction is answered rests on the age cap, which is not proved | `make formal` (chain, entry, buffer, port at 4 transactions and 8 lines, port bounded response at 2 transactions and 4 lines), `make formal-prove` (data path, port read data and product size, admission) |
+| Completion and order of AXI transactions with their data | Proved in part, by parts. The same-line chain (with region attributes), a tagged scheduler entry from insert to retire and the write buffer are proved by k-induction, the data path behind a one-line memory model in four latency sets, and admission (a grant only with a free entry, each request granted once). The port front end is proved by k-induction at 4 transactions and 8 lines: read lines in AR order with their addresses, R beats in per-ID AR order with RLAST on the last and no beat beyond those owed (`port_rd_small_kind`), each beat with the data and response of its line (`port_rd_data_small_kind`), W beats into the buffer and write lines once and in order (`port_wr_small_kind`), and B in AW order per ID after every line of its write is settled, with its response (`port_b_chain_small_kind`, `port_b_small_kind`). At the product size (16 transactions, 32 lines) the port's write lines are proved, its B properties are undecided (`port_b_kind`) and its read side is checked to depth 10. At 2 transactions and 4 lines, with RREADY, BREADY, WVALID and admission's ready never low twice in a row and line answers within 3 and 6 cycles, every accepted AR ends with its last R beat within 555 cycles (`port_rd_live_kind`) and every accepted AW gets its B within 348 cycles (`port_wr_live_kind`), both by k-induction of depth 2 on a count of the work left ahead of the witness. At 4 transactions and 8 lines both are undecided after 3,000 s (`port_rd_live4_kind`, `port_wr_live4_kind`). Behind the port, that every transaction is answered rests on the age cap, which is not proved | `make formal` (chain, entry, buffer, port at 4 transactions and 8 lines, port bounded response at 2 transactions and 4 lines), `make formal-prove` (data path, port read data, product size and bounded response at 4 transactions, admission) |
 | Decode of encode is the identity | Proved for every mode, polarity and read DBI setting | `make formal` |
 | No stored byte holds a majority of weak values in the inversion modes | Proved | `make formal` |
 | No entry waits past the age cap | Not proved. At two and eight entries with the shortest timings (caps 306 and 1,174 cycles) k-induction of depth 8 with the queue invariants fails its induction step on the cap (`age_small_kind`, `age_kind`), and `abc pdr` is undecided after 3,238 s and 2,400 s (`age_small_pdr`, `age_pdr`, stopped before their 3,600 s limit). `age-short-sim` holds the cap at eight entries, seeds 1 to 30 waiting at most 66 to 100 cycles with direction phases and row runs. The queue invariants are proved (`age_inv`) | `make formal-prove`, `age-short-sim` in `make formal` |
