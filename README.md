@@ -123,8 +123,9 @@ README and the documents. The steps are listed below.
 | `make mutants-ci` | 153 | 1,011 |
 
 `make formal` has since gained the port's bounded response tasks and their
-covers, which took 428 s, 346 s, 5 s and 14 s of wall time (109 s and 99 s
-of CPU for the two proofs) in single runs, so its figure above is low.
+covers, which took 187 s, 116 s, 4 s and 8 s of wall time in one run of the
+port's CI tasks, one task at a time (`make -f formal/formal.mk
+port.port_rd_live_kind` and the others), so its figure above is low.
 
 ## Measured results
 
