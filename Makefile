@@ -195,8 +195,11 @@ PNR_TOP_maint    := tdmc_pnr_maint
 PNR_PARAMS_sched := ENTRIES 16
 
 # The die must also hold the wrapper pins (about 41 a micron of edge), so
-# units with wide line interfaces get a lower utilization than the config's
-PNR_UTIL_profiler := 24
+# units with wide line interfaces get a lower utilization than the config's.
+# The profiler's 5,570 pins need 26% or less, and at 24% the hold buffers of
+# its 1,706 registered outputs crowded the edge rows until detailed placement
+# failed in clock tree synthesis.
+PNR_UTIL_profiler := 15
 PNR_UTIL_regs     := 25
 PNR_UTIL_wpath    := 4
 PNR_UTIL_admit    := 30
