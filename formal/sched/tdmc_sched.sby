@@ -36,7 +36,7 @@ maint_kind: depth 4
 maint_rank_kind: depth 4
 maint_unit_kind: depth 4
 maint_unit_rank_kind: depth 4
-age_kind: depth 8
+age_kind: depth 50
 cover: mode cover
 cover: depth 20
 maint_cover: depth 20
@@ -65,10 +65,10 @@ timing_rank_kind: read_slang -D FORMAL -D PROVE_TIMING_KIND tdmc_pkg.sv tdmc_cfg
 cover_bg:   read_slang -D FORMAL -D COVER_TIMING tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_owner.sv tdmc_sched_rows.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G LAYOUT=1 -G BANKS=5 -G PROFILE=2
 cover_rank: read_slang -D FORMAL -D COVER_TIMING tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_owner.sv tdmc_sched_rows.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G LAYOUT=2 -G RANKS=2 -G BANKS=1 -G PROFILE=2
 age:      read_slang -D FORMAL -D PROVE_AGE tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_owner.sv tdmc_sched_rows.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G RESULT_LAT=6 -G MNT_GAP=390 -G PROFILE=3 -G AGE_THRESH=1 -G RANK_BATCH=4 -G SCHED_PHASE=8 -G ROW_IDLE=4 -G ROW_RUN=4 -G PAGE_IDLE=4
-age_k:    read_slang -D FORMAL -D PROVE_AGE -D AGE_INVARIANTS tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_owner.sv tdmc_sched_rows.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G RESULT_LAT=6 -G MNT_GAP=390 -G PROFILE=3 -G AGE_THRESH=1 -G RANK_BATCH=4 -G SCHED_PHASE=8 -G ROW_IDLE=4 -G ROW_RUN=4 -G PAGE_IDLE=4
+age_k:    read_slang -D FORMAL -D PROVE_AGE -D AGE_INVARIANTS tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_owner.sv tdmc_sched_rows.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G RESULT_LAT=6 -G MNT_GAP=390 -G PROFILE=3 -G AGE_THRESH=1 -G RANK_BATCH=4 -G SCHED_PHASE=8 -G ROW_IDLE=4 -G ROW_RUN=4 -G PAGE_IDLE=4 -G HEAD_CAP=40
 age_inv:  read_slang -D FORMAL -D PROVE_AGE_INV tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_owner.sv tdmc_sched_rows.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G RESULT_LAT=6 -G MNT_GAP=278
 age_small: read_slang -D FORMAL -D PROVE_AGE tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_owner.sv tdmc_sched_rows.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G ENTRIES=2 -G RESULT_LAT=6 -G MNT_GAP=390 -G PROFILE=3 -G AGE_THRESH=1 -G RANK_BATCH=4 -G SCHED_PHASE=8 -G ROW_IDLE=4 -G ROW_RUN=4 -G PAGE_IDLE=4
-age_small_k: read_slang -D FORMAL -D PROVE_AGE -D AGE_INVARIANTS tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_owner.sv tdmc_sched_rows.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G ENTRIES=2 -G RESULT_LAT=6 -G MNT_GAP=390 -G PROFILE=3 -G AGE_THRESH=1 -G RANK_BATCH=4 -G SCHED_PHASE=8 -G ROW_IDLE=4 -G ROW_RUN=4 -G PAGE_IDLE=4
+age_small_k: read_slang -D FORMAL -D PROVE_AGE -D AGE_INVARIANTS tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_owner.sv tdmc_sched_rows.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G ENTRIES=2 -G RESULT_LAT=6 -G MNT_GAP=390 -G PROFILE=3 -G AGE_THRESH=1 -G RANK_BATCH=4 -G SCHED_PHASE=8 -G ROW_IDLE=4 -G ROW_RUN=4 -G PAGE_IDLE=4 -G HEAD_CAP=40
 maint_kind: read_slang -D FORMAL -D PROVE_TIMING_KIND -D PROVE_MAINT tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_owner.sv tdmc_sched_rows.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G MAINT=1
 maint_rank_kind: read_slang -D FORMAL -D PROVE_TIMING_KIND -D PROVE_MAINT tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_owner.sv tdmc_sched_rows.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G LAYOUT=2 -G RANKS=2 -G BANKS=1 -G PROFILE=2 -G MAINT=1
 maint_cover: read_slang -D FORMAL -D COVER_MAINT tdmc_pkg.sv tdmc_cfg_if.sv tdmc_queue_if.sv tdmc_bank_if.sv tdmc_cmd_if.sv tdmc_maint_if.sv tdmc_rd_result_if.sv tdmc_age_matrix.sv tdmc_sched_entry.sv tdmc_sched_maint.sv tdmc_sched_mode.sv tdmc_sched_owner.sv tdmc_sched_rows.sv tdmc_sched_pick.sv tdmc_sched.sv tdmc_timing_conv.sv tdmc_timing_bank.sv tdmc_timing_rank.sv tdmc_timing.sv tdmc_sched_formal.sv --top tdmc_sched_formal -G MAINT=1

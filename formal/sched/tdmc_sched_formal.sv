@@ -23,6 +23,12 @@ module tdmc_sched_formal
     parameter int unsigned RESULT_LAT  = 0,
     parameter int unsigned MNT_GAP     = 0,
     parameter int unsigned RESULT_W    = 4,
+    // Age proof only: the longest time an entry spends as the oldest queued
+    // entry (0 takes the share of one entry in the age cap)
+    parameter int unsigned HEAD_CAP    = 0,
+    // Age proof only: the longest block and close episode of the refresh
+    // source, in cycles
+    parameter int unsigned BLOCK_MAX   = 8,
     parameter int unsigned PROFILE     = 1,
     // Maintenance proof: symbolic maintenance timings, and free rank masks,
     // block, close and hold on both maintenance sources (1), or the refresh
@@ -236,6 +242,7 @@ module tdmc_sched_formal
   localparam int CAP_MNT = (max4(T_RFC, T_ZQCS, T_ZQOPER, T_MOD) + 3) / 4 + CAP_ROW;
   localparam int CAP_MNT_COUNT = 2 + CAP_SCHED / (T_REFI / 4);
   localparam int AGE_CAP = CAP_SCHED + CAP_MNT_COUNT * CAP_MNT;
+  localparam int HEAD_LIMIT = (HEAD_CAP != 0) ? HEAD_CAP : (AGE_CAP + 1) / ENTRIES - 1;
 
   // ==========================================================================
   // Reset
@@ -706,6 +713,53 @@ module tdmc_sched_formal
   // ZQ calibration and MR writes only, because power-down and self-refresh
   // need the rank idle and are left out of the age proof.
   if (MNT_GAP != 0) begin : g_mnt_gap
+    logic        ref_busy;
+    logic        ref_busy_q;
+    logic [11:0] since_busy;
+
+    // Block and close of the refresh source start an episode at most once
+    // per MNT_GAP, as the refresh unit does once per refresh interval.
+    // Free episodes would let the harness close the rows of an entry faster
+    // than it can open them.
+    assign ref_busy = ref_block || ref_close;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        ref_busy_q <= 1'b0;
+        since_busy <= '1;
+      end else begin
+        ref_busy_q <= ref_busy;
+        if (ref_busy) begin
+          since_busy <= '0;
+        end else if (since_busy != '1) begin
+          since_busy <= since_busy + 12'd1;
+        end
+      end
+    end
+
+    // An episode lasts at most BLOCK_MAX cycles, which also asks the
+    // scheduler to grant a request within that time. Cycles of a block are
+    // not counted in the waits, so without this bound an induction trace can
+    // pass its whole depth in one block.
+    logic [3:0] busy_cycles;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !ref_busy) begin
+        busy_cycles <= '0;
+      end else if (busy_cycles != '1) begin
+        busy_cycles <= busy_cycles + 4'd1;
+      end
+    end
+
+    always_comb begin
+      if (rst_n && ref_busy && !ref_busy_q) begin
+        assume (since_busy >= 12'(MNT_GAP));
+      end
+      if (rst_n && ref_busy) begin
+        assume (busy_cycles < 4'(BLOCK_MAX));
+      end
+    end
+
     always_comb begin
       if (rst_n && !rank_up && (since_grant == '1)) begin
         assume (init_req);
@@ -1679,6 +1733,38 @@ module tdmc_sched_formal
     end
   end
 
+  // ==========================================================================
+  // Entries ahead and time at the head of the queue
+  // ==========================================================================
+  // An entry's wait is split at the retirements of the entries queued ahead
+  // of it. Each of these was the oldest queued entry for at most HEAD_CAP
+  // cycles, and the entry itself is then the oldest for at most HEAD_CAP.
+  logic [ENTRIES-1:0][IDX_W:0] ahead;
+  logic [ENTRIES-1:0][   11:0] head_cycles;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      ahead[e] = '0;
+      for (int f = 0; f < ENTRIES; f++) begin
+        if ((f != e) && queued[f] && u_sched.older[f][e]) begin
+          ahead[e] = ahead[e] + (IDX_W + 1)'(1);
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_head
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        head_cycles[e] <= '0;
+      end else if (insert_valid && (insert_idx == ENTRY_W'(e))) begin
+        head_cycles[e] <= '0;
+      end else if (queued[e] && (ahead[e] == '0) && !blocked && (head_cycles[e] != '1)) begin
+        head_cycles[e] <= head_cycles[e] + 12'd1;
+      end
+    end
+  end
+
 `ifdef FORMAL
   // ==========================================================================
   // Proof obligations
@@ -1982,6 +2068,145 @@ module tdmc_sched_formal
             assert (!(sched_older[e][f] && sched_older[f][e]) &&
                                   (!(sched_valid[e] && sched_valid[f]) ||
                                    sched_older[e][f] || sched_older[f][e]));
+          end
+        end
+      end
+    end
+  end
+`endif
+
+`ifdef AGE_INVARIANTS
+  // ==========================================================================
+  // Head of the queue for the age proof
+  // ==========================================================================
+  // Every timing counter lies at or below the longest converted wait, as it
+  // loads only converted waits and counts down. The safety invariants above
+  // bound the counters from below only.
+  int   wait_max;
+  logic loaded = 1'b0;
+
+  always_ff @(posedge clk) loaded <= rst_n;
+
+  always_comb begin
+    int w[35];
+    w = '{int'(u_timing.w_rcd), int'(u_timing.w_ras), int'(u_timing.w_rc), int'(u_timing.w_rp),
+          int'(u_timing.w_rtp), int'(u_timing.w_wrpre), int'(u_timing.w_rrd_s),
+          int'(u_timing.w_rrd_l), int'(u_timing.w_faw), int'(u_timing.w_ccd_s),
+          int'(u_timing.w_ccd_l), int'(u_timing.w_wtr_s), int'(u_timing.w_wtr_l),
+          int'(u_timing.w_rtw), int'(u_timing.w_rr_rank), int'(u_timing.w_rtw_rank),
+          int'(u_timing.w_wtr_rank), int'(u_timing.w_rp_mnt), int'(u_timing.w_rc_mnt),
+          int'(u_timing.w_rdpde), int'(u_timing.w_wrpde), int'(u_timing.w_rfc),
+          int'(u_timing.w_mod), int'(u_timing.w_mrd), int'(u_timing.w_zqcs),
+          int'(u_timing.w_zqoper), int'(u_timing.w_zqinit), int'(u_timing.w_xp),
+          int'(u_timing.w_xs), int'(u_timing.w_xsdll), int'(u_timing.w_xpr),
+          int'(u_timing.w_cke), int'(u_timing.w_ckesr), 0, 0};
+    wait_max = 0;
+    for (int k = 0; k < 35; k++) begin
+      wait_max = (w[k] > wait_max) ? w[k] : wait_max;
+    end
+  end
+
+  for (genvar r = 0; r < RANKS; r++) begin : g_rank_bound
+    always_comb begin
+      if (loaded) begin
+        a_bound_rank :
+        assert ((int'(u_timing.g_rank[r].g_used.u_rank.rrd_s_wait) <= wait_max) &&
+                (int'(u_timing.g_rank[r].g_used.u_rank.busy_wait) <= wait_max) &&
+                (int'(u_timing.g_rank[r].g_used.u_rank.mrs_wait) <= wait_max) &&
+                (int'(u_timing.g_rank[r].g_used.u_rank.prech_wait) <= wait_max) &&
+                (int'(u_timing.g_rank[r].g_used.u_rank.pde_wait) <= wait_max) &&
+                (int'(u_timing.g_rank[r].g_used.u_rank.rdblk_wait) <= wait_max) &&
+                (int'(u_timing.g_rank[r].g_used.u_rank.cke_wait) <= wait_max));
+      end
+    end
+
+    for (genvar g = 0; g < BGS; g++) begin : g_bg
+      always_comb begin
+        if (loaded) begin
+          a_bound_bg :
+          assert ((int'(u_timing.g_rank[r].g_used.u_rank.rrd_l_wait[g]) <= wait_max) &&
+                  (int'(u_timing.g_rank[r].g_used.u_rank.rd_wait[g]) <= wait_max) &&
+                  (int'(u_timing.g_rank[r].g_used.u_rank.wr_wait[g]) <= wait_max));
+        end
+      end
+    end
+
+    for (genvar k = 0; k < 4; k++) begin : g_faw
+      always_comb begin
+        if (loaded) begin
+          a_bound_faw : assert (int'(u_timing.g_rank[r].g_used.u_rank.faw_wait[k]) <= wait_max);
+        end
+      end
+    end
+  end
+
+  // Entries come only after CKE, and the age harness sends no power-down
+  // or self-refresh, so a rank that is up stays active
+  for (genvar r = 0; r < RANKS; r++) begin : g_rank_active
+    always_comb begin
+      if (rst_n) begin
+        a_age_active : assert (!rank_up || (u_timing.g_rank[r].g_used.u_rank.state == 2'd1));
+      end
+    end
+  end
+
+  for (genvar b = 0; b < SLOTS; b++) begin : g_bank_bound
+    localparam int unsigned FB = (LAYOUT == 0) ? b : ((LAYOUT == 1) ? 4 * b : 16 * b);
+
+    always_comb begin
+      if (loaded) begin
+        a_bound_bank :
+        assert ((int'(u_timing.g_bank[FB].g_used.u_bank.act_wait) <= wait_max) &&
+                (int'(u_timing.g_bank[FB].g_used.u_bank.pre_wait) <= wait_max) &&
+                (int'(u_timing.g_bank[FB].g_used.u_bank.cas_wait) <= wait_max));
+      end
+    end
+  end
+
+  logic [ENTRIES-1:0] entry_in_slots;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      entry_in_slots[e] = 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if ((u_sched.entry[e].addr.rank == slot_rank(s)) &&
+            (u_sched.entry[e].addr.bg == slot_bg(s)) && (u_sched.entry[e].addr.ba == slot_ba(s))) begin
+          entry_in_slots[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_head_inv
+    always_comb begin
+      if (rst_n) begin
+        a_age_up : assert (!queued[e] || rank_up);
+        a_age_slot :
+        assert (!(sched_valid[e] || u_sched.s1_act[e] || u_sched.s1_pre[e] || u_sched.s1_cas[e]) ||
+                entry_in_slots[e]);
+        a_head_first : assert ((ahead[e] == '0) || (head_cycles[e] == '0));
+        a_head_wait : assert (head_cycles[e] <= wait_cycles[e]);
+        a_head_cap : assert (!queued[e] || (ahead[e] != '0) || (head_cycles[e] <= 12'(HEAD_LIMIT)));
+      end
+    end
+
+    for (genvar f = 0; f < ENTRIES; f++) begin : g_pair
+      // The entries ahead of e leave one by one, each after at most
+      // HEAD_LIMIT cycles at the head
+      always_comb begin
+        if (rst_n) begin
+          a_wait_ahead :
+          assert (!(queued[e] && queued[f] && (ahead[f] == '0)) ||
+                  (32'(wait_cycles[e]) <=
+                   (ENTRIES - 1 - 32'(ahead[e])) * (HEAD_LIMIT + 1) + 32'(head_cycles[f])));
+        end
+      end
+
+      if (e != f) begin : g_other
+        always_comb begin
+          if (rst_n) begin
+            a_queue_order :
+            assert (!(queued[e] && queued[f]) || sched_older[e][f] || sched_older[f][e]);
           end
         end
       end

@@ -15,10 +15,10 @@ module tdmc_sched_sim
     // Every maintenance and power command at random timings, without the
     // age cap, from the driver (1) or from the refresh and initialization
     // units (2)
-    parameter int unsigned MAINT       = 0
+    parameter int unsigned MAINT       = 0,
+    parameter int unsigned ENTRIES     = 8
 );
 
-  localparam int unsigned ENTRIES = 8;
   localparam int unsigned BANKS = 2;
   localparam int unsigned CYCLES = 200000;
   localparam int unsigned RESULT_LAT = 6;
@@ -274,6 +274,7 @@ module tdmc_sched_sim
     int unsigned load;
     int unsigned cas_count = 0;
     int unsigned max_wait = 0;
+    int unsigned max_head = 0;
     int unsigned mnt_count[10] = '{default: 0};
     void'($value$plusargs("seed=%d", seed));
     process::self().srandom(seed);
@@ -308,6 +309,9 @@ module tdmc_sched_sim
         if (queued[e] && (int'(u_harness.wait_cycles[e]) > max_wait)) begin
           max_wait = int'(u_harness.wait_cycles[e]);
         end
+        if (queued[e] && (int'(u_harness.head_cycles[e]) > max_head)) begin
+          max_head = int'(u_harness.head_cycles[e]);
+        end
       end
       load = ((cycle / 5000) % 2 == 0) ? 20 : 80;
       if (MAINT == 2) begin
@@ -337,6 +341,7 @@ module tdmc_sched_sim
     end
     $display("PASS %0d cycles, %0d CAS, page policy %0d, longest wait %0d of %0d cycles", CYCLES,
              cas_count, page_policy, max_wait, u_harness.u_sva.age_cap);
+    $display("longest time at the head %0d cycles", max_head);
     $finish;
   end
 
