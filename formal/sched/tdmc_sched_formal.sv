@@ -2089,17 +2089,43 @@ module tdmc_sched_formal
 
   always_comb begin
     int w[35];
-    w = '{int'(u_timing.w_rcd), int'(u_timing.w_ras), int'(u_timing.w_rc), int'(u_timing.w_rp),
-          int'(u_timing.w_rtp), int'(u_timing.w_wrpre), int'(u_timing.w_rrd_s),
-          int'(u_timing.w_rrd_l), int'(u_timing.w_faw), int'(u_timing.w_ccd_s),
-          int'(u_timing.w_ccd_l), int'(u_timing.w_wtr_s), int'(u_timing.w_wtr_l),
-          int'(u_timing.w_rtw), int'(u_timing.w_rr_rank), int'(u_timing.w_rtw_rank),
-          int'(u_timing.w_wtr_rank), int'(u_timing.w_rp_mnt), int'(u_timing.w_rc_mnt),
-          int'(u_timing.w_rdpde), int'(u_timing.w_wrpde), int'(u_timing.w_rfc),
-          int'(u_timing.w_mod), int'(u_timing.w_mrd), int'(u_timing.w_zqcs),
-          int'(u_timing.w_zqoper), int'(u_timing.w_zqinit), int'(u_timing.w_xp),
-          int'(u_timing.w_xs), int'(u_timing.w_xsdll), int'(u_timing.w_xpr),
-          int'(u_timing.w_cke), int'(u_timing.w_ckesr), 0, 0};
+    w = '{
+        int'(u_timing.w_rcd),
+        int'(u_timing.w_ras),
+        int'(u_timing.w_rc),
+        int'(u_timing.w_rp),
+        int'(u_timing.w_rtp),
+        int'(u_timing.w_wrpre),
+        int'(u_timing.w_rrd_s),
+        int'(u_timing.w_rrd_l),
+        int'(u_timing.w_faw),
+        int'(u_timing.w_ccd_s),
+        int'(u_timing.w_ccd_l),
+        int'(u_timing.w_wtr_s),
+        int'(u_timing.w_wtr_l),
+        int'(u_timing.w_rtw),
+        int'(u_timing.w_rr_rank),
+        int'(u_timing.w_rtw_rank),
+        int'(u_timing.w_wtr_rank),
+        int'(u_timing.w_rp_mnt),
+        int'(u_timing.w_rc_mnt),
+        int'(u_timing.w_rdpde),
+        int'(u_timing.w_wrpde),
+        int'(u_timing.w_rfc),
+        int'(u_timing.w_mod),
+        int'(u_timing.w_mrd),
+        int'(u_timing.w_zqcs),
+        int'(u_timing.w_zqoper),
+        int'(u_timing.w_zqinit),
+        int'(u_timing.w_xp),
+        int'(u_timing.w_xs),
+        int'(u_timing.w_xsdll),
+        int'(u_timing.w_xpr),
+        int'(u_timing.w_cke),
+        int'(u_timing.w_ckesr),
+        0,
+        0
+    };
     wait_max = 0;
     for (int k = 0; k < 35; k++) begin
       wait_max = (w[k] > wait_max) ? w[k] : wait_max;
@@ -2169,8 +2195,13 @@ module tdmc_sched_formal
     for (int e = 0; e < ENTRIES; e++) begin
       entry_in_slots[e] = 1'b0;
       for (int s = 0; s < SLOTS; s++) begin
-        if ((u_sched.entry[e].addr.rank == slot_rank(s)) &&
-            (u_sched.entry[e].addr.bg == slot_bg(s)) && (u_sched.entry[e].addr.ba == slot_ba(s))) begin
+        if ((u_sched.entry[e].addr.rank == slot_rank(
+                s
+            )) && (u_sched.entry[e].addr.bg == slot_bg(
+                s
+            )) && (u_sched.entry[e].addr.ba == slot_ba(
+                s
+            ))) begin
           entry_in_slots[e] = 1'b1;
         end
       end
