@@ -160,6 +160,52 @@ module tdmc_sched_age_chk
   end
 
   // ==========================================================================
+  // Entries ahead and time at the head
+  // ==========================================================================
+  // The age proof splits an entry's wait at the retirements of the entries
+  // ahead of it. These counts stop while any rank is blocked, as in the
+  // proof harness, so that the head and every entry behind it count the
+  // same cycles.
+  localparam int unsigned AHEAD_W = $clog2(ENTRIES + 1);
+
+  logic  [ENTRIES-1:0][AHEAD_W-1:0] ahead;
+  wait_t [ENTRIES-1:0]              queue_cycles;
+  wait_t [ENTRIES-1:0]              head_cycles;
+  logic                             any_block;
+
+  assign any_block = |rank_block;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      ahead[e] = '0;
+      for (int f = 0; f < ENTRIES; f++) begin
+        if ((f != e) && valid[f] && older[f][e]) begin
+          ahead[e] = ahead[e] + AHEAD_W'(1);
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_head
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        queue_cycles[i] <= '0;
+        head_cycles[i]  <= '0;
+      end else if (insert_valid && (insert_idx == ENTRY_W'(i))) begin
+        queue_cycles[i] <= '0;
+        head_cycles[i]  <= '0;
+      end else if (valid[i] && !any_block) begin
+        if (queue_cycles[i] != '1) begin
+          queue_cycles[i] <= queue_cycles[i] + wait_t'(1);
+        end
+        if ((ahead[i] == '0) && (head_cycles[i] != '1)) begin
+          head_cycles[i] <= head_cycles[i] + wait_t'(1);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Cap and invariants
   // ==========================================================================
   // RANK_BATCH 0 turns the length exit off, which puts the cap out of
@@ -169,6 +215,15 @@ module tdmc_sched_age_chk
     assert property (@(posedge clk) disable iff (!rst_n || (cfg.sched.rank_batch == '0))
         !valid[i] || (wait_cycles[i] <= age_cap))
     else $error("entry %0d waited past the age cap", i);
+
+    a_age_head_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !valid[i] || (ahead[i] == '0) || (head_cycles[i] == '0))
+    else $error("entry %0d has entries ahead of it after reaching the head", i);
+
+    a_age_head_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) head_cycles[i] <= queue_cycles[i])
+    else $error("entry %0d counts more cycles at the head than in the queue", i);
 
     a_age_urgent :
     assert property (@(posedge clk) disable iff (!rst_n)
