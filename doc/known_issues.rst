@@ -338,23 +338,42 @@ requirements ask.
      - A read to an idle rank can wait up to one tRFC behind a refresh the rank
        pulled in.
    * - Age cap
-     - The margin of the specification was derived again for direction
-       phases, row runs, the idle page close and the merge read of a partial
-       write. It is not proved. At the proof size the cap is 1,174 cycles at
-       eight entries and 306 at two. ``age_small_kind`` and ``age_kind``
-       (k-induction of depth 8 with the queue invariants) fail their
-       induction step on ``a_age_cap``, from an unreachable state in which an
-       entry has already waited close to the cap, because no invariant bounds
-       the remaining wait of an entry by the work ahead of it.
-       ``age_small_pdr`` and ``age_pdr`` (``abc pdr``) are undecided, with no
-       output proved and no counterexample after 3,238 s and 2,400 s, when
-       the runs were stopped. The pdr tasks ran only on the scheduler before
-       direction phases and row runs were merged.
-       RANK_BATCH 0 is outside the bound, and ``a_age_cap`` of
-       ``rtl/chk/tdmc_sched_age_chk.sv`` is off at that setting, so
-       ``test_batch_stress`` checks no cap in its settings with RANK_BATCH 0.
-       That checker takes the longest merge read it has seen as the merge
-       latency, because the PHY's read latency limit is not a register.
+     - The cap is not proved. At the proof size it is 1,174 cycles at eight
+       entries and 306 at two. The induction now splits an entry's wait at
+       the retirements of the entries ahead of it (formal/README, section
+       Properties not proved), and ``a_age_cap`` no longer ends the
+       induction counterexamples. What blocks the proof is ``a_head_cap``,
+       the time an entry spends as the oldest queued entry, which needs an
+       induction deeper than that time. ``age_small_kind`` (two entries,
+       HEAD_CAP 40, k-induction of depth 50, ``make formal-prove``) fails
+       its base case at step 46 on a reachable trace in which a scrub read
+       is the oldest entry for 41 cycles (its wait, 41 cycles, is far below
+       the cap). No assertion failed in steps 0 to 45, and the step was
+       unfinished after 2,549 s. A HEAD_CAP that follows from the margin is
+       about 150 cycles, and closing the proof needs stage timers below the
+       head time, which were not written. ``age_kind`` was not run with the
+       head invariants, and ``age_small_pdr`` and ``age_pdr`` (undecided
+       after 3,238 s and 2,400 s in their last runs, before direction phases
+       and row runs were merged) were not run again. The age tasks assume
+       that every block and close episode of the refresh source lasts fewer
+       than 8 cycles, which also requires a grant within that time, and that
+       bound is not proved. RANK_BATCH 0 is outside the bound, and
+       ``a_age_cap`` of ``rtl/chk/tdmc_sched_age_chk.sv`` is off at that
+       setting, so ``test_batch_stress`` checks no cap in its settings with
+       RANK_BATCH 0. That checker takes the longest merge read it has seen
+       as the merge latency, because the PHY's read latency limit is not a
+       register.
+   * - Head time of the age proof
+     - The checker states the structural head invariants
+       (``a_age_head_first``, ``a_age_head_wait``) but not the head bound
+       and the split of the wait (``a_head_cap``, ``a_wait_ahead``). With an
+       even share of the cap per entry, (cap + 1) / ENTRIES - 1 cycles at
+       the head, ``test_owner_stress`` seed 57 stopped at time 39449000 of its log with
+       entry 7 more than 108 cycles at the head (cap 5,268 at 48 entries).
+       The margin lets the oldest entry wait for younger entries that hold a
+       bank when it turns urgent, so the time at the head is no fixed share,
+       and the two invariants were taken out of the checker. In the proof
+       harness they hold HEAD_CAP as a parameter.
    * - Age cap at short timings
      - ``age-short-sim`` (ENTRIES 8, profile 3, AGE_THRESH 1, cap 1,174) passes
        on seeds 1, 2 and 4 with the direction phases and row runs, and seeds 1
