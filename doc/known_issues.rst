@@ -355,8 +355,8 @@ requirements ask.
        head invariants, and ``age_small_pdr`` and ``age_pdr`` (undecided
        after 3,238 s and 2,400 s in their last runs, before direction phases
        and row runs were merged) were not run again. The age tasks assume
-       that every block and close episode of the refresh source lasts fewer
-       than 8 cycles, which also requires a grant within that time, and that
+       that every block and close episode of the refresh source lasts at most
+       8 cycles, which also requires a grant within that time, and that
        bound is not proved. RANK_BATCH 0 is outside the bound, and
        ``a_age_cap`` of ``rtl/chk/tdmc_sched_age_chk.sv`` is off at that
        setting, so ``test_batch_stress`` checks no cap in its settings with

@@ -2080,15 +2080,15 @@ module tdmc_sched_formal
   // Head of the queue for the age proof
   // ==========================================================================
   // Every timing counter lies at or below the longest converted wait, as it
-  // loads only converted waits and counts down. The safety invariants above
-  // bound the counters from below only.
+  // loads only converted waits and counts down. The invariants of the timing
+  // tasks bound the counters from below only.
   int   wait_max;
   logic loaded = 1'b0;
 
   always_ff @(posedge clk) loaded <= rst_n;
 
   always_comb begin
-    int w[35];
+    int w[33];
     w = '{
         int'(u_timing.w_rcd),
         int'(u_timing.w_ras),
@@ -2122,12 +2122,10 @@ module tdmc_sched_formal
         int'(u_timing.w_xsdll),
         int'(u_timing.w_xpr),
         int'(u_timing.w_cke),
-        int'(u_timing.w_ckesr),
-        0,
-        0
+        int'(u_timing.w_ckesr)
     };
     wait_max = 0;
-    for (int k = 0; k < 35; k++) begin
+    for (int k = 0; k < 33; k++) begin
       wait_max = (w[k] > wait_max) ? w[k] : wait_max;
     end
   end
