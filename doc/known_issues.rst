@@ -349,9 +349,9 @@ requirements ask.
        its base case at step 46 on a reachable trace in which a scrub read
        is the oldest entry for 41 cycles (its wait, 41 cycles, is far below
        the cap). No assertion failed in steps 0 to 45, and the step was
-       unfinished after 2,549 s. A HEAD_CAP that follows from the margin is
-       about 150 cycles, and closing the proof needs stage timers below the
-       head time, which were not written. ``age_kind`` was not run with the
+       unfinished after 2,549 s. The margin bounds the head time by no less
+       than the share of one entry (152 cycles), and closing the proof needs
+       stage timers below the head time, which were not written. ``age_kind`` was not run with the
        head invariants, and ``age_small_pdr`` and ``age_pdr`` (undecided
        after 3,238 s and 2,400 s in their last runs, before direction phases
        and row runs were merged) were not run again. The age tasks assume
