@@ -345,11 +345,15 @@ requirements ask.
        induction counterexamples. What blocks the proof is ``a_head_cap``,
        the time an entry spends as the oldest queued entry, which needs an
        induction deeper than that time. ``age_small_kind`` (two entries,
-       HEAD_CAP 40, k-induction of depth 50, ``make formal-prove``) fails
+       HEAD_CAP 40, k-induction of depth 50, in ``make formal-prove``, run
+       with sby from a copy of the task) fails
        its base case at step 46 on a reachable trace in which a scrub read
        is the oldest entry for 41 cycles (its wait, 41 cycles, is far below
        the cap). No assertion failed in steps 0 to 45, and the step was
-       unfinished after 2,549 s. The margin bounds the head time by no less
+       unfinished after 2,549 s. At HEAD_CAP 48, run by hand with bitwuzla,
+       no assertion failed in steps 0 to 55 of a bounded check, and the
+       induction step of depth 58 failed on ``a_head_cap``, with a trace
+       that was read only in part. The margin bounds the head time by no less
        than the share of one entry (152 cycles), and closing the proof needs
        stage timers below the head time, which were not written. ``age_kind`` was not run with the
        head invariants, and ``age_small_pdr`` and ``age_pdr`` (undecided
