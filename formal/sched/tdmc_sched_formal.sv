@@ -751,6 +751,8 @@ module tdmc_sched_formal
       end
     end
 
+    // The queue invariants are proved without the episode rule
+`ifdef PROVE_AGE
     always_comb begin
       if (rst_n && ref_busy && !ref_busy_q) begin
         assume (since_busy >= 12'(MNT_GAP));
@@ -759,6 +761,7 @@ module tdmc_sched_formal
         assume (busy_cycles < 4'(BLOCK_MAX));
       end
     end
+`endif
 
     always_comb begin
       if (rst_n && !rank_up && (since_grant == '1)) begin
