@@ -1208,7 +1208,7 @@ The owner groups are listed below, highest first.
        class 3 from a read waiting on it
    * - 3
      - entries of the current batch that hit the open row, while that row
-       has served fewer than ROW_RUN CAS since its ACT (section 10.5.4)
+       has served fewer than ROW_RUN - 1 CAS since its ACT (section 10.5.4)
    * - 4
      - other entries of the current batch
    * - 5
@@ -1279,7 +1279,10 @@ other rank carries the bus. Once a row has served ROW_RUN CAS, its hits rank
 in group 4 of the owner order and no longer hold off a PRE (section 10.5.3),
 so a stream cannot keep a bank from another row's entries until the age cap.
 Two streams that share a bank with different rows are therefore served in
-runs of about ROW_RUN lines.
+runs of about ROW_RUN lines. The owner order takes one pipeline stage more
+than the CAS pick, so the hits leave group 3 one CAS early, once the row has
+served ROW_RUN - 1 CAS, and the row serves at most two CAS after its
+ROW_RUN-th while another row's entry owns the bank.
 
 CTRL.PAGE_POLICY selects when a row is closed besides the PRE of an owner and
 PREA. The three policies are listed below.

@@ -76,20 +76,16 @@ failure and does not fail CI. The reason given is what the failing run showed.
        from a current-batch entry that was not pressing.
    * - ``unit_sched_rules``
      - The phases of direction phases fail, because direction phases are not
-       built (see features below), and the row-run hand-over fails at the
-       proof size (``make -f dv/unit/sched/unit.mk run-rules``, seeds 1 and
-       2, which give the same result because the phases draw no random
-       stimulus). At product size the phase-length phases see read phases
-       of up to 64 CAS under SCHED_PHASE 16, a write batch that ended by its
-       length is followed by reads instead of the other rank's writes, and
-       after a read phase reached SCHED_PHASE with port 2's writes waiting
-       the next CAS is not a write. Row idle protection and its lapse, the
-       one-CAS row, the idle page close and the hand-over after ROW_RUN pass
-       at product size. At the proof size, with one rank, rows of two streams
-       sharing a bank served 35 CAS with the other row waiting since the
-       32nd (ROW_RUN 32), one more than the two picks that the state two
-       cycles before a command allows, although the bank changed hands 35
-       times and no entry waited more than 90 cycles.
+       built (see features below) (``make -f dv/unit/sched/unit.mk
+       run-rules``, seeds 1 and 2, which give the same result because the
+       phases draw no random stimulus). At product size the phase-length
+       phases see read phases of up to 64 CAS under SCHED_PHASE 16, a write
+       batch that ended by its length is followed by reads instead of the
+       other rank's writes, and after a read phase reached SCHED_PHASE with
+       port 2's writes waiting the next CAS is not a write. Row idle
+       protection and its lapse, the one-CAS row, the idle page close and
+       the hand-over after ROW_RUN pass at product size and at the proof
+       size (71 hand-overs at the proof size, longest wait 93 cycles).
    * - ``test_dr26_write_only_share``
      - Port 2, guaranteed 0.199 lines a cycle and writing only, completes
        0.084 lines a cycle at 8 Gb and 0.092 at 16 Gb (42.1% and 46.1% of

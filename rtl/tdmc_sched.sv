@@ -255,6 +255,7 @@ module tdmc_sched
   logic [NUM_BANKS-1:0]              bank_kept;
   logic [NUM_BANKS-1:0]              bank_kept_after;
   logic [NUM_BANKS-1:0]              bank_run_over;
+  logic [NUM_BANKS-1:0]              bank_run_ending;
   logic [NUM_BANKS-1:0]              bank_idle_over;
   logic [NUM_BANKS-1:0]              bank_hit;
   logic [NUM_BANKS-1:0]              idle_close;
@@ -275,6 +276,7 @@ module tdmc_sched
       .kept      (bank_kept),
       .kept_after(bank_kept_after),
       .run_over  (bank_run_over),
+      .run_ending(bank_run_ending),
       .idle_over (bank_idle_over)
   );
 
@@ -330,6 +332,7 @@ module tdmc_sched
       .older        (older),
       .bank_kept    (bank_kept),
       .bank_run_over(bank_run_over),
+      .bank_run_ending(bank_run_ending),
       .act_picked   (act_picked),
       .owns         (owns),
       .lose         (lose),

@@ -27,6 +27,7 @@ module tdmc_sched_owner
     // Row runs per bank
     input logic [NUM_BANKS-1:0] bank_kept,
     input logic [NUM_BANKS-1:0] bank_run_over,
+    input logic [NUM_BANKS-1:0] bank_run_ending,
 
     // ACT picked this cycle, one-hot or zero
     input logic [ENTRIES-1:0] act_picked,
@@ -63,12 +64,14 @@ module tdmc_sched_owner
   localparam logic [GROUP_W-1:0] GROUP_NONE = '1;
 
   logic [ENTRIES-1:0] run_over;
+  logic [ENTRIES-1:0] run_ending;
   logic [ENTRIES-1:0] kept;
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      run_over[i] = bank_run_over[entry_bank[i]];
-      kept[i]     = bank_kept[entry_bank[i]];
+      run_over[i]   = bank_run_over[entry_bank[i]];
+      run_ending[i] = bank_run_ending[entry_bank[i]];
+      kept[i]       = bank_kept[entry_bank[i]];
     end
   end
 
@@ -77,7 +80,10 @@ module tdmc_sched_owner
   // ==========================================================================
   logic [ENTRIES-1:0][GROUP_W-1:0] group_d;
 
-  // Hits of a row past its run rank with the other current-batch entries
+  // Hits of a row past its run rank with the other current-batch entries.
+  // The group is taken one CAS ahead of the run limit, because the owner
+  // that the hits make way for is registered once more before it holds off
+  // their CAS.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       logic [RANK_GROUP_W-1:0] rank_group;
@@ -88,7 +94,7 @@ module tdmc_sched_owner
         rank_group = GROUP_URGENT;
       end else if (pressing[i]) begin
         rank_group = GROUP_PRESSING;
-      end else if (in_cur[i] && row_hit[i] && !run_over[i]) begin
+      end else if (in_cur[i] && row_hit[i] && !run_ending[i]) begin
         rank_group = GROUP_CUR_HIT;
       end else if (in_cur[i]) begin
         rank_group = GROUP_CUR;

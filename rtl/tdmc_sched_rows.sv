@@ -26,6 +26,7 @@ module tdmc_sched_rows
     output logic [NUM_BANKS-1:0] kept,
     output logic [NUM_BANKS-1:0] kept_after,
     output logic [NUM_BANKS-1:0] run_over,
+    output logic [NUM_BANKS-1:0] run_ending,
     output logic [NUM_BANKS-1:0] idle_over
 );
 
@@ -97,6 +98,7 @@ module tdmc_sched_rows
       recent = cas_now[b] || (idle_count[b] < row_idle);
 
       run_over[b] = bank_open[b] && !act_now[b] && limit_now;
+      run_ending[b] = bank_open[b] && !act_now[b] && limit_after;
       kept[b]       = bank_open[b] && !act_now[b] && current && (row_idle != '0) && ran_two &&
           recent && !limit_now;
       kept_after[b] = (row_idle != '0) && ran_one && !limit_after;
