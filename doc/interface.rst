@@ -1188,10 +1188,10 @@ or when one rank is configured.
 
 Each bank has at most one owner, and an ACT opens only the owner's row. While
 the bank is not held, the owner is chosen again in every cycle as the bank's
-first entry in the order of the groups below. Within a group an entry of a
-port below its guaranteed rate comes first, and among those of equal standing
-the older entry comes first. An entry that waits on a predecessor
-or a read result, or that is in none of the groups, never becomes the owner.
+first entry in the order of the groups below, and within a group the older
+entry comes first. An entry that waits on a predecessor or a read result, or
+that is in none of the groups, never becomes the owner. The ACT and PRE picks
+take the owners in the same order, across banks.
 
 The owner groups are listed below, highest first.
 

@@ -34,7 +34,7 @@ module tdmc_sched
   localparam int unsigned KEY_W = CLASS_W + 1;
   localparam logic [KEY_W-1:0] KEY_URGENT = {1'b1, {CLASS_W{1'b0}}};
 
-  localparam int unsigned GROUP_W = 4;
+  localparam int unsigned GROUP_W = 3;
 
   // ==========================================================================
   // Entry state
@@ -316,39 +316,39 @@ module tdmc_sched
       .ENTRIES(ENTRIES),
       .GROUP_W(GROUP_W)
   ) u_owner (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .ready        (ready),
-      .waiting      (waiting),
-      .urgent       (urgent),
-      .pressing     (pressing),
-      .in_cur       (in_cur),
-      .in_next      (in_next),
-      .owed         (owed),
-      .row_hit      (row_hit),
-      .act_need     (act_need),
-      .pre_need     (pre_need),
-      .entry_bank   (entry_bank),
-      .older        (older),
-      .bank_kept    (bank_kept),
-      .bank_run_over(bank_run_over),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ready          (ready),
+      .waiting        (waiting),
+      .urgent         (urgent),
+      .pressing       (pressing),
+      .in_cur         (in_cur),
+      .in_next        (in_next),
+      .owed           (owed),
+      .row_hit        (row_hit),
+      .act_need       (act_need),
+      .pre_need       (pre_need),
+      .entry_bank     (entry_bank),
+      .older          (older),
+      .bank_kept      (bank_kept),
+      .bank_run_over  (bank_run_over),
       .bank_run_ending(bank_run_ending),
-      .act_picked   (act_picked),
-      .owns         (owns),
-      .lose         (lose),
-      .act_elig     (act_elig),
-      .pre_elig     (pre_elig),
-      .cas_withheld (cas_withheld),
-      .other_hit    (other_hit),
-      .other_cand   (other_cand),
-      .row_held     (row_held),
-      .group        (owner_group),
-      .pressed      (owner_pressed),
-      .member       (owner_member),
-      .current      (owner_current),
-      .owner_valid  (owner_valid),
-      .owner_idx    (owner_idx),
-      .owner_hold   (owner_hold)
+      .act_picked     (act_picked),
+      .owns           (owns),
+      .lose           (lose),
+      .act_elig       (act_elig),
+      .pre_elig       (pre_elig),
+      .cas_withheld   (cas_withheld),
+      .other_hit      (other_hit),
+      .other_cand     (other_cand),
+      .row_held       (row_held),
+      .group          (owner_group),
+      .pressed        (owner_pressed),
+      .member         (owner_member),
+      .current        (owner_current),
+      .owner_valid    (owner_valid),
+      .owner_idx      (owner_idx),
+      .owner_hold     (owner_hold)
   );
 
   // Ranks closed by the refresh unit alone

@@ -5,7 +5,7 @@ module tdmc_sched_owner
   import tdmc_pkg::*;
 #(
     parameter int unsigned ENTRIES = NUM_ENTRIES,
-    parameter int unsigned GROUP_W = 4
+    parameter int unsigned GROUP_W = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -52,15 +52,12 @@ module tdmc_sched_owner
     output logic [NUM_BANKS-1:0]              owner_hold
 );
 
-  // Group ranks, highest first. The low bit of the group orders a port below
-  // its guaranteed rate ahead of the others of the same group.
-  localparam int unsigned RANK_GROUP_W = GROUP_W - 1;
-  localparam logic [RANK_GROUP_W-1:0] GROUP_URGENT = RANK_GROUP_W'(0);
-  localparam logic [RANK_GROUP_W-1:0] GROUP_PRESSING = RANK_GROUP_W'(1);
-  localparam logic [RANK_GROUP_W-1:0] GROUP_CUR_HIT = RANK_GROUP_W'(2);
-  localparam logic [RANK_GROUP_W-1:0] GROUP_CUR = RANK_GROUP_W'(3);
-  localparam logic [RANK_GROUP_W-1:0] GROUP_NEXT = RANK_GROUP_W'(4);
-  localparam logic [RANK_GROUP_W-1:0] GROUP_OWED = RANK_GROUP_W'(5);
+  localparam logic [GROUP_W-1:0] GROUP_URGENT = GROUP_W'(0);
+  localparam logic [GROUP_W-1:0] GROUP_PRESSING = GROUP_W'(1);
+  localparam logic [GROUP_W-1:0] GROUP_CUR_HIT = GROUP_W'(2);
+  localparam logic [GROUP_W-1:0] GROUP_CUR = GROUP_W'(3);
+  localparam logic [GROUP_W-1:0] GROUP_NEXT = GROUP_W'(4);
+  localparam logic [GROUP_W-1:0] GROUP_OWED = GROUP_W'(5);
   localparam logic [GROUP_W-1:0] GROUP_NONE = '1;
 
   logic [ENTRIES-1:0] run_over;
@@ -86,8 +83,8 @@ module tdmc_sched_owner
   // their CAS.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      logic [RANK_GROUP_W-1:0] rank_group;
-      logic                    in_group;
+      logic [GROUP_W-1:0] rank_group;
+      logic               in_group;
       in_group   = 1'b1;
       rank_group = GROUP_OWED;
       if (urgent[i]) begin
@@ -107,7 +104,7 @@ module tdmc_sched_owner
       if (!ready[i] || !in_group) begin
         group_d[i] = GROUP_NONE;
       end else begin
-        group_d[i] = {rank_group, !owed[i]};
+        group_d[i] = rank_group;
       end
     end
   end
@@ -165,13 +162,8 @@ module tdmc_sched_owner
         assign not_below[i][j] = 1'b1;
       end else begin : g_other
         logic above;
-        logic first;
-        // The guaranteed-rate bit is compared beside the group rank rather
-        // than as a wider group, so the rank compare stays three bits deep
         assign same_bank[i][j] = (entry_bank[i] == entry_bank[j]);
-        assign first = (group[i][0] != group[j][0]) ? !group[i][0] : older[i][j];
-        assign above = (group[i][GROUP_W-1:1] != group[j][GROUP_W-1:1]) ?
-            (group[i][GROUP_W-1:1] < group[j][GROUP_W-1:1]) : first;
+        assign above = (group[i] != group[j]) ? (group[i] < group[j]) : older[i][j];
         assign not_below[i][j] = !cand[j] || !same_bank[i][j] || above;
       end
     end

@@ -6,7 +6,7 @@ module tdmc_sched_pick
 #(
     parameter int unsigned ENTRIES = NUM_ENTRIES,
     parameter int unsigned KEY_W   = CLASS_W + 1,
-    parameter int unsigned GROUP_W = 4
+    parameter int unsigned GROUP_W = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -138,15 +138,13 @@ module tdmc_sched_pick
         assign row_beats[i][j] = 1'b1;
       end else begin : g_other
         logic same_pair;
-        logic row_first;
         assign same_pair = (entry[i].addr.rank == entry[j].addr.rank) &&
             (s1_write[i] == s1_write[j]);
         assign cas_beats[i][j] = !same_pair || beats(
             s1_key[i], s1_key[j], cas_bonus[i], cas_bonus[j], older[i][j]
         );
-        assign row_first = (s1_group[i][0] != s1_group[j][0]) ? !s1_group[i][0] : older[i][j];
-        assign row_beats[i][j] = (s1_group[i][GROUP_W-1:1] != s1_group[j][GROUP_W-1:1]) ?
-            (s1_group[i][GROUP_W-1:1] < s1_group[j][GROUP_W-1:1]) : row_first;
+        assign row_beats[i][j] = (s1_group[i] != s1_group[j]) ? (s1_group[i] < s1_group[j]) :
+            older[i][j];
       end
     end
 
