@@ -609,7 +609,9 @@ covered.
        its worst port and ``test_perf_share_write`` with 110.5% and 109.1%.
        ``test_dr31_stream_share`` (port 2 streams 2 KB reads over rank 0 at
        RATE_GUAR 51 under the flood, at 8 Gb and 16 Gb) fails with 63.7% and
-       68.8%, see the known issues. The one-CAS phase of
+       68.8%, see the known issues. The owner order by guaranteed rate is
+       not built, because it cost the streaming tests about nine points (see
+       the known issues). The one-CAS phase of
        ``unit_sched_rules`` (misses to one bank with ROW_IDLE 64, each PRE
        due within four cycles of becoming legal) passes at both sizes, as
        does the row idle phase that protects rows of two CAS or more.
@@ -627,8 +629,8 @@ covered.
        bank of one rank, port 2 at its read quota, with two ranks and with
        one rank configured) require the bank to change hands within two CAS
        after ROW_RUN and every entry to issue before AGE_THRESH. They pass at
-       product size (51 hand-overs, longest wait 123 cycles) and fail at the
-       proof size by one CAS, see the known issues.
+       product size (52 hand-overs, longest wait 121 cycles) and at the proof
+       size (71 hand-overs, longest wait 93 cycles), seeds 1 and 2.
    * - F1
      - A REF, a ZQCS or the PREA ahead of them reaches the DFI while
        ``dfi_ctrlupd_req`` waits for ``dfi_ctrlupd_ack`` to fall, because the

@@ -36,17 +36,20 @@ failure and does not fail CI. The reason given is what the failing run showed.
    * - ``test_perf_stream_split``
      - The traffic of ``test_perf_stream`` with the two ports of each rank
        32 KB apart, so that they stream in different banks. Utilization is
-       69.0% at 8 Gb and 68.4% at 16 Gb against the 85% target (seed 25,
-       ``make test COVERAGE=1``) with 4.97 and 5.21 CAS per ACT. The build
-       before row runs and the idle-timed close gave 80.2% and 78.5% with
-       3.63 and 3.69 CAS per ACT. The batches at the start of which rows are
-       open hold fewer hits (7.5 against 11.0 at 8 Gb on the monitor of an
-       earlier run), because a row left by one stream now stays open until an
-       owner of another row closes it with its own PRE. Single runs with
-       ROW_IDLE 0, ROW_RUN 0, PAGE_IDLE 0, 8, 128 or 255, or the open policy,
-       gave between 67.6% and 73.8% at 8 Gb, so no one field accounts for the
-       drop, and the spread between such runs is about as large as the
-       differences.
+       78.2% at 8 Gb and 76.9% at 16 Gb against the 85% target (seed 25,
+       ``make -s -f dv/tb.mk sim``), with 6.82 and 6.74 CAS per ACT and
+       batches of 15.4 and 15.3 CAS. The build before row runs and the
+       idle-timed close gave 80.2% and 78.5% with 3.63 and 3.69 CAS per ACT,
+       and the build with the owner order by guaranteed rate 69.0% and
+       68.4% with 4.97 and 5.21 (see features below). A DRAM command trace
+       shows that the two ports of a rank do not stay in different banks.
+       Each port has up to 16 KB in flight, and once one port's reads reach
+       the bank that the other port's writes are still using, the two
+       streams change the rows of that bank between batches. In a DRAM
+       command trace of the 8 Gb run, 616 of the 818 ACTs of the second
+       10,000 cycles opened a bank whose last row belonged to the other
+       port of its rank, and 1,274 of 1,410 in the seventh, while the CAS in
+       those spans fell from 8,717 to 6,996.
    * - ``unit_sched_prep``
      - In the class-0 random mix 8.5% of the ACTs are closed by a PRE before
        any CAS to their row (183 of 2,159 at seed 1, ``make test
@@ -73,7 +76,15 @@ failure and does not fail CI. The reason given is what the failing run showed.
        that build found 67 of the 90 rows closed
        within 16 cycles after an idle exit (41 within 4 cycles), 53 of them
        opened for a current-batch owner, and the PRE of 71 of them coming
-       from a current-batch entry that was not pressing.
+       from a current-batch entry that was not pressing. In a copy of the
+       RTL in which a held owner whose rank and direction had the current
+       batch within the last N cycles also kept its bank against
+       current-batch entries, seed 1 gave 8.4%, 7.1%, 5.6%, 2.3%, 0.3% and
+       0.2% for N of 8, 16, 32, 64, 128 and 255, so most rows are taken long
+       after their batch ended and before it returns. The same copy without
+       the owner order by guaranteed rate gave ``test_perf_random`` 58.1%
+       at 8 Gb for N of 64 and 54.8% for N of 128, against 62.4% without
+       the rule, so none of these was kept.
    * - ``unit_sched_rules``
      - The phases of direction phases fail, because direction phases are not
        built (see features below) (``make -f dv/unit/sched/unit.mk
@@ -123,8 +134,24 @@ failure and does not fail CI. The reason given is what the failing run showed.
        Before row runs and the owner order by guaranteed rate port 2 got
        71.8% and 74.3%. Keeping 4 or 16 bursts outstanding on port 2 gave
        the same figures, so the stream is not held back by its own issue
-       limit. A quarter of the stream's lines fall in bank group 0, as in
-       review row R31, but where they wait has not been traced.
+       limit. A DRAM command trace at 8 Gb (seed 62, with the owner order by
+       guaranteed rate) shows that the wait is not confined to bank group 0.
+       The data bus is used in 45.2% of the cycles, and the stream's rows
+       serve 4.1 CAS per ACT in every bank group alike, against 128 lines
+       per row. Of 1,264 such rows, 720 were closed after three CAS or
+       fewer, 725 by a PRE within 20 cycles of the stream's last CAS, and a
+       closed row was opened again after a median of about 30 cycles (63 in
+       bank group 0). Port 2's reads issue only in read batches of rank 0,
+       which hold 7.0 CAS on average and start with 3.6 hits among 15.0
+       ready entries, and 2,986 of the 3,679 batches of all pairs end by the
+       idle exit. A stream row in a batch of another
+       rank or direction is protected neither by the current-batch hits
+       nor, once ROW_IDLE has passed, by the row run. In a copy of the RTL
+       port 2 got 74.8% and 73.3% without the owner order by guaranteed
+       rate, 70.8% with the rows that it had closed ordered ahead of other
+       rows of their bank (ports 1 and 3 then fell to 75.7% and 78.8%), and
+       62.2% with rows that a port below its rate still hits kept from a
+       PRE. No rule was found that gives port 2 its share.
    * - ``test_rc5_refresh_zq_limit``
      - Top-class reads miss the latency-class bound when rank 0 may postpone
        eight refreshes and ZQCS falls due every 1,024 cycles (POSTPONE_MAX 8,
@@ -257,10 +284,27 @@ requirements ask.
        queued entry hit the row two cycles earlier and the row had no ACT or
        CAS for PAGE_IDLE + 2 cycles.
    * - Owner choice timing
-     - The guaranteed-rate order adds one bit, compared beside the three-bit
-       group rank, to every pair of the 48x48 owner compare and of the ACT
-       and PRE picks. No synthesis has been run since, so the +235 ps slack
-       of the owner choice is not confirmed.
+     - The 48x48 owner compare and the ACT and PRE picks compare the
+       three-bit group rank and age, as in the synthesized RTL. The row-run
+       terms reach the group register and the PRE eligibility through one
+       per-bank flag each. No synthesis has been run on them, so the
+       +235 ps slack of the owner choice is not confirmed.
+   * - Owner order by guaranteed rate
+     - The architecture orders the entries of a port below its guaranteed
+       rate first within each owner group (review row R31). This is not
+       built, and the owner groups are ordered by age alone. With the rule,
+       ``test_perf_stream_split`` gave 69.0% (8 Gb) and 68.4% (16 Gb) with
+       4.97 and 5.21 CAS per ACT, and without it OWNER_SPLIT_FIGURES
+       (``make -s -f dv/tb.mk sim``, seed 25). A copy of the RTL that kept
+       the rule in the ACT and PRE picks only gave 78.2% at 8 Gb, and one
+       that kept it in the owner choice only gave 73.1%, so most of the loss
+       comes from the owner choice. In streaming every port is guaranteed a
+       quarter of the channel and falls below its rate in turn, so the rule
+       hands shared banks to whichever stream lags and keeps the two streams
+       of a rank in the same banks. It did not help the case of R31 either,
+       because the flooding port is below its own rate as well:
+       ``test_dr31_stream_share`` gave port 2 63.7% and 68.8% with it and
+       OWNER_DR31_FIGURES without it.
    * - Direction phases
      - The scheduler still runs the rank batches of the specification
        (section Scheduling), one batch per rank and direction while the other
