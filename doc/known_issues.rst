@@ -46,7 +46,8 @@ failure and does not fail CI. The reason given is what the failing run showed.
        Each port has up to 16 KB in flight, and once one port's reads reach
        the bank that the other port's writes are still using, the two
        streams change the rows of that bank between batches. In a DRAM
-       command trace of the 8 Gb run, 616 of the 818 ACTs of the second
+       command trace of the 8 Gb run of a copy of the RTL with the same
+       owner order, which gave the same figures, 616 of the 818 ACTs of the second
        10,000 cycles opened a bank whose last row belonged to the other
        port of its rank, and 1,274 of 1,410 in the seventh, while the CAS in
        those spans fell from 8,717 to 6,996.
