@@ -587,9 +587,10 @@ covered.
      - ``test_perf_stream`` and ``test_perf_stream_split`` (both address
        layouts, with the monitor's batch and direction-phase lengths and
        CAS per ACT) fail, see the known issues. With row runs and the
-       idle-timed close the shared-bank layout gives 65.8% (8 Gb) and 65.4%
-       (16 Gb) with 3.98 and 4.35 CAS per ACT, and the split layout 69.0% and
-       68.4% with 4.97 and 5.21. Before those rules the figures were 68.6%
+       idle-timed close the shared-bank layout gives 69.3% (8 Gb) and 67.1%
+       (16 Gb) with 3.72 and 3.67 CAS per ACT, and the split layout 78.2% and
+       76.9% with 6.82 and 6.74 (65.8%, 65.4%, 69.0% and 68.4% with the
+       owner order by guaranteed rate). Before those rules the figures were 68.6%
        and 67.8% with 2.69 and 2.73 CAS per ACT, and 80.2% and 78.5% with
        3.63 and 3.69. The row idle phase of ``unit_sched_rules`` also
        requires a row change owed at the end of rank 0's batch to be made
@@ -605,8 +606,8 @@ covered.
      - Only rows that have served at least two CAS are protected. Within
        each owner group, entries of a port below its guaranteed rate go
        first, then the oldest.
-     - ``test_perf_share`` passes with 97.8% (8 Gb) and 100.0% (16 Gb) for
-       its worst port and ``test_perf_share_write`` with 110.5% and 109.1%.
+     - ``test_perf_share`` passes with 101.7% (8 Gb) and 96.9% (16 Gb) for
+       its worst port and ``test_perf_share_write`` with 110.6% and 109.3%.
        ``test_dr31_stream_share`` (port 2 streams 2 KB reads over rank 0 at
        RATE_GUAR 51 under the flood, at 8 Gb and 16 Gb) fails with 63.7% and
        68.8%, see the known issues. The owner order by guaranteed rate is

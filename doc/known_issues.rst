@@ -17,20 +17,21 @@ failure and does not fail CI. The reason given is what the failing run showed.
    * - Test
      - Reason
    * - ``test_perf_stream``
-     - Utilization is 65.8% at 8 Gb and 65.4% at 16 Gb against the 85% target
-       (seed 25, 64,000-cycle windows, ``make test COVERAGE=1``), with 3.98
-       and 4.35 CAS per ACT, CAS batches of 8.7 and 8.9 on average (4,233 of
-       4,864 ending by the idle exit at 8 Gb) and runs of one direction of
-       25.3 and 26.1 CAS. The lost-slot table of the README gives the causes.
-       Before row runs and the idle-timed page close it was 68.6% and 67.8%
-       with 2.69 and 2.73 CAS per ACT and batches of 9.6 CAS. Row runs keep a
-       stream's row open until an owner of another row closes it, so fewer
-       rows are ready when a batch starts. The rank batches of this build run
-       one batch per rank and direction while the other direction has work,
-       and the batches stay short; the direction phases of the architecture
-       are not built (see features below). Guaranteed rates of 0 or 32 in
-       place of the reset 64 gave 67.8% and 68.2% at 8 Gb on an earlier
-       build, but 32 took the 16 Gb top-class read under the flood in
+     - Utilization is 69.3% at 8 Gb and 67.1% at 16 Gb against the 85% target
+       (seed 25, 64,000-cycle windows, ``make -s -f dv/tb.mk sim``), with
+       3.72 and 3.67 CAS per ACT and CAS batches of 11.1 and 10.9 on
+       average (3,754 of 3,986 ending by the idle exit at 8 Gb). The
+       lost-slot table of the README gives the causes (from an earlier
+       build). The build with the owner order by guaranteed rate gave 65.8%
+       and 65.4% with 3.98 and 4.35 CAS per ACT and batches of 8.7 and 8.9
+       (``make test COVERAGE=1``), and the build before row runs and the
+       idle-timed page close 68.6% and 67.8% with 2.69 and 2.73 CAS per ACT
+       and batches of 9.6 CAS. The rank batches of this build run one batch
+       per rank and direction while the other direction has work, and the
+       batches stay short; the direction phases of the architecture are not
+       built (see features below). Guaranteed rates of 0 or 32 in place of
+       the reset 64 gave 67.8% and 68.2% at 8 Gb on an earlier build, but 32
+       took the 16 Gb top-class read under the flood in
        ``test_perf_latency`` to 410 cycles against 284, so the rates stay as
        the test sets them.
    * - ``test_perf_stream_split``
@@ -183,24 +184,26 @@ measured it.
    * - Target
      - Status
    * - Streaming utilization 85%
-     - Missed: 65.8% (8 Gb) and 65.4% (16 Gb), ``test_perf_stream``, and
-       69.0% and 68.4%, ``test_perf_stream_split``, with row runs and the
-       idle-timed page close (``make test COVERAGE=1``). Before those rules,
-       with bank owners, the announced next batch and admission without
-       rounds, 68.6% and 67.8%, and 80.2% and 78.5%. The best figures of any
-       scheduler are these and 73.5% (an earlier attempt not kept). The
+     - Missed: 69.3% (8 Gb) and 67.1% (16 Gb), ``test_perf_stream``, and
+       78.2% and 76.9%, ``test_perf_stream_split``, with row runs and the
+       idle-timed page close and without the owner order by guaranteed rate
+       (``make -s -f dv/tb.mk sim``, seed 25). Before row runs, with bank
+       owners, the announced next batch and admission without rounds, 68.6%
+       and 67.8%, and 80.2% and 78.5% (``make test COVERAGE=1``). The
        direction phases of the architecture are not built (see features
        below).
    * - Random utilization 55%
-     - Met: 62.4% (8 Gb) and 61.5% (16 Gb), ``test_perf_random`` (seed 26),
-       with 11.2% and 11.0% of the ACTs closed before any CAS (see
-       ``unit_sched_prep``). Before row runs and the idle-timed close it was
-       63.2% and 62.6% with 10.9% and 10.8%.
+     - Met: 62.4% (8 Gb) and 61.3% (16 Gb), ``test_perf_random`` (seed 26,
+       ``make -s -f dv/tb.mk sim``), with 11.7% and 11.4% of the ACTs
+       closed before any CAS (see ``unit_sched_prep``). Before row runs and
+       the idle-timed close it was 63.2% and 62.6% with 10.9% and 10.8%
+       (``make test COVERAGE=1``).
    * - 95% of the guaranteed share under a port-0 flood
-     - Met for ports that issue random full lines: 97.8% (8 Gb) and 100.0%
-       (16 Gb), ``test_perf_share``, 110.5% and 109.1% while port 0 floods
+     - Met for ports that issue random full lines: 101.7% (8 Gb) and 96.9%
+       (16 Gb), ``test_perf_share``, 110.6% and 109.3% while port 0 floods
        write row misses, ``test_perf_share_write``, and 0.213 lines a cycle
-       against 0.119 for partial writes, ``test_dr11_partial_share``. Missed
+       against 0.119 for partial writes, ``test_dr11_partial_share``
+       (``make -s -f dv/tb.mk sim`` at the seeds of ``dv/tests/top.list``). Missed
        for a port that only writes, 42.1% (8 Gb) and 46.1% (16 Gb) of its
        share against three read streams, ``test_dr26_write_only_share``,
        and for a port that streams 2 KB reads at a guarantee of 0.2 lines a
@@ -295,7 +298,7 @@ requirements ask.
        rate first within each owner group (review row R31). This is not
        built, and the owner groups are ordered by age alone. With the rule,
        ``test_perf_stream_split`` gave 69.0% (8 Gb) and 68.4% (16 Gb) with
-       4.97 and 5.21 CAS per ACT, and without it OWNER_SPLIT_FIGURES
+       4.97 and 5.21 CAS per ACT, and without it 78.2% and 76.9% with 6.82 and 6.74
        (``make -s -f dv/tb.mk sim``, seed 25). A copy of the RTL that kept
        the rule in the ACT and PRE picks only gave 78.2% at 8 Gb, and one
        that kept it in the owner choice only gave 73.1%, so most of the loss
