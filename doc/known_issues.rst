@@ -129,10 +129,12 @@ failure and does not fail CI. The reason given is what the failing run showed.
        from builds without coverage.
    * - ``test_dr31_stream_share``
      - Port 2, guaranteed 0.199 lines a cycle (RATE_GUAR 51) and streaming
-       2 KB reads over rank 0, completes 0.127 lines a cycle at 8 Gb and
-       0.137 at 16 Gb (63.7% and 68.8% of its share) while port 0 floods row
+       2 KB reads over rank 0, completes 0.149 lines a cycle at 8 Gb and
+       0.146 at 16 Gb (74.8% and 73.3% of its share) while port 0 floods row
        misses into bank group 0 of rank 0 and ports 1 and 3 run as in
-       ``test_perf_share``, against 95% (seed 62, ``make test COVERAGE=1``).
+       ``test_perf_share``, against 95% (seed 62, ``make -s -f dv/tb.mk
+       sim``). With the owner order by guaranteed rate it completed 0.127
+       and 0.137 (63.7% and 68.8%, ``make test COVERAGE=1``).
        Before row runs and the owner order by guaranteed rate port 2 got
        71.8% and 74.3%. Keeping 4 or 16 bursts outstanding on port 2 gave
        the same figures, so the stream is not held back by its own issue
@@ -150,10 +152,11 @@ failure and does not fail CI. The reason given is what the failing run showed.
        rank or direction is protected neither by the current-batch hits
        nor, once ROW_IDLE has passed, by the row run. In a copy of the RTL
        port 2 got 74.8% and 73.3% without the owner order by guaranteed
-       rate, 70.8% with the rows that it had closed ordered ahead of other
-       rows of their bank (ports 1 and 3 then fell to 75.7% and 78.8%), and
-       62.2% with rows that a port below its rate still hits kept from a
-       PRE. No rule was found that gives port 2 its share.
+       rate (as this build), 70.8% with that order and with the rows that
+       it had closed ordered ahead of other rows of their bank (ports 1 and
+       3 then fell to 75.7% and 78.8%), and 62.2% without the order and with
+       rows that a port below its rate still hits kept from a PRE. No rule
+       was found that gives port 2 its share.
    * - ``test_rc5_refresh_zq_limit``
      - Top-class reads miss the latency-class bound when rank 0 may postpone
        eight refreshes and ZQCS falls due every 1,024 cycles (POSTPONE_MAX 8,
@@ -207,7 +210,7 @@ measured it.
        for a port that only writes, 42.1% (8 Gb) and 46.1% (16 Gb) of its
        share against three read streams, ``test_dr26_write_only_share``,
        and for a port that streams 2 KB reads at a guarantee of 0.2 lines a
-       cycle under the flood, 63.7% and 68.8%, ``test_dr31_stream_share``.
+       cycle under the flood, 74.8% and 73.3%, ``test_dr31_stream_share``.
    * - Latency-class bound
      - Missed with eight postponed refreshes and ZQCS due at 8 Gb, 212
        against 202.1 (``test_rc5_refresh_zq_limit``, see above), and at
@@ -308,7 +311,7 @@ requirements ask.
        of a rank in the same banks. It did not help the case of R31 either,
        because the flooding port is below its own rate as well:
        ``test_dr31_stream_share`` gave port 2 63.7% and 68.8% with it and
-       OWNER_DR31_FIGURES without it.
+       74.8% and 73.3% without it.
    * - Direction phases
      - The scheduler still runs the rank batches of the specification
        (section Scheduling), one batch per rank and direction while the other
