@@ -130,12 +130,12 @@ refresh running. The requirement's target is given beside each.
 
 | Figure | Measured | Target | Test |
 | --- | --- | --- | --- |
-| Utilization, four ports streaming 2 KB bursts | 65.8% (8 Gb), 65.4% (16 Gb), 3.98 and 4.35 CAS per ACT | 85% | `test_perf_stream` |
-| The same with the two ports of each rank 32 KB apart, in different banks | 69.0% (8 Gb), 68.4% (16 Gb), 4.97 and 5.21 CAS per ACT | 85% | `test_perf_stream_split` |
-| Utilization, random 64-byte accesses, 70% reads | 62.4% (8 Gb), 61.5% (16 Gb) | 55% | `test_perf_random` |
-| Worst share of ports 1 to 3 under a port-0 read row-miss flood | 97.8% (8 Gb), 100.0% (16 Gb) of guaranteed | 95% | `test_perf_share` |
-| Worst share of ports 1 to 3 under a port-0 write row-miss flood | 110.5% (8 Gb), 109.1% (16 Gb) of guaranteed | 95% | `test_perf_share_write` |
-| Share of a port streaming 2 KB reads at a guarantee of 0.2 lines a cycle under a port-0 read row-miss flood | 63.7% (8 Gb), 68.8% (16 Gb) of guaranteed | 95% | `test_dr31_stream_share` |
+| Utilization, four ports streaming 2 KB bursts | 69.3% (8 Gb), 67.1% (16 Gb), 3.72 and 3.67 CAS per ACT | 85% | `test_perf_stream` |
+| The same with the two ports of each rank 32 KB apart, in different banks | 78.2% (8 Gb), 76.9% (16 Gb), 6.82 and 6.74 CAS per ACT | 85% | `test_perf_stream_split` |
+| Utilization, random 64-byte accesses, 70% reads | 62.4% (8 Gb), 61.3% (16 Gb) | 55% | `test_perf_random` |
+| Worst share of ports 1 to 3 under a port-0 read row-miss flood | 101.7% (8 Gb), 96.9% (16 Gb) of guaranteed | 95% | `test_perf_share` |
+| Worst share of ports 1 to 3 under a port-0 write row-miss flood | 110.6% (8 Gb), 109.3% (16 Gb) of guaranteed | 95% | `test_perf_share_write` |
+| Share of a port streaming 2 KB reads at a guarantee of 0.2 lines a cycle under a port-0 read row-miss flood | 74.8% (8 Gb), 73.3% (16 Gb) of guaranteed | 95% | `test_dr31_stream_share` |
 | Share of a port that only writes, at a guarantee of 0.2 lines a cycle, against three read streams | 42.1% (8 Gb), 46.1% (16 Gb) of guaranteed | 95% | `test_dr26_write_only_share` |
 | Partial-write share of port 1 under a port-0 flood | 0.213 lines a cycle | 0.119 | `test_dr11_partial_share` |
 | Worst top-class read under the flood | 181 cycles (8 Gb), 257 (16 Gb) | 204, 284 | `test_perf_latency` |
@@ -145,7 +145,11 @@ refresh running. The requirement's target is given beside each.
 The streaming target is missed, and so are the shares of a streaming port under
 the flood and of a port that only writes. `doc/known_issues.rst` lists them
 with every other failing test and every limit. The figures are those of the
-`.ci/run` below (`make test COVERAGE=1`).
+`.ci/run` below (`make test COVERAGE=1`), except the two streaming rows, the
+random row and the three share rows of ports under the read or write flood,
+which were measured by `make -s -f dv/tb.mk sim` at the seeds of
+`dv/tests/top.list` after the owner order by guaranteed rate was taken out.
+The text and the lost-slot table below are from the earlier run.
 
 `test_perf_random` also counts the ACTs whose row is closed before any CAS
 uses it: 5,059 of 45,024 (11.2%) at 8 Gb and 4,848 of 44,239 (11.0%) at
