@@ -157,6 +157,15 @@ failure and does not fail CI. The reason given is what the failing run showed.
        3 then fell to 75.7% and 78.8%), and 62.2% without the order and with
        rows that a port below its rate still hits kept from a PRE. No rule
        was found that gives port 2 its share.
+   * - ``test_same_line_storm``
+     - At seed 35 the port witness checker stops the run at 35,566 ns with
+       ``a_ww_b_ready`` on port 3 (B of the write witness before its data
+       or lines settled), in ``make -s -f dv/tb.mk sim``. The run passed
+       with the owner order by guaranteed rate, and a copy of the RTL with
+       that order and with the bit masked fails in the same cycle, so the
+       new command timing exposes it. The witness is a port write picked at
+       random, and the port and its checker were not changed. Which of the
+       two is wrong has not been traced. Seed 37 passes.
    * - ``test_rc5_refresh_zq_limit``
      - Top-class reads miss the latency-class bound when rank 0 may postpone
        eight refreshes and ZQCS falls due every 1,024 cycles (POSTPONE_MAX 8,
