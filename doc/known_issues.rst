@@ -160,12 +160,13 @@ failure and does not fail CI. The reason given is what the failing run showed.
    * - ``test_same_line_storm``
      - At seed 35 the port witness checker stops the run at 35,566 ns with
        ``a_ww_b_ready`` on port 3 (B of the write witness before its data
-       or lines settled), in ``make -s -f dv/tb.mk sim``. The run passed
-       with the owner order by guaranteed rate, and a copy of the RTL with
-       that order and with the bit masked fails in the same cycle, so the
-       new command timing exposes it. The witness is a port write picked at
-       random, and the port and its checker were not changed. Which of the
-       two is wrong has not been traced. Seed 37 passes.
+       or lines settled), in ``make -s -f dv/tb.mk sim``. It passed with
+       the owner order by guaranteed rate. A copy of the RTL with that order
+       passes, and the same copy with the order masked by a plusarg fails
+       in the same cycle, so the changed command timing exposes it. The
+       witness is a port write picked at random, and neither the port nor
+       its checker was changed. Which of the two is wrong has not been
+       traced. Seed 37 passes.
    * - ``test_rc5_refresh_zq_limit``
      - Top-class reads miss the latency-class bound when rank 0 may postpone
        eight refreshes and ZQCS falls due every 1,024 cycles (POSTPONE_MAX 8,
