@@ -1275,14 +1275,14 @@ A row in a protected run is closed by neither a PRE nor an auto-precharge
 unless the bank's owner is urgent or of class 3. A row that has served one
 CAS is never protected, so the rows of a flood of row misses are not kept.
 The protection lapses when the rank's batch ends, so rows change while the
-other rank carries the bus. Once a row has served ROW_RUN CAS, its hits rank
-in group 4 of the owner order and no longer hold off a PRE (section 10.5.3),
-so a stream cannot keep a bank from another row's entries until the age cap.
-Two streams that share a bank with different rows are therefore served in
-runs of about ROW_RUN lines. The owner order takes one pipeline stage more
-than the CAS pick, so the hits leave group 3 one CAS early, once the row has
-served ROW_RUN - 1 CAS, and the row serves at most two CAS after its
-ROW_RUN-th while another row's entry owns the bank.
+other rank carries the bus. Once a row has served ROW_RUN - 1 CAS, its hits
+rank in group 4 of the owner order, and once it has served ROW_RUN CAS they no
+longer hold off a PRE (section 10.5.3), so a stream cannot keep a bank from
+another row's entries until the age cap. The owner order takes one pipeline
+stage more than the PRE rule, which is why it leaves group 3 one CAS early.
+While another row's entry owns the bank, the row serves at most two CAS
+after its ROW_RUN-th. Two streams that share a bank with different rows are
+therefore served in runs of about ROW_RUN lines.
 
 CTRL.PAGE_POLICY selects when a row is closed besides the PRE of an owner and
 PREA. The three policies are listed below.
