@@ -229,11 +229,11 @@ cells), the ports' read reorder logic and write buffers (63,348 and 63,036
 over four ports), the scheduler's pick stage (61,056) and its owner choice
 (54,458). The run took the RTL of the commit before the scheduler fields of
 SCHED_BATCH and SCHED_ROW were added. The row runs, the idle-timed page close,
-the owner order by guaranteed rate, the held age and class of a blocked rank,
-the pressing read on a held row and the registered exclusive-monitor snoop
-came later and have not been synthesized. The row state adds per-bank counters
-ahead of the owner registers, and the owner compare one bit beside the group
-rank.
+the held age and class of a blocked rank, the pressing read on a held row and
+the registered exclusive-monitor snoop came later and have not been
+synthesized. The row state adds per-bank counters ahead of the owner
+registers. The owner compare is the three-bit group rank and age, as in the
+synthesized RTL.
 
 The design is far above the 40,000 cells that one layout run can take on the
 build machines, so `make pnr` lays it out unit by unit (see Layout below).
