@@ -168,7 +168,11 @@ failure and does not fail CI. The reason given is what the failing run showed.
        in the same cycle, so the changed command timing exposes it. The
        witness is a port write picked at random, and neither the port nor
        its checker was changed. Which of the two is wrong has not been
-       traced. Seed 37 passes.
+       traced. Seeds 37, 39 and 44 (low map) pass. With the port live
+       checker merged the seed-35 run passes in ``make -s -f dv/tb.mk
+       sim``, because the random witness draws changed, so the fault is
+       hidden rather than gone. The coverage build has not been run on it,
+       so the test stays listed.
    * - ``test_rc5_refresh_zq_limit``
      - Top-class reads miss the latency-class bound when rank 0 may postpone
        eight refreshes and ZQCS falls due every 1,024 cycles (POSTPONE_MAX 8,
