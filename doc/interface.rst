@@ -1188,10 +1188,10 @@ or when one rank is configured.
 
 Each bank has at most one owner, and an ACT opens only the owner's row. While
 the bank is not held, the owner is chosen again in every cycle as the bank's
-first entry in the order of the groups below. Within a group an entry of a
-port below its guaranteed rate comes first, and among those of equal standing
-the older entry comes first. An entry that waits on a predecessor
-or a read result, or that is in none of the groups, never becomes the owner.
+first entry in the order of the groups below, and within a group the older
+entry comes first. An entry that waits on a predecessor or a read result, or
+that is in none of the groups, never becomes the owner. The ACT and PRE picks
+take the owners in the same order, across banks.
 
 The owner groups are listed below, highest first.
 
@@ -1208,7 +1208,7 @@ The owner groups are listed below, highest first.
        class 3 from a read waiting on it
    * - 3
      - entries of the current batch that hit the open row, while that row
-       has served fewer than ROW_RUN CAS since its ACT (section 10.5.4)
+       has served fewer than ROW_RUN - 1 CAS since its ACT (section 10.5.4)
    * - 4
      - other entries of the current batch
    * - 5
@@ -1275,11 +1275,14 @@ A row in a protected run is closed by neither a PRE nor an auto-precharge
 unless the bank's owner is urgent or of class 3. A row that has served one
 CAS is never protected, so the rows of a flood of row misses are not kept.
 The protection lapses when the rank's batch ends, so rows change while the
-other rank carries the bus. Once a row has served ROW_RUN CAS, its hits rank
-in group 4 of the owner order and no longer hold off a PRE (section 10.5.3),
-so a stream cannot keep a bank from another row's entries until the age cap.
-Two streams that share a bank with different rows are therefore served in
-runs of about ROW_RUN lines.
+other rank carries the bus. Once a row has served ROW_RUN - 1 CAS, its hits
+rank in group 4 of the owner order, and once it has served ROW_RUN CAS they no
+longer hold off a PRE (section 10.5.3), so a stream cannot keep a bank from
+another row's entries until the age cap. The owner order takes one pipeline
+stage more than the PRE rule, which is why it leaves group 3 one CAS early.
+While another row's entry owns the bank, the row serves at most two CAS
+after its ROW_RUN-th. Two streams that share a bank with different rows are
+therefore served in runs of about ROW_RUN lines.
 
 CTRL.PAGE_POLICY selects when a row is closed besides the PRE of an owner and
 PREA. The three policies are listed below.

@@ -17,40 +17,47 @@ failure and does not fail CI. The reason given is what the failing run showed.
    * - Test
      - Reason
    * - ``test_perf_stream``
-     - Utilization is 65.8% at 8 Gb and 65.4% at 16 Gb against the 85% target
-       (seed 25, 64,000-cycle windows, ``make test COVERAGE=1``), with 3.98
-       and 4.35 CAS per ACT, CAS batches of 8.7 and 8.9 on average (4,233 of
-       4,864 ending by the idle exit at 8 Gb) and runs of one direction of
-       25.3 and 26.1 CAS. The lost-slot table of the README gives the causes.
-       Before row runs and the idle-timed page close it was 68.6% and 67.8%
-       with 2.69 and 2.73 CAS per ACT and batches of 9.6 CAS. Row runs keep a
-       stream's row open until an owner of another row closes it, so fewer
-       rows are ready when a batch starts. The rank batches of this build run
-       one batch per rank and direction while the other direction has work,
-       and the batches stay short; the direction phases of the architecture
-       are not built (see features below). Guaranteed rates of 0 or 32 in
-       place of the reset 64 gave 67.8% and 68.2% at 8 Gb on an earlier
-       build, but 32 took the 16 Gb top-class read under the flood in
+     - Utilization is 69.3% at 8 Gb and 67.1% at 16 Gb against the 85% target
+       (seed 25, 64,000-cycle windows, ``make -s -f dv/tb.mk sim``), with
+       3.72 and 3.67 CAS per ACT and CAS batches of 11.1 and 10.9 on
+       average (3,754 of 3,986 ending by the idle exit at 8 Gb). The
+       lost-slot table of the README gives the causes (from an earlier
+       build). The build with the owner order by guaranteed rate gave 65.8%
+       and 65.4% with 3.98 and 4.35 CAS per ACT and batches of 8.7 and 8.9
+       (``make test COVERAGE=1``), and the build before row runs and the
+       idle-timed page close 68.6% and 67.8% with 2.69 and 2.73 CAS per ACT
+       and batches of 9.6 CAS. The rank batches of this build run one batch
+       per rank and direction while the other direction has work, and the
+       batches stay short; the direction phases of the architecture are not
+       built (see features below). Guaranteed rates of 0 or 32 in place of
+       the reset 64 gave 67.8% and 68.2% at 8 Gb on an earlier build, but 32
+       took the 16 Gb top-class read under the flood in
        ``test_perf_latency`` to 410 cycles against 284, so the rates stay as
        the test sets them.
    * - ``test_perf_stream_split``
      - The traffic of ``test_perf_stream`` with the two ports of each rank
        32 KB apart, so that they stream in different banks. Utilization is
-       69.0% at 8 Gb and 68.4% at 16 Gb against the 85% target (seed 25,
-       ``make test COVERAGE=1``) with 4.97 and 5.21 CAS per ACT. The build
-       before row runs and the idle-timed close gave 80.2% and 78.5% with
-       3.63 and 3.69 CAS per ACT. The batches at the start of which rows are
-       open hold fewer hits (7.5 against 11.0 at 8 Gb on the monitor of an
-       earlier run), because a row left by one stream now stays open until an
-       owner of another row closes it with its own PRE. Single runs with
-       ROW_IDLE 0, ROW_RUN 0, PAGE_IDLE 0, 8, 128 or 255, or the open policy,
-       gave between 67.6% and 73.8% at 8 Gb, so no one field accounts for the
-       drop, and the spread between such runs is about as large as the
-       differences.
+       78.2% at 8 Gb and 76.9% at 16 Gb against the 85% target (seed 25,
+       ``make -s -f dv/tb.mk sim``), with 6.82 and 6.74 CAS per ACT and
+       batches of 15.4 and 15.3 CAS. The build before row runs and the
+       idle-timed close gave 80.2% and 78.5% with 3.63 and 3.69 CAS per ACT,
+       and the build with the owner order by guaranteed rate 69.0% and
+       68.4% with 4.97 and 5.21 (see features below). A DRAM command trace
+       shows that the two ports of a rank do not stay in different banks.
+       Each port has up to 16 KB in flight, and once one port's reads reach
+       the bank that the other port's writes are still using, the two
+       streams change the rows of that bank between batches. In a DRAM
+       command trace of the 8 Gb run of a copy of the RTL with the same
+       owner order, which gave the same figures, 616 of the 818 ACTs of the second
+       10,000 cycles opened a bank whose last row belonged to the other
+       port of its rank, and 1,274 of 1,410 in the seventh, while the CAS in
+       those spans fell from 8,717 to 6,996.
    * - ``unit_sched_prep``
      - In the class-0 random mix 8.5% of the ACTs are closed by a PRE before
        any CAS to their row (183 of 2,159 at seed 1, ``make test
-       COVERAGE=1``), against a limit of 2%. The build before the row runs
+       COVERAGE=1``, and the same without the owner order by guaranteed
+       rate in ``make -s -f dv/unit/sched/unit.mk run-prep``), against a
+       limit of 2%. The build before the row runs
        and the refresh and latency changes gave 9.6% (210 of 2,180), and
        8.0% (170 of 2,122) came before the two owner changes made for
        ``test_owner_stress``. Which change adds or removes closed rows, and
@@ -73,23 +80,27 @@ failure and does not fail CI. The reason given is what the failing run showed.
        that build found 67 of the 90 rows closed
        within 16 cycles after an idle exit (41 within 4 cycles), 53 of them
        opened for a current-batch owner, and the PRE of 71 of them coming
-       from a current-batch entry that was not pressing.
+       from a current-batch entry that was not pressing. In a copy of the
+       RTL in which a held owner whose rank and direction had the current
+       batch within the last N cycles also kept its bank against
+       current-batch entries, seed 1 gave 8.4%, 7.1%, 5.6%, 2.3%, 0.3% and
+       0.2% for N of 8, 16, 32, 64, 128 and 255, so most rows are taken long
+       after their batch ended and before it returns. The same copy without
+       the owner order by guaranteed rate gave ``test_perf_random`` 58.1%
+       at 8 Gb for N of 64 and 54.8% for N of 128, against 62.4% without
+       the rule, so none of these was kept.
    * - ``unit_sched_rules``
      - The phases of direction phases fail, because direction phases are not
-       built (see features below), and the row-run hand-over fails at the
-       proof size (``make -f dv/unit/sched/unit.mk run-rules``, seeds 1 and
-       2, which give the same result because the phases draw no random
-       stimulus). At product size the phase-length phases see read phases
-       of up to 64 CAS under SCHED_PHASE 16, a write batch that ended by its
-       length is followed by reads instead of the other rank's writes, and
-       after a read phase reached SCHED_PHASE with port 2's writes waiting
-       the next CAS is not a write. Row idle protection and its lapse, the
-       one-CAS row, the idle page close and the hand-over after ROW_RUN pass
-       at product size. At the proof size, with one rank, rows of two streams
-       sharing a bank served 35 CAS with the other row waiting since the
-       32nd (ROW_RUN 32), one more than the two picks that the state two
-       cycles before a command allows, although the bank changed hands 35
-       times and no entry waited more than 90 cycles.
+       built (see features below) (``make -f dv/unit/sched/unit.mk
+       run-rules``, seeds 1 and 2, which give the same result because the
+       phases draw no random stimulus). At product size the phase-length
+       phases see read phases of up to 64 CAS under SCHED_PHASE 16, a write
+       batch that ended by its length is followed by reads instead of the
+       other rank's writes, and after a read phase reached SCHED_PHASE with
+       port 2's writes waiting the next CAS is not a write. Row idle
+       protection and its lapse, the one-CAS row, the idle page close and
+       the hand-over after ROW_RUN pass at product size and at the proof
+       size (71 hand-overs at the proof size, longest wait 93 cycles).
    * - ``test_dr26_write_only_share``
      - Port 2, guaranteed 0.199 lines a cycle and writing only, completes
        0.084 lines a cycle at 8 Gb and 0.092 at 16 Gb (42.1% and 46.1% of
@@ -120,15 +131,48 @@ failure and does not fail CI. The reason given is what the failing run showed.
        from builds without coverage.
    * - ``test_dr31_stream_share``
      - Port 2, guaranteed 0.199 lines a cycle (RATE_GUAR 51) and streaming
-       2 KB reads over rank 0, completes 0.127 lines a cycle at 8 Gb and
-       0.137 at 16 Gb (63.7% and 68.8% of its share) while port 0 floods row
+       2 KB reads over rank 0, completes 0.149 lines a cycle at 8 Gb and
+       0.146 at 16 Gb (74.8% and 73.3% of its share) while port 0 floods row
        misses into bank group 0 of rank 0 and ports 1 and 3 run as in
-       ``test_perf_share``, against 95% (seed 62, ``make test COVERAGE=1``).
+       ``test_perf_share``, against 95% (seed 62, ``make -s -f dv/tb.mk
+       sim``). With the owner order by guaranteed rate it completed 0.127
+       and 0.137 (63.7% and 68.8%, ``make test COVERAGE=1``).
        Before row runs and the owner order by guaranteed rate port 2 got
        71.8% and 74.3%. Keeping 4 or 16 bursts outstanding on port 2 gave
        the same figures, so the stream is not held back by its own issue
-       limit. A quarter of the stream's lines fall in bank group 0, as in
-       review row R31, but where they wait has not been traced.
+       limit. A DRAM command trace at 8 Gb (seed 62, with the owner order by
+       guaranteed rate) shows that the wait is not confined to bank group 0.
+       The data bus is used in 45.2% of the cycles, and the stream's rows
+       serve 4.1 CAS per ACT in every bank group alike, against 128 lines
+       per row. Of 1,264 such rows, 720 were closed after three CAS or
+       fewer, 725 by a PRE within 20 cycles of the stream's last CAS, and a
+       closed row was opened again after a median of about 30 cycles (63 in
+       bank group 0). Port 2's reads issue only in read batches of rank 0,
+       which hold 7.0 CAS on average and start with 3.6 hits among 15.0
+       ready entries, and 2,986 of the 3,679 batches of all pairs end by the
+       idle exit. A stream row in a batch of another
+       rank or direction is protected neither by the current-batch hits
+       nor, once ROW_IDLE has passed, by the row run. In a copy of the RTL
+       port 2 got 74.8% and 73.3% without the owner order by guaranteed
+       rate (as this build), 70.8% with that order and with the rows that
+       it had closed ordered ahead of other rows of their bank (ports 1 and
+       3 then fell to 75.7% and 78.8%), and 62.2% without the order and with
+       rows that a port below its rate still hits kept from a PRE. No rule
+       was found that gives port 2 its share.
+   * - ``test_same_line_storm``
+     - At seed 35 the port witness checker stops the run at 35,566 ns with
+       ``a_ww_b_ready`` on port 3 (B of the write witness before its data
+       or lines settled), in ``make -s -f dv/tb.mk sim``. It passed with
+       the owner order by guaranteed rate. A copy of the RTL with that order
+       passes, and the same copy with the order masked by a plusarg fails
+       in the same cycle, so the changed command timing exposes it. The
+       witness is a port write picked at random, and neither the port nor
+       its checker was changed. Which of the two is wrong has not been
+       traced. Seeds 37, 39 and 44 (low map) pass. With the port live
+       checker merged the seed-35 run passes in ``make -s -f dv/tb.mk
+       sim``, because the random witness draws changed, so the fault is
+       hidden rather than gone. The coverage build has not been run on it,
+       so the test stays listed.
    * - ``test_rc5_refresh_zq_limit``
      - Top-class reads miss the latency-class bound when rank 0 may postpone
        eight refreshes and ZQCS falls due every 1,024 cycles (POSTPONE_MAX 8,
@@ -159,28 +203,30 @@ measured it.
    * - Target
      - Status
    * - Streaming utilization 85%
-     - Missed: 65.8% (8 Gb) and 65.4% (16 Gb), ``test_perf_stream``, and
-       69.0% and 68.4%, ``test_perf_stream_split``, with row runs and the
-       idle-timed page close (``make test COVERAGE=1``). Before those rules,
-       with bank owners, the announced next batch and admission without
-       rounds, 68.6% and 67.8%, and 80.2% and 78.5%. The best figures of any
-       scheduler are these and 73.5% (an earlier attempt not kept). The
+     - Missed: 69.3% (8 Gb) and 67.1% (16 Gb), ``test_perf_stream``, and
+       78.2% and 76.9%, ``test_perf_stream_split``, with row runs and the
+       idle-timed page close and without the owner order by guaranteed rate
+       (``make -s -f dv/tb.mk sim``, seed 25). Before row runs, with bank
+       owners, the announced next batch and admission without rounds, 68.6%
+       and 67.8%, and 80.2% and 78.5% (``make test COVERAGE=1``). The
        direction phases of the architecture are not built (see features
        below).
    * - Random utilization 55%
-     - Met: 62.4% (8 Gb) and 61.5% (16 Gb), ``test_perf_random`` (seed 26),
-       with 11.2% and 11.0% of the ACTs closed before any CAS (see
-       ``unit_sched_prep``). Before row runs and the idle-timed close it was
-       63.2% and 62.6% with 10.9% and 10.8%.
+     - Met: 62.4% (8 Gb) and 61.3% (16 Gb), ``test_perf_random`` (seed 26,
+       ``make -s -f dv/tb.mk sim``), with 11.7% and 11.4% of the ACTs
+       closed before any CAS (see ``unit_sched_prep``). Before row runs and
+       the idle-timed close it was 63.2% and 62.6% with 10.9% and 10.8%
+       (``make test COVERAGE=1``).
    * - 95% of the guaranteed share under a port-0 flood
-     - Met for ports that issue random full lines: 97.8% (8 Gb) and 100.0%
-       (16 Gb), ``test_perf_share``, 110.5% and 109.1% while port 0 floods
+     - Met for ports that issue random full lines: 101.7% (8 Gb) and 96.9%
+       (16 Gb), ``test_perf_share``, 110.6% and 109.3% while port 0 floods
        write row misses, ``test_perf_share_write``, and 0.213 lines a cycle
-       against 0.119 for partial writes, ``test_dr11_partial_share``. Missed
+       against 0.119 for partial writes, ``test_dr11_partial_share``
+       (``make -s -f dv/tb.mk sim`` at the seeds of ``dv/tests/top.list``). Missed
        for a port that only writes, 42.1% (8 Gb) and 46.1% (16 Gb) of its
        share against three read streams, ``test_dr26_write_only_share``,
        and for a port that streams 2 KB reads at a guarantee of 0.2 lines a
-       cycle under the flood, 63.7% and 68.8%, ``test_dr31_stream_share``.
+       cycle under the flood, 74.8% and 73.3%, ``test_dr31_stream_share``.
    * - Latency-class bound
      - Missed with eight postponed refreshes and ZQCS due at 8 Gb, 212
        against 202.1 (``test_rc5_refresh_zq_limit``, see above), and at
@@ -261,10 +307,27 @@ requirements ask.
        queued entry hit the row two cycles earlier and the row had no ACT or
        CAS for PAGE_IDLE + 2 cycles.
    * - Owner choice timing
-     - The guaranteed-rate order adds one bit, compared beside the three-bit
-       group rank, to every pair of the 48x48 owner compare and of the ACT
-       and PRE picks. No synthesis has been run since, so the +235 ps slack
-       of the owner choice is not confirmed.
+     - The 48x48 owner compare and the ACT and PRE picks compare the
+       three-bit group rank and age, as in the synthesized RTL. The row-run
+       terms reach the group register and the PRE eligibility through one
+       per-bank flag each. No synthesis has been run on them, so the
+       +235 ps slack of the owner choice is not confirmed.
+   * - Owner order by guaranteed rate
+     - The architecture orders the entries of a port below its guaranteed
+       rate first within each owner group (review row R31). This is not
+       built, and the owner groups are ordered by age alone. With the rule,
+       ``test_perf_stream_split`` gave 69.0% (8 Gb) and 68.4% (16 Gb) with
+       4.97 and 5.21 CAS per ACT, and without it 78.2% and 76.9% with 6.82 and 6.74
+       (``make -s -f dv/tb.mk sim``, seed 25). A copy of the RTL that kept
+       the rule in the ACT and PRE picks only gave 78.2% at 8 Gb, and one
+       that kept it in the owner choice only gave 73.1%, so most of the loss
+       comes from the owner choice. In streaming every port is guaranteed a
+       quarter of the channel and falls below its rate in turn, so the rule
+       hands shared banks to whichever stream lags and keeps the two streams
+       of a rank in the same banks. It did not help the case of R31 either,
+       because the flooding port is below its own rate as well:
+       ``test_dr31_stream_share`` gave port 2 63.7% and 68.8% with it and
+       74.8% and 73.3% without it.
    * - Direction phases
      - The scheduler still runs the rank batches of the specification
        (section Scheduling), one batch per rank and direction while the other
