@@ -655,6 +655,20 @@ bucket held a line of tokens at the grant. A request costs one line and a
 partial write two. Buckets start empty after reset, and a bucket counts only
 once it holds a whole line of tokens.
 
+Admission picks the requester of each cycle in the cycle before, among the
+heads offered then, so every ready comes from a register and depends on no
+request of its own cycle other than the valid. A line offered to an idle
+admission is accepted one cycle after it is first offered at the earliest. The
+head that follows an accepted line is not picked in the cycle of that
+handshake, so a stream is accepted at most every other cycle, which is the
+rate of one port's data channel at two beats a line. The later lines of an
+exclusive write are the exception and follow their first line back to back. A
+requester holds its head until it is accepted. The handshake is the
+admission: the exclusive check, the reservation of an exclusive read, the
+completion of a full-line write, the snoop and the memory order all count from
+it. The quota, token and group tests below are made in the picking cycle, with
+the quotas and buckets as that cycle's grant leaves them.
+
 Every stream holds queue entries within its quota, a maximum and a
 reservation. An entry counts against the stream that offered the request, from
 the grant until the entry leaves the queue or the line is answered without one.
@@ -693,7 +707,9 @@ reservations of all streams, where a stream's unused reservation is its
 reservation less the entries it holds, or 0. The quotas see an entry that the
 scheduler frees three cycles later, and the entry of a line answered without
 one in the cycle after the answer, so a stream may be refused for that long
-after its count has fallen. Because each direction has its own reservation,
+after its count has fallen. A picked requester that is not accepted (its valid
+is low or admission is held) and a discarded exclusive write line count as one
+entry in the quota tests made in that cycle. Because each direction has its own reservation,
 the entries that one direction of a port holds never keep its other direction
 from the entries reserved for it.
 
@@ -783,7 +799,8 @@ Admission prefers the requests that the scheduler can issue in its current CAS
 batch or in the batch it runs next, so that batches grow longer than the eight
 streams of the four ports would allow if they shared the queue evenly. The
 scheduler reports the rank and direction of both batches on ``batch_hint``,
-and admission uses the value of the previous cycle.
+and admission matches the heads against the value of the cycle before the
+grant, the cycle in which it picks the requester.
 
 A head's rank is taken from the address map (section 6.1), in which the rank
 bit is never hashed. For the batch match its direction is that of its first

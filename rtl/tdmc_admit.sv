@@ -119,22 +119,56 @@ module tdmc_admit
   // ==========================================================================
   logic [NUM_REQ-1:0][        5:0] quota_res;
   logic [NUM_REQ-1:0][        5:0] quota_max;
-  logic [NUM_REQ-1:0]              quota_ok;
+  logic [NUM_REQ-1:0]              ready_q;
+  logic [NUM_REQ-1:0]              quota_next;
   logic [NUM_REQ-1:0]              take;
   logic [NUM_REQ-1:0]              drop_stream;
   logic [        1:0][NUM_REQ-1:0] free_stream;
 
+  // Quota and rate settings are registered to keep the register file's paths
+  // out of arbitration, so a write takes effect a cycle later
+  typedef struct packed {
+    logic [8:0] rate_guar;
+    logic [8:0] rate_max;
+    logic [7:0] burst;
+    logic [5:0] rd_res;
+    logic [5:0] rd_max;
+    logic [5:0] wr_res;
+    logic [5:0] wr_max;
+  } port_limits_t;
+
+  port_limits_t [NUM_PORTS-1:0] limits_q;
+  logic         [          5:0] prof_quota_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      limits_q     <= '0;
+      prof_quota_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        limits_q[p].rate_guar <= csr.cfg.port_qos[p].rate_guar;
+        limits_q[p].rate_max  <= csr.cfg.port_qos[p].rate_max;
+        limits_q[p].burst     <= csr.cfg.port_qos[p].burst;
+        limits_q[p].rd_res    <= csr.cfg.port_qos[p].rd_res;
+        limits_q[p].rd_max    <= csr.cfg.port_qos[p].rd_max;
+        limits_q[p].wr_res    <= csr.cfg.port_qos[p].wr_res;
+        limits_q[p].wr_max    <= csr.cfg.port_qos[p].wr_max;
+      end
+      prof_quota_q <= csr.cfg.misc.prof_quota;
+    end
+  end
+
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      quota_res[p]        = csr.cfg.port_qos[p].rd_res;
-      quota_max[p]        = csr.cfg.port_qos[p].rd_max;
-      quota_res[REQ_WR+p] = csr.cfg.port_qos[p].wr_res;
-      quota_max[REQ_WR+p] = csr.cfg.port_qos[p].wr_max;
+      quota_res[p]        = limits_q[p].rd_res;
+      quota_max[p]        = limits_q[p].rd_max;
+      quota_res[REQ_WR+p] = limits_q[p].wr_res;
+      quota_max[REQ_WR+p] = limits_q[p].wr_max;
     end
     quota_res[REQ_SCRUB] = '0;
     quota_max[REQ_SCRUB] = 6'd1;
     quota_res[REQ_PROF]  = '0;
-    quota_max[REQ_PROF]  = csr.cfg.misc.prof_quota;
+    quota_max[REQ_PROF]  = prof_quota_q;
   end
 
   assign drop_stream = stream_of(grant.drop_src, grant.drop_write);
@@ -151,37 +185,40 @@ module tdmc_admit
       .rst_n     (rst_n),
       .quota_res (quota_res),
       .quota_max (quota_max),
+      .ready     (ready_q),
       .take      (take),
       .drop_valid(grant.drop_valid),
       .drop      (drop_stream),
       .free_valid(grant.free_valid),
       .free      (free_stream),
-      .quota_ok  (quota_ok)
+      .quota_next(quota_next)
   );
 
   // ==========================================================================
   // Token buckets
   // ==========================================================================
   logic [NUM_PORTS-1:0] tokens_guar;
-  logic [NUM_PORTS-1:0] tokens_max;
-  logic [NUM_PORTS-1:0] guar_full;
+  logic [NUM_PORTS-1:0] tokens_guar_next;
+  logic [NUM_PORTS-1:0] tokens_max_next;
+  logic [NUM_PORTS-1:0] guar_full_next;
   logic [NUM_PORTS-1:0] charge_valid;
   logic                 charge_double;
   logic                 charge_guar;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_bucket
     tdmc_qos_bucket u_bucket (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .rate_guar    (csr.cfg.port_qos[p].rate_guar),
-        .rate_max     (csr.cfg.port_qos[p].rate_max),
-        .burst        (csr.cfg.port_qos[p].burst),
-        .charge_valid (charge_valid[p]),
-        .charge_double(charge_double),
-        .charge_guar  (charge_guar),
-        .tokens_guar  (tokens_guar[p]),
-        .tokens_max   (tokens_max[p]),
-        .guar_full    (guar_full[p])
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .rate_guar       (limits_q[p].rate_guar),
+        .rate_max        (limits_q[p].rate_max),
+        .burst           (limits_q[p].burst),
+        .charge_valid    (charge_valid[p]),
+        .charge_double   (charge_double),
+        .charge_guar     (charge_guar),
+        .tokens_guar     (tokens_guar[p]),
+        .tokens_guar_next(tokens_guar_next[p]),
+        .tokens_max_next (tokens_max_next[p]),
+        .guar_full_next  (guar_full_next[p])
     );
   end
 
@@ -190,21 +227,17 @@ module tdmc_admit
   // ==========================================================================
   // Geometry is written only while the controller is stopped, so the rank
   // select is decoded into a register and a head's rank is a single AND-OR.
-  // The hint is registered to keep the scheduler's paths out of arbitration.
   // The top-class test of each port and AxQOS value is a registered table,
   // so a head's class costs one bit select on the arbitration path.
-  logic        [LINE_ADDR_W-1:0]       rank_mask_q;
-  batch_hint_t                         hint_q;
-  logic        [  NUM_PORTS-1:0][15:0] top_q;
+  logic [LINE_ADDR_W-1:0]       rank_mask_q;
+  logic [  NUM_PORTS-1:0][15:0] top_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rank_mask_q <= '0;
-      hint_q      <= '0;
       top_q       <= '0;
     end else begin
       rank_mask_q <= map_select(csr.cfg.geom.map_rank);
-      hint_q      <= batch_hint;
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         for (int unsigned q = 0; q < 16; q++) begin
           top_q[p][q] <= csr.cfg.qos_map[q] == CLASS_W'(CLASS_TOP) ||
@@ -234,6 +267,8 @@ module tdmc_admit
     return LEVEL_NONE;
   endfunction
 
+  // The heads are matched against the hint of this cycle, which is the
+  // cycle before their grant
   logic [NUM_PORTS-1:0][LEVEL_W-1:0] rd_level;
   logic [NUM_PORTS-1:0][LEVEL_W-1:0] wr_level;
   logic [  LEVEL_W-1:0]              prof_level;
@@ -244,9 +279,9 @@ module tdmc_admit
   always_comb begin
     req_cls = '0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      rd_level[p] = batch_level(req_line[p].op, req_line[p].line_addr, rank_mask_q, hint_q);
+      rd_level[p] = batch_level(req_line[p].op, req_line[p].line_addr, rank_mask_q, batch_hint);
       wr_level[p] =
-          batch_level(req_line[REQ_WR+p].op, req_line[REQ_WR+p].line_addr, rank_mask_q, hint_q);
+          batch_level(req_line[REQ_WR+p].op, req_line[REQ_WR+p].line_addr, rank_mask_q, batch_hint);
       rd_top[p] = top_q[p][req_line[p].qos];
       wr_top[p] = top_q[p][req_line[REQ_WR+p].qos];
       for (int unsigned stream = 0; stream < 2; stream++) begin
@@ -259,134 +294,22 @@ module tdmc_admit
       end
     end
     prof_level =
-        batch_level(req_line[REQ_PROF].op, req_line[REQ_PROF].line_addr, rank_mask_q, hint_q);
+        batch_level(req_line[REQ_PROF].op, req_line[REQ_PROF].line_addr, rank_mask_q, batch_hint);
   end
 
   // ==========================================================================
-  // Head offered by each port
+  // Handshake
   // ==========================================================================
-  // Of the heads that pass their quota, a top-class head goes first, then the
-  // better batch match, and heads alike in both take turns
-  logic [NUM_PORTS-1:0]              last_wr_q;
-  logic [NUM_PORTS-1:0]              rd_ok;
-  logic [NUM_PORTS-1:0]              wr_ok;
-  logic [NUM_PORTS-1:0]              pick_wr;
-  logic [NUM_PORTS-1:0]              port_top;
-  logic [NUM_PORTS-1:0][LEVEL_W-1:0] port_level;
+  // The arbitration of each cycle names the requester that is ready in the
+  // next one, so a ready leaves a register and depends on no request of its
+  // own cycle beyond the valid. A hold refuses the handshake in its own cycle
+  // but never splits the lines of an exclusive write.
+  logic [NUM_REQ-1:0] win;
+  logic               lock_q;
+  logic [  REQ_W-1:0] lock_id_q;
 
-  always_comb begin
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      rd_ok[p] = req_valid[p] & quota_ok[p];
-      wr_ok[p] = req_valid[REQ_WR+p] & quota_ok[REQ_WR+p];
-      if (!rd_ok[p] || !wr_ok[p]) begin
-        pick_wr[p] = wr_ok[p];
-      end else if (wr_top[p] != rd_top[p]) begin
-        pick_wr[p] = wr_top[p];
-      end else if (wr_level[p] != rd_level[p]) begin
-        pick_wr[p] = wr_level[p] > rd_level[p];
-      end else begin
-        pick_wr[p] = ~last_wr_q[p];
-      end
-      port_top[p]   = pick_wr[p] ? wr_top[p] : rd_top[p];
-      port_level[p] = pick_wr[p] ? wr_level[p] : rd_level[p];
-    end
-  end
-
-  // ==========================================================================
-  // Candidates
-  // ==========================================================================
-  // A port needs a head within its quota and a line of maximum-rate tokens.
-  // The profiler stands with the ports that hold only maximum-rate tokens.
-  logic [  NUM_CAND-1:0]               cand_request;
-  logic [  NUM_CAND-1:0][ LEVEL_W-1:0] cand_level;
-  logic [NUM_GROUPS-1:0][NUM_CAND-1:0] member;
-
-  always_comb begin
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      cand_request[p] = (rd_ok[p] | wr_ok[p]) & tokens_max[p];
-      cand_level[p]   = port_level[p];
-    end
-    cand_request[CAND_PROF] = req_valid[REQ_PROF] & quota_ok[REQ_PROF];
-    cand_level[CAND_PROF] = prof_level;
-
-    member = '0;
-    for (int unsigned c = 0; c < NUM_CAND; c++) begin
-      member[GROUP_CUR][c]  = cand_request[c] & (cand_level[c] == LEVEL_CUR);
-      member[GROUP_NEXT][c] = cand_request[c] & (cand_level[c] == LEVEL_NEXT);
-      member[GROUP_REST][c] = cand_request[c];
-    end
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      member[GROUP_TOP][p]  = cand_request[p] & port_top[p];
-      member[GROUP_FULL][p] = cand_request[p] & guar_full[p];
-      member[GROUP_GUAR][p] = cand_request[p] & tokens_guar[p];
-    end
-  end
-
-  // ==========================================================================
-  // Arbitration
-  // ==========================================================================
-  logic [  NUM_CAND-1:0] cand_grant;
-  logic [NUM_GROUPS-1:0] grant_group;
-  logic                  turn_next_q;
-  logic                  accept;
-  logic                  arb_win;
-  logic                  lock_q;
-  logic [     REQ_W-1:0] lock_id_q;
-  logic [   NUM_REQ-1:0] win;
-
-  // Requests are never accepted while the unit is held in reset or held for
-  // a DBI switch. A hold never splits the lines of an exclusive write.
-  assign accept  = rst_n & ~lock_q & ~hold;
-  assign arb_win = accept & (|cand_grant);
-
-  // The next batch ranks above the current one on its turn
-  tdmc_admit_arb #(
-      .WIDTH  (NUM_CAND),
-      .GROUPS (NUM_GROUPS),
-      .SWAP_AT(GROUP_CUR)
-  ) u_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .member     (member),
-      .swap       (turn_next_q),
-      .accept     (arb_win),
-      .grant      (cand_grant),
-      .grant_group(grant_group)
-  );
-
-  // A locked requester keeps the grant without a token test, so the lines of
-  // one exclusive write stay back to back. It still needs a free entry.
-  always_comb begin
-    win = '0;
-    if (!rst_n) begin
-      win = '0;
-    end else if (lock_q) begin
-      win[lock_id_q] = req_valid[lock_id_q] & quota_ok[lock_id_q];
-    end else if (hold) begin
-      win = '0;
-    end else if (|cand_grant) begin
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        win[p]        = cand_grant[p] & ~pick_wr[p];
-        win[REQ_WR+p] = cand_grant[p] & pick_wr[p];
-      end
-      win[REQ_PROF] = cand_grant[CAND_PROF];
-    end else begin
-      win[REQ_SCRUB] = req_valid[REQ_SCRUB] & quota_ok[REQ_SCRUB];
-    end
-  end
-
+  assign win       = ready_q & req_valid & {NUM_REQ{rst_n & (lock_q | ~hold)}};
   assign req_ready = win;
-
-  // A grant of either batch hands the turn to the other
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      turn_next_q <= 1'b0;
-    end else if (arb_win && grant_group[GROUP_CUR]) begin
-      turn_next_q <= 1'b1;
-    end else if (arb_win && grant_group[GROUP_NEXT]) begin
-      turn_next_q <= 1'b0;
-    end
-  end
 
   // ==========================================================================
   // Winner
@@ -440,19 +363,150 @@ module tdmc_admit
   assign charge_guar   = win_guar;
 
   // ==========================================================================
+  // Head offered by each port
+  // ==========================================================================
+  // Arbitration sees the heads that are not ready in this cycle, because the
+  // head behind an accepted one is not known yet. A stream is therefore not
+  // ready in two cycles in a row outside an exclusive write. Quotas and
+  // tokens are those of the next cycle, with this cycle's grant applied.
+  //
+  // Of the heads that pass their quota, a top-class head goes first, then the
+  // better batch match, and heads alike in both take turns
+  logic [  NUM_REQ-1:0]              offer;
+  logic [NUM_PORTS-1:0]              last_wr_q;
+  logic [NUM_PORTS-1:0]              rd_ok;
+  logic [NUM_PORTS-1:0]              wr_ok;
+  logic [NUM_PORTS-1:0]              pick_wr;
+  logic [NUM_PORTS-1:0]              port_top;
+  logic [NUM_PORTS-1:0][LEVEL_W-1:0] port_level;
+
+  assign offer = req_valid & ~ready_q;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      rd_ok[p] = offer[p] & quota_next[p];
+      wr_ok[p] = offer[REQ_WR+p] & quota_next[REQ_WR+p];
+      if (!rd_ok[p] || !wr_ok[p]) begin
+        pick_wr[p] = wr_ok[p];
+      end else if (wr_top[p] != rd_top[p]) begin
+        pick_wr[p] = wr_top[p];
+      end else if (wr_level[p] != rd_level[p]) begin
+        pick_wr[p] = wr_level[p] > rd_level[p];
+      end else begin
+        pick_wr[p] = ~last_wr_q[p];
+      end
+      port_top[p]   = pick_wr[p] ? wr_top[p] : rd_top[p];
+      port_level[p] = pick_wr[p] ? wr_level[p] : rd_level[p];
+    end
+  end
+
+  // ==========================================================================
+  // Candidates
+  // ==========================================================================
+  // A port needs a head within its quota and a line of maximum-rate tokens.
+  // The profiler stands with the ports that hold only maximum-rate tokens.
+  logic [  NUM_CAND-1:0]               cand_request;
+  logic [  NUM_CAND-1:0][ LEVEL_W-1:0] cand_level;
+  logic [NUM_GROUPS-1:0][NUM_CAND-1:0] member;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      cand_request[p] = (rd_ok[p] | wr_ok[p]) & tokens_max_next[p];
+      cand_level[p]   = port_level[p];
+    end
+    cand_request[CAND_PROF] = offer[REQ_PROF] & quota_next[REQ_PROF];
+    cand_level[CAND_PROF] = prof_level;
+
+    member = '0;
+    for (int unsigned c = 0; c < NUM_CAND; c++) begin
+      member[GROUP_CUR][c]  = cand_request[c] & (cand_level[c] == LEVEL_CUR);
+      member[GROUP_NEXT][c] = cand_request[c] & (cand_level[c] == LEVEL_NEXT);
+      member[GROUP_REST][c] = cand_request[c];
+    end
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      member[GROUP_TOP][p]  = cand_request[p] & port_top[p];
+      member[GROUP_FULL][p] = cand_request[p] & guar_full_next[p];
+      member[GROUP_GUAR][p] = cand_request[p] & tokens_guar_next[p];
+    end
+  end
+
+  // ==========================================================================
+  // Arbitration for the next cycle
+  // ==========================================================================
+  logic [  NUM_CAND-1:0] cand_grant;
+  logic [NUM_GROUPS-1:0] grant_group;
+  logic                  turn_next_q;
+  logic                  lock_next;
+  logic [     REQ_W-1:0] lock_id_next;
+  logic                  accept;
+  logic                  arb_win;
+  logic [   NUM_REQ-1:0] ready_next;
+
+  // No requester is picked while the unit is held for a DBI switch
+  assign lock_next    = win_any ? win_line.lock : lock_q;
+  assign lock_id_next = win_any ? win_id : lock_id_q;
+  assign accept       = ~lock_next & ~hold;
+  assign arb_win      = accept & (|cand_grant);
+
+  // The next batch ranks above the current one on its turn
+  tdmc_admit_arb #(
+      .WIDTH  (NUM_CAND),
+      .GROUPS (NUM_GROUPS),
+      .SWAP_AT(GROUP_CUR)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .member     (member),
+      .swap       (turn_next_q),
+      .accept     (arb_win),
+      .grant      (cand_grant),
+      .grant_group(grant_group)
+  );
+
+  // A locked requester keeps the grant without a token test, so the lines of
+  // one exclusive write stay back to back. It still needs a free entry.
+  always_comb begin
+    ready_next = '0;
+    if (lock_next) begin
+      ready_next[lock_id_next] = quota_next[lock_id_next];
+    end else if (hold) begin
+      ready_next = '0;
+    end else if (|cand_grant) begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        ready_next[p]        = cand_grant[p] & ~pick_wr[p];
+        ready_next[REQ_WR+p] = cand_grant[p] & pick_wr[p];
+      end
+      ready_next[REQ_PROF] = cand_grant[CAND_PROF];
+    end else begin
+      ready_next[REQ_SCRUB] = offer[REQ_SCRUB] & quota_next[REQ_SCRUB];
+    end
+  end
+
+  // A grant of either batch hands the turn to the other
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      turn_next_q <= 1'b0;
+    end else if (arb_win && grant_group[GROUP_CUR]) begin
+      turn_next_q <= 1'b1;
+    end else if (arb_win && grant_group[GROUP_NEXT]) begin
+      turn_next_q <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
   // Lock, stream alternation and grant register
   // ==========================================================================
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      ready_q     <= '0;
       lock_q      <= 1'b0;
       lock_id_q   <= '0;
       last_wr_q   <= '0;
       grant.valid <= 1'b0;
     end else begin
-      if (win_any) begin
-        lock_q    <= win_line.lock;
-        lock_id_q <= win_id;
-      end
+      ready_q   <= ready_next;
+      lock_q    <= lock_next;
+      lock_id_q <= lock_id_next;
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         if (win[p]) begin
           last_wr_q[p] <= 1'b0;

@@ -13,14 +13,17 @@ module tdmc_admit_quota
     input logic [STREAMS-1:0][5:0] quota_res,
     input logic [STREAMS-1:0][5:0] quota_max,
 
-    // Take is one-hot and already qualified by the grant
+    // Take is one-hot and already qualified by the grant. Ready names the
+    // stream that may take an entry in this cycle, so take is within it.
+    input logic [STREAMS-1:0]              ready,
     input logic [STREAMS-1:0]              take,
     input logic                            drop_valid,
     input logic [STREAMS-1:0]              drop,
     input logic [        1:0]              free_valid,
     input logic [        1:0][STREAMS-1:0] free,
 
-    output logic [STREAMS-1:0] quota_ok
+    // A take in the next cycle is within quota
+    output logic [STREAMS-1:0] quota_next
 );
 
   // Wide enough for every stream at the largest reservation
@@ -58,9 +61,8 @@ module tdmc_admit_quota
   // ==========================================================================
   // Headroom from registered counts
   // ==========================================================================
-  // Flags are computed one cycle ahead with one and two entries of headroom.
-  // The grant of that cycle, known only at its end, then picks between them,
-  // so a grant is never missed and a returned entry shows up a cycle late.
+  // Flags are computed with one and two entries of headroom, and the stream
+  // that is ready in this cycle picks between them.
   // Entries in use plus unused reservations is the sum of the larger of use
   // and reservation per stream, so both sums are plain adder trees compared
   // with constants.
@@ -92,69 +94,36 @@ module tdmc_admit_quota
     excess_two = total_held <= SUM_W'(ENTRIES - 2);
   end
 
-  typedef struct packed {
-    logic [STREAMS-1:0] max_one;
-    logic [STREAMS-1:0] max_two;
-    logic [STREAMS-1:0] res_one;
-    logic [STREAMS-1:0] res_two;
-    logic               free_one;
-    logic               free_two;
-    logic               excess_one;
-    logic               excess_two;
-  } headroom_t;
-
-  headroom_t               room_q;
-  logic                    take_valid;
-  logic                    take_reserved;
-  logic                    last_valid_q;
-  logic      [STREAMS-1:0] last_take_q;
-  logic                    last_reserved_q;
-
-  assign take_valid = |take;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      room_q          <= '0;
-      last_valid_q    <= 1'b0;
-      last_take_q     <= '0;
-      last_reserved_q <= 1'b0;
-    end else begin
-      room_q.max_one    <= max_one;
-      room_q.max_two    <= max_two;
-      room_q.res_one    <= res_one;
-      room_q.res_two    <= res_two;
-      room_q.free_one   <= free_one;
-      room_q.free_two   <= free_two;
-      room_q.excess_one <= excess_one;
-      room_q.excess_two <= excess_two;
-      last_valid_q      <= take_valid;
-      last_take_q       <= take;
-      last_reserved_q   <= take_reserved;
-    end
-  end
-
   // ==========================================================================
-  // Grant permission
+  // Grant permission for the next cycle
   // ==========================================================================
-  // A stream below its reservation may take any free entry. Every other take
+  // The permission is for a take in the next cycle. It counts the entry of a
+  // ready stream whether or not the stream takes it, because the take
+  // arrives too late in the cycle. A refused handshake and an entry returned
+  // in this cycle therefore show up a cycle late. A stream below its reservation may take any free entry. Every other take
   // must leave the unused reservations of all streams free. Taking a reserved
   // entry lowers the free count and the unused reservations together, so
   // only an unreserved take reduces the excess.
+  logic               ready_valid;
+  logic               ready_reserved;
   logic [STREAMS-1:0] below_max;
   logic [STREAMS-1:0] below_res;
   logic               has_free;
   logic               has_excess;
 
+  assign ready_valid = |ready;
+
+  // A take is reserved when its stream is below its reservation before it
+  assign ready_reserved = |(ready & res_one);
+
   always_comb begin
-    has_free   = last_valid_q ? room_q.free_two : room_q.free_one;
-    has_excess = (last_valid_q && !last_reserved_q) ? room_q.excess_two : room_q.excess_one;
+    has_free   = ready_valid ? free_two : free_one;
+    has_excess = (ready_valid && !ready_reserved) ? excess_two : excess_one;
     for (int unsigned s = 0; s < STREAMS; s++) begin
-      below_max[s] = last_take_q[s] ? room_q.max_two[s] : room_q.max_one[s];
-      below_res[s] = last_take_q[s] ? room_q.res_two[s] : room_q.res_one[s];
-      quota_ok[s]  = below_max[s] & has_free & (below_res[s] | has_excess);
+      below_max[s]  = ready[s] ? max_two[s] : max_one[s];
+      below_res[s]  = ready[s] ? res_two[s] : res_one[s];
+      quota_next[s] = below_max[s] & has_free & (below_res[s] | has_excess);
     end
   end
-
-  assign take_reserved = |(take & below_res);
 
 endmodule

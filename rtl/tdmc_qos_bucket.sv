@@ -14,9 +14,11 @@ module tdmc_qos_bucket (
     input logic charge_double,
     input logic charge_guar,
 
+    // Flags of this cycle, and of the next with this cycle's charge applied
     output logic tokens_guar,
-    output logic tokens_max,
-    output logic guar_full
+    output logic tokens_guar_next,
+    output logic tokens_max_next,
+    output logic guar_full_next
 );
 
   // ==========================================================================
@@ -49,11 +51,9 @@ module tdmc_qos_bucket (
   token_t        spill_guar_next;
   token_t        spill_max_next;
   logic    [2:0] guar_ge_q;
-  logic    [2:0] max_ge_q;
   logic    [2:0] guar_ge_next;
   logic    [2:0] max_ge_next;
-  logic          guar_full_q;
-  logic          guar_full_next;
+  logic          guar_capped;
 
   function automatic token_t refill(token_t level, token_t spill, logic [8:0] rate, logic charge,
                                     logic double_cost);
@@ -99,14 +99,14 @@ module tdmc_qos_bucket (
   assign max_ge_next = lines_at_least(level_max_next);
 
   // A bucket at its depth loses the tokens of the next refill
-  assign guar_full_next = (sum_guar >= cap) && (rate_guar != '0);
+  assign guar_capped = (sum_guar >= cap) && (rate_guar != '0);
 
   // ==========================================================================
   // State
   // ==========================================================================
-  // The charge of a grant is applied one cycle late. The threshold flags are
-  // registered with one, two and three lines of headroom and picked by the
-  // pending charge, so the token test stays exact and off the adder path.
+  // The charge of a grant is applied one cycle late. The threshold flags have
+  // one, two and three lines of headroom and are picked by the pending
+  // charge, so the token test stays exact.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       charge_q     <= '0;
@@ -115,8 +115,6 @@ module tdmc_qos_bucket (
       spill_guar_q <= '0;
       spill_max_q  <= '0;
       guar_ge_q    <= '0;
-      max_ge_q     <= '0;
-      guar_full_q  <= 1'b0;
     end else begin
       charge_q.valid       <= charge_valid;
       charge_q.double_cost <= charge_double;
@@ -126,8 +124,6 @@ module tdmc_qos_bucket (
       spill_guar_q         <= spill_guar_next;
       spill_max_q          <= spill_max_next;
       guar_ge_q            <= guar_ge_next;
-      max_ge_q             <= max_ge_next;
-      guar_full_q          <= guar_full_next;
     end
   end
 
@@ -136,17 +132,17 @@ module tdmc_qos_bucket (
   // ==========================================================================
   // A bucket charged in the last cycle is not reported full until the charge
   // is applied, so a port is not raised twice for the same tokens
-  assign guar_full = guar_full_q & ~(charge_q.valid & charge_q.guar);
+  function automatic logic after_charge(logic [2:0] at_least, logic charge, logic double_cost);
+    if (!charge) return at_least[0];
+    return double_cost ? at_least[2] : at_least[1];
+  endfunction
 
-  always_comb begin
-    tokens_guar = guar_ge_q[0];
-    tokens_max  = max_ge_q[0];
-    if (charge_q.valid) begin
-      tokens_max = charge_q.double_cost ? max_ge_q[2] : max_ge_q[1];
-      if (charge_q.guar) begin
-        tokens_guar = charge_q.double_cost ? guar_ge_q[2] : guar_ge_q[1];
-      end
-    end
-  end
+  assign tokens_guar = after_charge(
+      guar_ge_q, charge_q.valid & charge_q.guar, charge_q.double_cost
+  );
+
+  assign tokens_guar_next = after_charge(guar_ge_next, charge_valid & charge_guar, charge_double);
+  assign tokens_max_next = after_charge(max_ge_next, charge_valid, charge_double);
+  assign guar_full_next = guar_capped & ~(charge_valid & charge_guar);
 
 endmodule

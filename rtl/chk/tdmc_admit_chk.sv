@@ -23,12 +23,17 @@ module tdmc_admit_chk
     input logic      [        NUM_REQ-1:0]      req_ready,
     input logic                                 lock_q,
     input logic      [$clog2(NUM_REQ)-1:0]      lock_id_q,
+    input logic      [        NUM_REQ-1:0]      ready_q,
     input logic      [        NUM_REQ-1:0]      take,
     input logic      [        NUM_REQ-1:0][5:0] used_q,
     input logic      [        NUM_REQ-1:0][5:0] used_next,
     input logic      [        NUM_REQ-1:0][5:0] quota_res,
     input logic      [        NUM_REQ-1:0][5:0] quota_max,
-    input logic      [        NUM_REQ-1:0]      quota_ok,
+
+    // Arbitration works on the heads that stay for the next cycle, with the
+    // quotas and tokens of that cycle
+    input logic [NUM_REQ-1:0] offer,
+    input logic [NUM_REQ-1:0] quota_ok,
 
     input logic [ NUM_PORTS-1:0]              tokens_guar,
     input logic [ NUM_PORTS-1:0]              tokens_max,
@@ -100,6 +105,15 @@ module tdmc_admit_chk
                    lock_q && |req_ready |-> req_ready[lock_id_q])
   else $error("grant left a locked requester");
 
+  // The head behind an accepted one is not arbitrated in the cycle of the
+  // handshake, so only the lines of an exclusive write come back to back
+  for (genvar r = 0; r < NUM_REQ; r++) begin : g_apart
+    a_ready_apart :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     req_ready[r] && !req_line[r].lock |=> !req_ready[r])
+    else $error("requester %0d ready again after a handshake without the lock", r);
+  end
+
   a_take_granted :
   assert property (@(posedge clk) disable iff (!rst_n) (take & ~req_ready) == '0)
   else $error("quota entry taken without a grant");
@@ -151,18 +165,18 @@ module tdmc_admit_chk
 
   // A read stream below its reservation is never refused for what the
   // port's write stream holds, while an entry is free
-  logic [NUM_PORTS-1:0] apart_q;
+  logic [NUM_PORTS-1:0] apart;
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      apart_q[p] <= used_q[p] < quota_res[p] && used_q[p] < quota_max[p] &&
-          total_used < 10'(ENTRIES) && take == '0;
+      apart[p] = used_q[p] < quota_res[p] && used_q[p] < quota_max[p] &&
+          total_used < 10'(ENTRIES) && ready_q == '0;
     end
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_direction
     a_direction_apart :
-    assert property (@(posedge clk) disable iff (!rst_n) cfg_settled && apart_q[p] |-> quota_ok[p])
+    assert property (@(posedge clk) disable iff (!rst_n) cfg_settled && apart[p] |-> quota_ok[p])
     else $error("port %0d read stream refused below its reservation", p);
   end
 
@@ -179,8 +193,8 @@ module tdmc_admit_chk
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       held_expected[p] = backlog_q[p];
-      if (backlog_q[p] > (BUF_W + 1)'(quota_max_q[REQ_WR+p])) begin
-        held_expected[p] = (BUF_W + 1)'(quota_max_q[REQ_WR+p]);
+      if (backlog_q[p] > (BUF_W + 1)'(cfg_q.port_qos[p].wr_max)) begin
+        held_expected[p] = (BUF_W + 1)'(cfg_q.port_qos[p].wr_max);
       end
     end
   end
@@ -291,8 +305,9 @@ module tdmc_admit_chk
   else $error("more than one candidate group granted");
 
   a_scrub_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   req_ready[REQ_SCRUB] && !lock_q |-> cand_request == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) req_ready[REQ_SCRUB] && !lock_q |-> $past(
+      cand_request
+  ) == '0)
   else $error("scrubber granted while a candidate requested");
 
   // ==========================================================================
@@ -300,12 +315,12 @@ module tdmc_admit_chk
   // ==========================================================================
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_stream
     logic both_ok;
-    assign both_ok = req_valid[p] && quota_ok[p] && req_valid[REQ_WR+p] && quota_ok[REQ_WR+p];
+    assign both_ok = offer[p] && quota_ok[p] && offer[REQ_WR+p] && quota_ok[REQ_WR+p];
 
     a_stream_quota :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     cand_request[p] |-> (pick_wr[p] ? req_valid[REQ_WR+p] && quota_ok[REQ_WR+p]
-                                                     : req_valid[p] && quota_ok[p]))
+                     cand_request[p] |-> (pick_wr[p] ? offer[REQ_WR+p] && quota_ok[REQ_WR+p]
+                                                     : offer[p] && quota_ok[p]))
     else $error("port %0d offered a head outside its quota", p);
 
     a_stream_top :

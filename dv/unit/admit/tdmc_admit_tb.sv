@@ -899,8 +899,9 @@ module tdmc_admit_tb;
   // ==========================================================================
   // Nothing retires. Port 2 has no reservation and fills the queue up to the
   // unused reservations of ports 0 and 1. Port 0 then floods and is granted
-  // on consecutive cycles across its reservation. It must stop at exactly
-  // its reservation, because every free entry left is reserved for port 1.
+  // in every other cycle, the most a stream gets, across its reservation. It
+  // must stop at exactly its reservation, because every free entry left is
+  // reserved for port 1.
   localparam int unsigned EDGE_RES_FLOOD = 4;
   localparam int unsigned EDGE_RES_IDLE = 2;
 
@@ -909,7 +910,7 @@ module tdmc_admit_tb;
     int unsigned total;
     longint      last_grant;
     longint      count_before;
-    int unsigned back_to_back;
+    int unsigned close_grants;
     config_base();
     for (int i = 0; i < POOL; i++) pool[i] = pool[i] & LINE_ADDR_W'(24'hffffff);
     cfg.misc.rank_offline = '0;
@@ -938,19 +939,19 @@ module tdmc_admit_tb;
     // Port 0 floods across its reservation
     valid_pct[0] = 100;
     last_grant   = -2;
-    back_to_back = 0;
+    close_grants = 0;
     falling_edge();
     count_before = accept_count[0];
     repeat (40) begin
       falling_edge();
       if (accept_count[0] != count_before) begin
-        if (last_grant == cycle - 1) back_to_back++;
+        if (last_grant == cycle - 2) close_grants++;
         last_grant   = cycle;
         count_before = accept_count[0];
       end
     end
     valid_pct[0] = 0;
-    if (back_to_back == 0) fail("edge phase: port 0 never granted twice in a row");
+    if (close_grants == 0) fail("edge phase: port 0 never granted two cycles apart");
     if (used[0][0] != int'(EDGE_RES_FLOOD))
       fail($sformatf(
            "edge phase: port 0 holds %0d entries, expected its reservation of %0d",
@@ -1138,7 +1139,8 @@ module tdmc_admit_tb;
   // among the heads within their quota. The model checks each grant against
   // the candidates whose state is certain, and skips a turn check when any
   // state it depends on is not. Every phase that turns it on starts from a
-  // reset.
+  // reset. Admission picks the requester of a cycle in the cycle before, so
+  // only heads that were offered then and not accepted take part.
   localparam int unsigned NUM_CAND = NUM_PORTS + 1;
   localparam int unsigned CAND_PROF = NUM_PORTS;
   localparam int unsigned LEVEL_NONE = 0;
@@ -1163,6 +1165,7 @@ module tdmc_admit_tb;
   bit          order_on;
   batch_hint_t m_hint_q;
   bit          m_mask_ok;
+  logic [NUM_REQ-1:0] m_stayed;
   longint      order_checked;
   longint      tier_grants         [TIERS];
   longint      level_grants        [3];
@@ -1172,6 +1175,7 @@ module tdmc_admit_tb;
   int unsigned run_req;
   int unsigned run_len;
   int unsigned run_max;
+  longint      run_last;
   int unsigned hint_change;
   int          qos_force           [NUM_REQ];
 
@@ -1208,7 +1212,7 @@ module tdmc_admit_tb;
     h.ok    = T_NO;
     h.top   = 1'b0;
     h.level = LEVEL_NONE;
-    if (!req_valid[r]) return h;
+    if (!req_valid[r] || !m_stayed[r]) return h;
     tok = tri_of(m_tok_yes[p], m_tok_no[p]);
     h.ok    = and3(quota_state(p, r >= REQ_WR), tok);
     h.top   = ref_class(r, req_line[r].qos) == CLASS_TOP;
@@ -1262,7 +1266,7 @@ module tdmc_admit_tb;
     h.ok    = T_NO;
     h.top   = 1'b0;
     h.level = LEVEL_NONE;
-    if (!req_valid[REQ_PROF]) return h;
+    if (!req_valid[REQ_PROF] || !m_stayed[REQ_PROF]) return h;
     h.ok       = quota_state(SRC_PROF, 0);
     h.offer    = h.ok != T_NO;
     h.level    = head_level(REQ_PROF);
@@ -1297,8 +1301,9 @@ module tdmc_admit_tb;
     order_checked = 0;
     for (int k = 0; k < TIERS; k++) tier_grants[k] = 0;
     for (int k = 0; k < 3; k++) level_grants[k] = 0;
-    run_len = 0;
-    run_max = 0;
+    run_len  = 0;
+    run_max  = 0;
+    run_last = -1;
   endtask
 
   function automatic string describe(head_t rd[NUM_CAND], head_t wr[NUM_CAND], bit certain[NUM_CAND]);
@@ -1438,16 +1443,18 @@ module tdmc_admit_tb;
     if (win_cand != CAND_PROF) m_last_wr[win_cand] = winner >= REQ_WR;
     tier_grants[win.tier_max]++;
     if (win.tier_max <= TIER_BATCH) level_grants[win.level]++;
+    // A stream is granted at most every other cycle, so a run is a series of
+    // grants two cycles apart
     if (winner == int'(run_req)) begin
-      run_len++;
+      run_len  = (cycle - run_last == 2) ? run_len + 1 : 1;
+      run_last = cycle;
       if (run_len > run_max) run_max = run_len;
-    end else begin
-      run_len = 0;
     end
   endtask
 
-  // Registered state that the model follows: the hint and the rank select
-  // are sampled a cycle late and clear in reset, and the buckets
+  // Registered state that the model follows: the hint, the rank select and
+  // the heads that stay are sampled a cycle late and clear in reset, and the
+  // buckets
   logic [NUM_PORTS-1:0][BUF_W:0] backlog_q;
   int unsigned                   since_reset;
   logic [NUM_PORTS-1:0][    5:0] wr_max_q;
@@ -1475,6 +1482,7 @@ module tdmc_admit_tb;
       // offered first on a tie
       m_hint_q    = '0;
       m_mask_ok   = 0;
+      m_stayed    = '0;
       since_reset = 0;
       turn_level  = LEVEL_CUR;
       for (int k = 0; k < TIERS * 3; k++) last_winner[k] = -1;
@@ -1485,6 +1493,7 @@ module tdmc_admit_tb;
       since_reset++;
       m_hint_q  = batch_hint;
       m_mask_ok = 1;
+      m_stayed  = req_valid & ~req_ready;
     end
   endtask
 
@@ -1565,9 +1574,10 @@ module tdmc_admit_tb;
   endtask
 
   // Port 1 has guaranteed tokens and heads that never match. Port 2 has only
-  // maximum-rate tokens and heads of the current batch, so it wins every cycle
-  // in which port 1's bucket is not full. Port 1 must still keep 95% of its
-  // guaranteed share, and port 2 takes the rest of the cycles.
+  // maximum-rate tokens and read heads of the current batch, so it wins every
+  // cycle in which its head is offered and port 1's bucket is not full. Port 1
+  // must still keep 95% of its guaranteed share, and port 2 takes the rest of
+  // the cycles up to every other cycle, the most a stream gets.
   task automatic guaranteed_first_phase();
     longint      start         [NUM_PORTS];
     int unsigned cycles;
@@ -1594,15 +1604,16 @@ module tdmc_admit_tb;
              got, guaranteed, granted_lines[2] - start[2]);
     if (got < 0.95 * guaranteed)
       fail("guaranteed-first phase: port 1 below 95% of its guaranteed share");
-    if (ENTRIES >= 16 && real'(granted_lines[2] - start[2]) < 0.95 * (real'(cycles) - got))
+    if (ENTRIES >= 16 &&
+        real'(granted_lines[2] - start[2]) < 0.95 * min2(cycles / 2, longint'(real'(cycles) - got)))
       fail("guaranteed-first phase: port 2 did not take the remaining cycles");
     order_stop("guaranteed-first phase");
   endtask
 
   // Only port 0's read head matches the current batch while every other
   // stream requests, every port without guaranteed tokens. A grant must go
-  // out every cycle, and port 0 must be granted back to back as its head
-  // changes.
+  // out every cycle, and port 0 must be granted in every other cycle, the
+  // most a stream gets, as its head changes.
   task automatic sustain_phase();
     longint      grants_before;
     longint      port0_before;
@@ -1639,8 +1650,9 @@ module tdmc_admit_tb;
     $display("sustain phase: %0.0f grants in %0d cycles, port 0 reads %0.0f, longest run %0d",
              grants, cycles, port0, run_max);
     if (grants != cycles) fail("sustain phase: a cycle without a grant");
-    if (port0 < 0.8 * cycles) fail("sustain phase: matching head below 80% of the grants");
-    if (run_max < 16) fail("sustain phase: matching head not granted back to back");
+    if (port0 < 0.8 * cycles / 2)
+      fail("sustain phase: matching head below 80% of every other cycle");
+    if (run_max < 16) fail("sustain phase: matching head not granted in every other cycle");
     order_stop("sustain phase");
   endtask
 
