@@ -442,11 +442,12 @@ module tdmc_admit
   logic                  arb_win;
   logic [   NUM_REQ-1:0] ready_next;
 
-  // No requester is picked while the unit is held for a DBI switch
   assign lock_next    = win_any ? win_line.lock : lock_q;
   assign lock_id_next = win_any ? win_id : lock_id_q;
-  assign accept       = ~lock_next & ~hold;
-  assign arb_win      = accept & (|cand_grant);
+
+  // No requester is picked while the unit is held for a DBI switch
+  assign accept  = ~lock_next & ~hold;
+  assign arb_win = accept & (|cand_grant);
 
   // The next batch ranks above the current one on its turn
   tdmc_admit_arb #(
