@@ -414,15 +414,17 @@ requirements ask.
        pressing read on a held row and the registered exclusive-monitor
        snoop, which are therefore not timed.
    * - Admission ready outputs
-     - ``make synth SYNTH_TOP=tdmc_pnr_admit`` times the ten ready outputs of
-       the admission wrapper (``port_rd_ready``, ``port_wr_ready``,
-       ``scrub_ready`` and ``prof_ready``) at -255.8 ps to -107.3 ps before
-       placement against the port budget of 30% of the period. Every other
-       path of the wrapper has at least +198.5 ps. A ready is the grant of
-       the arbitration, which a head's line address reaches through its rank
-       and batch match, so it cannot be registered without an input stage in
-       admission or a rank computed in the ports. The wrapper has not been
-       laid out with this RTL.
+     - Met before placement. ``make synth SYNTH_TOP=tdmc_pnr_admit`` times
+       the ten ready outputs of the admission wrapper (``port_rd_ready``,
+       ``port_wr_ready``, ``scrub_ready`` and ``prof_ready``) at +695.7 ps
+       or more against the port budget of 30% of the period, and every path
+       of the wrapper at +278.4 ps or more, the worst from ``hold`` into the
+       arbiter's turn pointers. Before admission picked its requester a
+       cycle ahead the ready outputs had -255.8 ps to -107.3 ps. The pick
+       adds a cycle to the admission of a line offered to an idle admission
+       and accepts a stream at most every other cycle outside an exclusive
+       write (interface, section Quality of service). The wrapper has not
+       been laid out with this RTL.
    * - Review rows without a full top-level run
      - ``test_rc5_refresh_latency_bound``, the test of rows R10 and S5, runs
        at 8 Gb and at 16 Gb (``test_rc5_refresh_latency_bound_16gb``), worst
