@@ -416,15 +416,18 @@ requirements ask.
    * - Admission ready outputs
      - Met before placement. ``make synth SYNTH_TOP=tdmc_pnr_admit`` times
        the ten ready outputs of the admission wrapper (``port_rd_ready``,
-       ``port_wr_ready``, ``scrub_ready`` and ``prof_ready``) at +695.7 ps
+       ``port_wr_ready``, ``scrub_ready`` and ``prof_ready``) at +698.2 ps
        or more against the port budget of 30% of the period, and every path
-       of the wrapper at +278.4 ps or more, the worst from ``hold`` into the
-       arbiter's turn pointers. Before admission picked its requester a
-       cycle ahead the ready outputs had -255.8 ps to -107.3 ps. The pick
-       adds a cycle to the admission of a line offered to an idle admission
-       and accepts a stream at most every other cycle outside an exclusive
-       write (interface, section Quality of service). The wrapper has not
-       been laid out with this RTL.
+       of the wrapper at +391.8 ps or more, the worst from a port's write
+       request into the arbiter's turn pointers. Before admission picked its
+       requester a cycle ahead the ready outputs had -255.8 ps to -107.3 ps.
+       The pick adds a cycle to the admission of a line offered to an idle
+       admission and accepts a stream at most every other cycle outside an
+       exclusive write (interface, section Quality of service). The wrapper
+       has not been laid out with this RTL. A layout of the previous
+       revision, which gated the handshake with ``rst_n`` and took the token
+       flags from the accepted line, timed the path from ``rst_n`` through
+       the handshake into the turn pointers at +7.0 ps after global routing.
    * - Review rows without a full top-level run
      - ``test_rc5_refresh_latency_bound``, the test of rows R10 and S5, runs
        at 8 Gb and at 16 Gb (``test_rc5_refresh_latency_bound_16gb``), worst

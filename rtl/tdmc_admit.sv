@@ -204,6 +204,9 @@ module tdmc_admit
   logic [NUM_PORTS-1:0] charge_valid;
   logic                 charge_double;
   logic                 charge_guar;
+  logic [NUM_PORTS-1:0] expect_valid;
+  logic                 expect_double;
+  logic                 expect_guar;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_bucket
     tdmc_qos_bucket u_bucket (
@@ -215,6 +218,9 @@ module tdmc_admit
         .charge_valid    (charge_valid[p]),
         .charge_double   (charge_double),
         .charge_guar     (charge_guar),
+        .expect_valid    (expect_valid[p]),
+        .expect_double   (expect_double),
+        .expect_guar     (expect_guar),
         .tokens_guar     (tokens_guar[p]),
         .tokens_guar_next(tokens_guar_next[p]),
         .tokens_max_next (tokens_max_next[p]),
@@ -303,13 +309,15 @@ module tdmc_admit
   // The arbitration of each cycle names the requester that is ready in the
   // next one, so a ready leaves a register and depends on no request of its
   // own cycle beyond the valid. A hold refuses the handshake in its own cycle
-  // but never splits the lines of an exclusive write.
+  // but never splits the lines of an exclusive write. Reset gates only the
+  // ready that the requesters see, to keep the reset tree off the arbitration
+  // path. Every register that a handshake changes is reset in that cycle.
   logic [NUM_REQ-1:0] win;
   logic               lock_q;
   logic [  REQ_W-1:0] lock_id_q;
 
-  assign win       = ready_q & req_valid & {NUM_REQ{rst_n & (lock_q | ~hold)}};
-  assign req_ready = win;
+  assign win       = ready_q & req_valid & {NUM_REQ{lock_q | ~hold}};
+  assign req_ready = win & {NUM_REQ{rst_n}};
 
   // ==========================================================================
   // Winner
@@ -361,6 +369,25 @@ module tdmc_admit
 
   assign charge_double = win_line.op == OP_PWRITE;
   assign charge_guar   = win_guar;
+
+  // The next cycle's token flags assume that the ready requester is charged,
+  // to keep the handshake inputs off the arbitration path. A refused or
+  // discarded line therefore holds back its port's tokens for one pick.
+  always_comb begin
+    expect_double = 1'b0;
+    expect_guar   = 1'b0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      expect_valid[p] = ready_q[p] | ready_q[REQ_WR+p];
+      if (expect_valid[p]) begin
+        expect_guar = tokens_guar[p];
+      end
+    end
+    for (int unsigned id = 0; id < NUM_REQ; id++) begin
+      if (ready_q[id] && req_line[id].op == OP_PWRITE) begin
+        expect_double = 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // Head offered by each port

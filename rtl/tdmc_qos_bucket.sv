@@ -14,6 +14,12 @@ module tdmc_qos_bucket (
     input logic charge_double,
     input logic charge_guar,
 
+    // The charge that this cycle's ready requester makes if it is accepted,
+    // known early in the cycle, for the flags of the next cycle
+    input logic expect_valid,
+    input logic expect_double,
+    input logic expect_guar,
+
     // Flags of this cycle, and of the next with this cycle's charge applied
     output logic tokens_guar,
     output logic tokens_guar_next,
@@ -141,8 +147,8 @@ module tdmc_qos_bucket (
       guar_ge_q, charge_q.valid & charge_q.guar, charge_q.double_cost
   );
 
-  assign tokens_guar_next = after_charge(guar_ge_next, charge_valid & charge_guar, charge_double);
-  assign tokens_max_next = after_charge(max_ge_next, charge_valid, charge_double);
-  assign guar_full_next = guar_capped & ~(charge_valid & charge_guar);
+  assign tokens_guar_next = after_charge(guar_ge_next, expect_valid & expect_guar, expect_double);
+  assign tokens_max_next = after_charge(max_ge_next, expect_valid, expect_double);
+  assign guar_full_next = guar_capped & ~(expect_valid & expect_guar);
 
 endmodule
