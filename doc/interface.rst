@@ -709,7 +709,8 @@ scheduler frees three cycles later, and the entry of a line answered without
 one in the cycle after the answer, so a stream may be refused for that long
 after its count has fallen. A picked requester that is not accepted (its valid
 is low or admission is held) and a discarded exclusive write line count as one
-entry in the quota tests made in that cycle. Because each direction has its own reservation,
+entry in the quota tests and as a charge in the token tests made in that
+cycle. Because each direction has its own reservation,
 the entries that one direction of a port holds never keep its other direction
 from the entries reserved for it.
 
