@@ -122,6 +122,11 @@ README and the documents. The steps are listed below.
 | `make coverage-report` | 4 | 3 |
 | `make mutants-ci` | 153 | 1,011 |
 
+`make formal` has since gained the port's bounded response tasks and their
+covers, which took 187 s, 116 s, 4 s and 8 s of wall time in one run of the
+port's CI tasks, one task at a time (`make -f formal/formal.mk
+port.port_rd_live_kind` and the others), so its figure above is low.
+
 ## Measured results
 
 The performance figures below were measured by `make test` on the Verilator
@@ -195,7 +200,7 @@ gives each harness, its abstractions and every task.
 | Property | Status | Command |
 | --- | --- | --- |
 | Every command meets every programmed timing | Proved unbounded by k-induction in three two-bank layouts (21 scheduler rules), and to depth 32 and 20. The maintenance and power rules (tRFC, tXS, tXSDLL, tXP, tXPR, tCKE, tCKESR, tMOD, tMRD, the ZQ times) are proved by k-induction at one and two ranks, with free maintenance sources and with the refresh and initialization units | `make formal`, two-rank unit sources in `make formal-prove` |
-| Completion and order of AXI transactions with their data | Proved in part, by parts. The same-line chain (with region attributes), a tagged scheduler entry from insert to retire and the write buffer are proved by k-induction, the data path behind a one-line memory model in four latency sets, and admission (a grant only with a free entry, each request granted once). The port front end is proved by k-induction at 4 transactions and 8 lines: read lines in AR order with their addresses, R beats in per-ID AR order with RLAST on the last and no beat beyond those owed (`port_rd_small_kind`), each beat with the data and response of its line (`port_rd_data_small_kind`), W beats into the buffer and write lines once and in order (`port_wr_small_kind`), and B in AW order per ID after every line of its write is settled, with its response (`port_b_chain_small_kind`, `port_b_small_kind`). At the product size (16 transactions, 32 lines) the port's write lines are proved, its B properties are undecided (`port_b_kind`) and its read side is checked to depth 10. That every transaction is answered is not proved: the bounded read response (96 cycles, fair environment) reached depth 10 (`port_rd_bound_bmc`) | `make formal` (chain, entry, buffer, port at 4 transactions and 8 lines), `make formal-prove` (data path, port read data and product size, bounded response, admission) |
+| Completion and order of AXI transactions with their data | Proved in part, by parts. The same-line chain (with region attributes), a tagged scheduler entry from insert to retire and the write buffer are proved by k-induction, the data path behind a one-line memory model in four latency sets, and admission (a grant only with a free entry, each request granted once). The port front end is proved by k-induction at 4 transactions and 8 lines: read lines in AR order with their addresses, R beats in per-ID AR order with RLAST on the last and no beat beyond those owed (`port_rd_small_kind`), each beat with the data and response of its line (`port_rd_data_small_kind`), W beats into the buffer and write lines once and in order (`port_wr_small_kind`), and B in AW order per ID after every line of its write is settled, with its response (`port_b_chain_small_kind`, `port_b_small_kind`). At the product size (16 transactions, 32 lines) the port's write lines are proved, its B properties are undecided (`port_b_kind`) and its read side is checked to depth 10. At 2 transactions and 4 lines, with RREADY, BREADY, WVALID and admission's ready never low twice in a row and line answers within 3 and 6 cycles, every accepted AR ends with its last R beat within 555 cycles (`port_rd_live_kind`) and every accepted AW gets its B within 348 cycles (`port_wr_live_kind`), both by k-induction of depth 2 on a count of the work left ahead of the witness. At 4 transactions and 8 lines both are undecided after 3,000 s (`port_rd_live4_kind`, `port_wr_live4_kind`). Behind the port, that every transaction is answered rests on the age cap, which is not proved | `make formal` (chain, entry, buffer, port at 4 transactions and 8 lines, port bounded response at 2 transactions and 4 lines), `make formal-prove` (data path, port read data, product size and bounded response at 4 transactions, admission) |
 | Decode of encode is the identity | Proved for every mode, polarity and read DBI setting | `make formal` |
 | No stored byte holds a majority of weak values in the inversion modes | Proved | `make formal` |
 | No entry waits past the age cap | Not proved. At two and eight entries with the shortest timings (caps 306 and 1,174 cycles) k-induction of depth 8 with the queue invariants fails its induction step on the cap (`age_small_kind`, `age_kind`), and `abc pdr` is undecided after 3,238 s and 2,400 s (`age_small_pdr`, `age_pdr`, stopped before their 3,600 s limit). `age-short-sim` holds the cap at eight entries, seeds 1 to 30 waiting at most 66 to 100 cycles with direction phases and row runs. The queue invariants are proved (`age_inv`) | `make formal-prove`, `age-short-sim` in `make formal` |
@@ -244,9 +249,11 @@ port gets the SDC budget of 30% of the period (5% for hold), counted from the
 clock at one register of the block, because the logic on the other side of a
 port hangs on the same clock tree. The resets,
 which are synchronous, are timed as data once the flow has buffered them. Hold
-is repaired to 50 ps rather than to zero, because the parasitics extracted after
-detailed routing can take that much from the estimate that the repair works on
-(with 20 ps the maintenance run ended at -18.4 ps at the fast corner).
+is repaired to 20 ps rather than to zero, because the parasitics extracted after
+detailed routing take a few ps from the estimate that the repair works on. The
+maintenance and write path runs, with thousands of output ports, repair to 30
+and 50 ps, because the maintenance run ended at -18.4 ps at the fast corner
+with 20 ps.
 `make pnr RUN=<run>` takes one run or a list, and the runs go one after another.
 
 After routing, `syn/pnr_sta.tcl` reads the extracted parasitics and reports, at
