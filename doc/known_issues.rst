@@ -434,11 +434,14 @@ requirements ask.
        requester a cycle ahead the ready outputs had -255.8 ps to -107.3 ps.
        The pick adds a cycle to the admission of a line offered to an idle
        admission and accepts a stream at most every other cycle outside an
-       exclusive write (interface, section Quality of service). The wrapper
-       has not been laid out with this RTL. A layout of the previous
-       revision, which gated the handshake with ``rst_n`` and took the token
-       flags from the accepted line, timed the path from ``rst_n`` through
-       the handshake into the turn pointers at +7.0 ps after global routing.
+       exclusive write (interface, section Quality of service). After
+       global routing (``make pnr RUN=admit``, not yet routed in detail) the
+       wrapper has +8.3 ps, the worst path running from
+       ``queue_retire_idx`` through the address map to
+       ``queue_insert_entry``. Admission's worst path there has +20.8 ps and
+       runs from the quota counts through the quota sums and the arbitration
+       into the turn pointers, because the quota sums now feed the pick
+       directly.
    * - Review rows without a full top-level run
      - ``test_rc5_refresh_latency_bound``, the test of rows R10 and S5, runs
        at 8 Gb and at 16 Gb (``test_rc5_refresh_latency_bound_16gb``), worst
