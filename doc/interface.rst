@@ -816,6 +816,12 @@ current batch. When only one of the two groups has a candidate it is granted,
 and the turn stays with the other group. The current batch has the first turn
 after reset.
 
+Inside a direction phase the current and the next batch are the two ranks of
+the phase's direction (section 10.5.1), so both groups hold heads of that
+direction. Heads of the other direction are granted in groups 1, 2, 5 and 6,
+with entries kept free for them by their streams' reservations, until the
+announced batch turns the direction.
+
 The preference never admits a request without tokens and an entry, and it adds
 no stage and no idle cycle to admission.
 
@@ -1051,7 +1057,10 @@ chose its direction, that is, when it was opened by any exit other than an
 idle exit into a batch that was not announced. The idle exit never turns a
 held phase, so a phase turned for writes that wait on rows of the last read
 batch is not undone while those rows change. The pressing exit is not held
-off.
+off. A phase opened by the pressing exit, a watermark exit, or an exit into
+an announced batch of the other direction is marked for its whole length. A
+phase opened by the guaranteed-rate or the phase-length exit is not marked,
+so the watermarks turn it back only after MIN_BATCH CAS (section 10.5.2).
 
 A port's guaranteed-rate deficit grows by RATE_GUAR/256 of a line in every
 cycle in which the port has an entry in the direction opposite to the phase
@@ -1130,8 +1139,8 @@ issuable writes or the other rank has none, and the other rank for reads
 when it has issuable reads or R has none. With one rank it is rank 0.
 
 A batch may fall back when the announced batch has no work or RANK_BATCH is
-0, and the batch has issued MIN_BATCH CAS, has no work, or belongs to a phase
-opened by a rule (section 10.5.1). RANK_BATCH 0 turns the length exit off.
+0, and the batch has issued MIN_BATCH CAS, has no work, or belongs to a
+marked phase (section 10.5.1). RANK_BATCH 0 turns the length exit off.
 In the cycle a batch ends, the CAS pick already takes the batch that starts,
 so the change itself costs no slot and a batch that ends by length holds
 exactly RANK_BATCH CAS.
@@ -1151,9 +1160,10 @@ Next batch and row preparation
 
 The next batch is announced in the cycle that the announced batch starts,
 or that any batch starts while the announced batch has no work, from the
-state of that cycle. While the announced batch equals the current batch (after
-reset, and with one rank while the phase is not due to turn), it is announced
-again in every cycle. A batch entered by another exit leaves the announcement
+state of that cycle. While the announced batch has no work, or equals the
+current batch (after reset, and with one rank while the phase is not due to
+turn), it is announced again in every cycle for the current batch, with N
+below counting every CAS that the phase has issued. A batch entered by another exit leaves the announcement
 in place, so the rows opened for it stay in use. Only a pressing entry
 renames it. When the announced batch has no issuable pressing entry and a
 rank and direction other than the current batch has one, that pair becomes
@@ -1319,7 +1329,12 @@ recommended values are listed below.
        16 Gb after refresh
    * - SCHED_BATCH.GUAR_FLOOR
      - 32
-     - Batches cut to 16 CAS would leave 84%
+     - Reset value. A port below its guaranteed rate waits at most 32
+       cycles of a phase before it may turn it.
+   * - SCHED_BATCH.SCHED_PHASE
+     - 64
+     - Reset value. With RANK_BATCH 25 a phase holds a batch on each rank
+       and part of a third (64 CAS) while the other direction waits.
    * - SCHED_AGE.AGE_THRESH
      - 1024
      - Reset value

@@ -17,25 +17,36 @@ failure and does not fail CI. The reason given is what the failing run showed.
    * - Test
      - Reason
    * - ``test_perf_stream``
-     - Utilization 65.6% at 8 Gb and 63.8% at 16 Gb against the 85% target
-       (seed 25, 64,000-cycle windows, ``make test COVERAGE=1``) with bank
-       owners, the announced next batch and admission without rounds, and
-       65.6% and 63.4% after the pressing exit. With the owner order by
-       inherited class and the turn for owed writes it is 68.6% and 67.8%
-       (same test and build). The monitor then showed CAS batches of 9.6 on
-       average at 8 Gb, 4,465 of 4,566 of them ending by the idle exit, and
-       the current batch holding 9.5 of the queued entries against 11.9 for
-       the next and 21.0 for the other pairs.
-       Guaranteed rates of 0 or 32 in place of the reset 64 gave 67.8% and
-       68.2% at 8 Gb, but 32 took the 16 Gb top-class read under the flood in
-       ``test_perf_latency`` to 410 cycles against 284, so the rates stay as
-       the test sets them. Earlier schedulers reached 62.6% and 60.5% (rank
-       batches with row guards) and 68.3% and 66.7% (direction only).
+     - Utilization 67.6% at 8 Gb and 66.3% at 16 Gb against the 85% target
+       (seed 25, ``make -s -f dv/tb.mk sim``) with direction phases, against
+       68.6% and 67.8% before them with the same test and seed. At 8 Gb the
+       monitor shows 5,746 CAS batches of 7.5 on average, 4,060 ending by
+       the idle exit and 1,523 by the guaranteed-rate exit, 16,191 ACTs for
+       43,266 CAS, and the current batch holding 9.2 of the queued entries
+       against 12.3 for the next and 19.7 for the other direction. The
+       four ports run at the reset RATE_GUAR of 64, which adds up to one
+       line a cycle, so every port is below its rate while it has work in
+       the other direction, and the guaranteed-rate exit ends most phases
+       GUAR_FLOOR cycles after they start. A build that exempted ports
+       already served in the phase from that exit gave 65.0% and 64.3%
+       (about 370 guaranteed-rate exits), and the same build without the
+       exemption but with SCHED_PHASE 32 gave 69.2% and 67.7%. In every
+       one of these builds the current and next batch together held about
+       21 of the queued entries on average and the other direction about
+       20, which is about what the write and read reservations (WR_RES and
+       RD_RES of 4 for each port) keep for the other direction.
    * - ``test_perf_stream_split``
      - The traffic of ``test_perf_stream`` with the two ports of each rank
        32 KB apart, so that they stream in different banks. Utilization is
-       80.2% at 8 Gb and 78.5% at 16 Gb against the 85% target (seed 25,
-       ``make -s -f dv/tb.mk sim``).
+       70.2% at 8 Gb and 68.4% at 16 Gb against the 85% target (seed 25,
+       ``make -s -f dv/tb.mk sim``) with direction phases, against 80.2%
+       and 78.5% before them. At 8 Gb the monitor shows 5,319 batches of
+       8.5 CAS on average, 3,385 ending by the idle exit and 1,576 by the
+       guaranteed-rate exit, and 16,938 ACTs for 44,944 CAS. Phases turned
+       by the guaranteed-rate exit find the rows of the other direction
+       closed, because those entries are in neither batch until the turn.
+       The cause of the loss against the scheduler before phases has not
+       been traced further.
    * - ``unit_sched_prep``
      - In the class-0 random mix 9.6% of the ACTs are closed by a PRE before
        any CAS to their row (210 of 2,180 at seed 1), against a limit of 2%.
@@ -55,29 +66,17 @@ failure and does not fail CI. The reason given is what the failing run showed.
        with ``test_perf_random`` at 47.9% and 47.3%.
    * - ``test_dr26_write_only_share``
      - Port 2, guaranteed 0.199 lines a cycle and writing only, completes
-       0.098 lines a cycle at 8 Gb and 0.086 at 16 Gb (49.3% and 43.0% of
+       0.148 lines a cycle at 8 Gb and 0.151 at 16 Gb (74.2% and 75.8% of
        its share) while ports 0, 1 and 3 stream 2 KB reads (seed 56),
-       against 95%. Before the turn for owed writes (see features below) it
-       completed 0.062 and 0.060. A signal trace of that build at 8 Gb showed
-       port 2 below its rate in almost every cycle, with about 15 queued
-       writes, 6 of them with their rows open, about 7 banks owned through
-       the last owner group, and a ready write in at least 97% of the read
-       cycles after the first 8,000, so the deficit and the owner groups
-       worked. No write batch was
-       announced, because one port's writes count only up to WR_MAX (16)
-       toward WM_HIGH (40), and the guaranteed-rate exit fired in 3 of
-       3,307 batches, because read batches end by the idle exit after about
-       10 cycles and rarely reach GUAR_FLOOR (32). With the turn, write
-       batches hold about 5 writes and come after about four read batches,
-       and the data bus is used in 59.5% of the cycles at 8 Gb. A build
-       that turned for any port with an issuable write and a deficit counted
-       over every cycle with queued work (which also chose the owner group)
-       gave port 2 83.4% and 81.7%, but the flooding port then turned every
-       read batch, and ``test_perf_share_write`` fell to 70.4% and
-       ``test_perf_share`` to 82.5% (8 Gb). A build with the ready-write
-       rule, that deficit for the turn, and owed writes of the other rank
-       holding off the low watermark gave 41.1% and 46.4%. All figures are
-       from builds without coverage.
+       against 95%. It was 49.3% and 43.0% before direction phases. At 8 Gb
+       580 of 3,606 batch ends are guaranteed-rate exits, and the write
+       batches they open hold 2.6 CAS on average, because port 2's writes
+       need a PRE and an ACT in banks that the read streams keep open. The
+       readers, guaranteed 0.125 each, complete 0.137 to 0.139, and the data
+       bus is used in 56% of the cycles. A build that kept a phase opened by
+       the guaranteed-rate exit for as long as the ports it was opened for
+       had work gave 69.9% and lowered ``test_perf_stream`` to 60.7%, so
+       that hold was not kept.
    * - ``test_rc5_refresh_zq_limit``
      - Top-class reads miss the latency-class bound when rank 0 may postpone
        eight refreshes and ZQCS falls due every 1,024 cycles (POSTPONE_MAX 8,
@@ -137,25 +136,40 @@ measured it.
    * - Target
      - Status
    * - Streaming utilization 85%
-     - Missed after two attempts with bank owners, the announced next batch
-       and admission without rounds: 68.6% (8 Gb) and 67.8% (16 Gb),
-       ``test_perf_stream``, with CAS batches of 9.6 and 10.0 on average. The
-       best figures of any scheduler are these and 73.5% (an earlier attempt
-       not kept).
+     - Missed: 67.6% (8 Gb) and 66.3% (16 Gb), ``test_perf_stream``, and
+       70.2% and 68.4% with the ports of each rank in different banks,
+       ``test_perf_stream_split``, with direction phases. Before phases the
+       figures were 68.6% and 67.8%, and 80.2% and 78.5%. The best figures
+       of any scheduler in ``test_perf_stream`` are 73.5% (an earlier
+       attempt not kept) and 69.2% (a phase build with SCHED_PHASE 32).
    * - Random utilization 55%
-     - Met: 63.2% (8 Gb) and 62.6% (16 Gb), ``test_perf_random``, with
-       10.9% and 10.8% of the ACTs closed before any CAS (see
-       ``unit_sched_prep``).
+     - Missed at 16 Gb with direction phases: 55.5% (8 Gb) and 54.7%
+       (16 Gb), ``test_perf_random``, against 63.2% and 62.6% before them.
+       At 8 Gb 1,521 of 7,004 batch ends are guaranteed-rate exits (8 of
+       5,522 before). GUAR_FLOOR 128 gave 56.9% and 56.6%, and a deficit
+       counted only over entries with their row open gave 56.4% and 55.2%.
    * - 95% of the guaranteed share under a port-0 flood
-     - Met: 104.2% (8 Gb) and 99.6% (16 Gb) for full lines,
-       ``test_perf_share``, 110.7% and 110.9% while port 0 floods write row
+     - Missed for full lines with direction phases: 91.2% (8 Gb) and 92.2%
+       (16 Gb), ``test_perf_share``, against 104.2% and 99.6% before them.
+       Met: 110.0% and 105.2% while port 0 floods write row
        misses, ``test_perf_share_write``, and 0.187 lines a cycle against
-       0.119 for partial writes, ``test_dr11_partial_share``. A port that
-       only writes gets 49.3% (8 Gb) and 43.0% (16 Gb) of its share against
-       three read streams, ``test_dr26_write_only_share``.
+       0.119 for partial writes, ``test_dr11_partial_share`` (before
+       direction phases). A port that only writes gets 74.2% (8 Gb) and
+       75.8% (16 Gb) of its share against three read streams,
+       ``test_dr26_write_only_share``.
    * - Latency-class bound
-     - Missed with eight postponed refreshes and ZQCS due at 8 Gb, and at
-       one seed of the owner stress outside CI, met in the other tests.
+     - Missed with direction phases at seed 57 of ``test_owner_stress``: a
+       top-class read with one write of its line ahead and a REF of its rank
+       took 103 cycles against 94. With GUAR_FLOOR 255 the same test gave
+       94 against 94, and without the hold of a rule-opened phase against
+       the idle exit 107. Under phases the other latency tests stay within
+       their bounds: 186 against 204 (8 Gb) and 256 against 284 (16 Gb)
+       under the flood and 173 and 246 for a read of a line just written,
+       ``test_perf_latency``, at most 187 and 263, ``test_dr25_top_class_other_batch``,
+       and 84 against 90, ``test_zq_top_class``. The figures below are
+       from the scheduler before phases. Missed with eight postponed
+       refreshes and ZQCS due at 8 Gb, and at one seed of the owner stress
+       outside CI, met in the other tests.
        Worst 155 cycles against 204 (8 Gb) and 260 against 284 (16 Gb)
        under the flood, 157 and 238 for a read of a line just written on
        rank 0, ``test_perf_latency``. With a row conflict on the read's bank
@@ -203,13 +217,16 @@ requirements ask.
      - Limit
    * - Stale bank owners at one rank
      - The two stale-owner phases of ``unit_sched_owner`` run at two ranks
-       only. With one rank configured the scheduler announced the other
-       direction as the next batch in every cycle of the owner trace at the
-       proof size, so every ready entry is in the current or the next batch
-       and a holder that is not pressing never loses both. An entry that
-       waits on a predecessor or on its read result is in neither batch,
-       but no stimulus was found that makes such an entry hold a bank, so
-       neither phase runs at one rank.
+       only. With one rank configured the scheduler before direction
+       phases announced the other direction as the next batch in every
+       cycle of the owner trace at the proof size, so every ready entry was
+       in the current or the next batch and a holder that is not pressing
+       never lost both. An entry that waits on a predecessor or on its read
+       result is in neither batch, but no stimulus was found that makes such
+       an entry hold a bank. With direction phases one rank announces its
+       own pair until the phase is due to turn, so entries of the other
+       direction are now in neither batch, but the two phases have not been
+       tried at one rank.
    * - Pressing entries and held rows
      - Four rules differ from the architecture. A pressing entry turns the
        direction only through the pressing exit, once its row is open, and
@@ -227,17 +244,19 @@ requirements ask.
        (``test_owner_stress`` trace). Among bank owners a write that blocks
        a waiting read ranks by the class and urgency it inherits from that
        read, so a write blocking a class-0 read ranks with its own batch.
-   * - Turn for owed writes
-     - The architecture turns reads to writes only by the watermarks, the
-       pressing entries and the guaranteed-rate exit. A port that only
-       writes reaches none of them under read streams (see
-       ``test_dr26_write_only_share``), so the announcement also turns
-       reads to writes, without waiting for the other rank, for a port below
-       its rate that has more than WM_LOW ready writes on a rank. The ready
-       writes keep a port whose writes miss in one bank group from turning
-       every batch. The rule raises the write-only share from 30% to 43% at
-       worst and leaves ``test_perf_share`` and ``test_perf_share_write``
-       at or near their figures, but does not give the share.
+   * - Direction phases
+     - The phase that the guaranteed-rate exit opens is not held for as
+       long as the port it was opened for has work, as the architecture
+       asks. That hold gave 69.9% of the share in
+       ``test_dr26_write_only_share`` and 60.7% in ``test_perf_stream``, so
+       the phase is held only until its first CAS, like every phase that a
+       rule opens. With phases ``test_perf_random`` (16 Gb),
+       ``test_perf_share`` and ``test_owner_stress`` (seed 57) fail, having
+       passed before them (see the missed targets above), and the cause has
+       not been found. In ``test_perf_random`` part of it comes from the
+       guaranteed-rate exit, which the reset rates (64 for each port, the
+       whole bus together) trigger GUAR_FLOOR cycles into most phases: with
+       GUAR_FLOOR 128 it gave 56.9% and 56.6%.
    * - Grant after a withdrawn request
      - A rank that gives up a requested REF, SRE or power-down entry stays
        blocked for two cycles and follows a grant that the refresh arbiter

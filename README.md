@@ -129,27 +129,38 @@ refresh running. The requirement's target is given beside each.
 
 | Figure | Measured | Target | Test |
 | --- | --- | --- | --- |
-| Utilization, four ports streaming 2 KB bursts | 68.6% (8 Gb), 67.8% (16 Gb), CAS batches of 9.6 and 10.0 on average | 85% | `test_perf_stream` |
-| Utilization, random 64-byte accesses, 70% reads | 63.2% (8 Gb), 62.6% (16 Gb) | 55% | `test_perf_random` |
-| Worst share of ports 1 to 3 under a port-0 read row-miss flood | 104.2% (8 Gb), 99.6% (16 Gb) of guaranteed | 95% | `test_perf_share` |
-| Worst share of ports 1 to 3 under a port-0 write row-miss flood | 110.7% (8 Gb), 110.9% (16 Gb) of guaranteed | 95% | `test_perf_share_write` |
-| Partial-write share of port 1 under a port-0 flood | 0.187 lines a cycle | 0.119 | `test_dr11_partial_share` |
-| Worst top-class read under the flood | 155 cycles (8 Gb), 260 (16 Gb) | 204, 284 | `test_perf_latency` |
-| Worst top-class read of a line just written on rank 0 | 157 cycles (8 Gb), 238 (16 Gb) | 204, 284 | `test_perf_latency` |
+| Utilization, four ports streaming 2 KB bursts | 67.6% (8 Gb), 66.3% (16 Gb), CAS batches of 7.5 and 7.4 on average | 85% | `test_perf_stream` |
+| Utilization, the same with the ports of each rank in different banks | 70.2% (8 Gb), 68.4% (16 Gb) | 85% | `test_perf_stream_split` |
+| Utilization, random 64-byte accesses, 70% reads | 55.5% (8 Gb), 54.7% (16 Gb) | 55% | `test_perf_random` |
+| Worst share of ports 1 to 3 under a port-0 read row-miss flood | 91.2% (8 Gb), 92.2% (16 Gb) of guaranteed | 95% | `test_perf_share` |
+| Worst share of ports 1 to 3 under a port-0 write row-miss flood | 110.0% (8 Gb), 105.2% (16 Gb) of guaranteed | 95% | `test_perf_share_write` |
+| Partial-write share of port 1 under a port-0 flood | 0.183 lines a cycle | 0.119 | `test_dr11_partial_share` |
+| Worst top-class read under the flood | 186 cycles (8 Gb), 256 (16 Gb) | 204, 284 | `test_perf_latency` |
+| Worst top-class read of a line just written on rank 0 | 173 cycles (8 Gb), 246 (16 Gb) | 204, 284 | `test_perf_latency` |
 | Unloaded top-class read, AR to last R beat, refresh off | 32.0 cycles mean | | `test_perf_latency` |
 
-The streaming target is missed. `doc/known_issues.rst` lists it with every
-other failing test and every limit.
+The streaming, random and full-line share targets are missed with direction
+phases. `doc/known_issues.rst` lists them with every other failing test and
+every limit. The figures of this table come from the scheduler with direction
+phases, run with the seed of `dv/tests/top.list` through the testbench binary
+(`make -s -f dv/tb.mk sim` without coverage), and the unloaded latency is from
+the scheduler before phases.
+
+Admission was measured both ways with phases. With the current and next batch
+heads taking turns, `test_perf_stream` gives 67.6% and 66.3% and
+`test_perf_stream_split` 70.2% and 68.4%. With current-batch heads always
+first they give 67.4% and 65.8%, and 70.0% and 68.2%, so the turns are kept.
 
 `test_perf_random` also counts the ACTs whose row is closed before any CAS
-uses it: 4,967 of 45,426 (10.9%) at 8 Gb and 4,866 of 44,913 (10.8%) at
+uses it: 4,506 of 40,016 (11.3%) at 8 Gb and 4,543 of 39,569 (11.5%) at
 16 Gb, against 1.8% before the bank owners. The scheduler monitor of every
 performance test prints batch lengths, batch end causes, queue composition
 and the reason for each cycle without a CAS as `SCHEDMON` lines (defined in
-`dv/README.rst`). In `test_perf_stream` at 8 Gb the CAS batches hold 9.6 CAS
-on average and 4,465 of 4,566 end by the idle exit, in `test_perf_random`
-7.3, in `test_perf_share` 4.2, in `test_perf_share_write` 3.9, in
-`test_dr11_partial_share` 4.0 and in `test_perf_latency` 2.6 under the flood.
+`dv/README.rst`). In `test_perf_stream` at 8 Gb the CAS batches hold 7.5 CAS
+on average, 4,060 of 5,746 end by the idle exit and 1,523 by the
+guaranteed-rate exit, in `test_perf_random` 5.1, in `test_perf_share` 3.3, in
+`test_perf_share_write` 3.7, in `test_dr11_partial_share` 3.8 and in
+`test_perf_latency` 2.5 under the flood.
 
 The CAS slots lost in the measurement windows, by cause, are listed below as a
 share of all slots in percent. The causes are derived in the testbench from the
