@@ -35,6 +35,30 @@ failure and does not fail CI. The reason given is what the failing run showed.
        21 of the queued entries on average and the other direction about
        20, which is about what the write and read reservations (WR_RES and
        RD_RES of 4 for each port) keep for the other direction.
+       On the build with row runs, the guaranteed-rate order inside the
+       owner groups and the adaptive policy that closes a row only for an
+       entry of another row or after PAGE_IDLE cycles, but without direction
+       phases, utilization is 66.9% at 8 Gb and 64.1%
+       at 16 Gb (seed 25, ``make -s -f dv/tb.mk sim``), with 4.15 and 3.99
+       CAS per ACT (42,828 CAS and 10,317 ACTs at 8 Gb). The build before
+       these rules gave 68.6% and 67.8% with 2.69 and 2.73 CAS per ACT
+       (43,932 CAS and 16,303 ACTs at 8 Gb). The batches still average 9.3
+       CAS at 8 Gb, most of them ending by the idle exit, so the turnarounds
+       and not the row changes set the figure. The earlier history follows.
+       Utilization 65.6% at 8 Gb and 63.8% at 16 Gb against the 85% target
+       (seed 25, 64,000-cycle windows, ``make test COVERAGE=1``) with bank
+       owners, the announced next batch and admission without rounds, and
+       65.6% and 63.4% after the pressing exit. With the owner order by
+       inherited class and the turn for owed writes it is 68.6% and 67.8%
+       (same test and build). The monitor then showed CAS batches of 9.6 on
+       average at 8 Gb, 4,465 of 4,566 of them ending by the idle exit, and
+       the current batch holding 9.5 of the queued entries against 11.9 for
+       the next and 21.0 for the other pairs.
+       Guaranteed rates of 0 or 32 in place of the reset 64 gave 67.8% and
+       68.2% at 8 Gb, but 32 took the 16 Gb top-class read under the flood in
+       ``test_perf_latency`` to 410 cycles against 284, so the rates stay as
+       the test sets them. Earlier schedulers reached 62.6% and 60.5% (rank
+       batches with row guards) and 68.3% and 66.7% (direction only).
    * - ``test_perf_stream_split``
      - The traffic of ``test_perf_stream`` with the two ports of each rank
        32 KB apart, so that they stream in different banks. Utilization is
@@ -47,6 +71,17 @@ failure and does not fail CI. The reason given is what the failing run showed.
        closed, because those entries are in neither batch until the turn.
        The cause of the loss against the scheduler before phases has not
        been traced further.
+       On the build with row runs and without direction phases: Utilization is
+       70.4% at 8 Gb and 67.6% at 16 Gb against the 85% target (seed 25,
+       ``make -s -f dv/tb.mk sim``) with 5.32 and 5.05 CAS per ACT. The build
+       before row runs and the idle-timed close gave 80.2% and 78.5% with
+       3.63 and 3.69 CAS per ACT. The batches at the start of which rows are
+       open hold fewer hits (7.5 against 11.0 at 8 Gb on the monitor), because
+       a row left by one stream now stays open until an owner of another row
+       closes it with its own PRE. Single runs with ROW_IDLE 0, ROW_RUN 0,
+       PAGE_IDLE 0, 8, 128 or 255, or the open policy, gave between 67.6% and
+       73.8% at 8 Gb, so no one field accounts for the drop, and the spread
+       between such runs is about as large as the differences.
    * - ``unit_sched_prep``
      - In the class-0 random mix 9.6% of the ACTs are closed by a PRE before
        any CAS to their row (210 of 2,180 at seed 1), against a limit of 2%.
@@ -64,6 +99,36 @@ failure and does not fail CI. The reason given is what the failing run showed.
        cycles after its ACT gave 7.3% and 5.2%. Neither rule was kept. The
        earlier rule that made the idle exit wait for held rows gave 3.6%
        with ``test_perf_random`` at 47.9% and 47.3%.
+       Row runs and the idle-timed close leave the figure unchanged (210 of
+       2,180 at seed 1), because the unit bench runs the open policy with
+       the SCHED_ROW fields at 0. In a build with the mode unit that runs
+       direction phases, it is 4.4% (90 of 2,056 at seed 1). A monitor in
+       that build found 67 of the 90 rows closed
+       within 16 cycles after an idle exit (41 within 4 cycles), 53 of them
+       opened for a current-batch owner, and the PRE of 71 of them coming
+       from a current-batch entry that was not pressing.
+   * - ``unit_sched_rules``
+     - Eight of the nine phases fail at product size and four of the seven
+       run at the proof size (``make -f dv/unit/sched/unit.mk run-rules``,
+       seeds 1 and 2, which give the same result because the phases draw no
+       random stimulus). Direction phases held 352 to 380 read CAS and 29 to 84
+       write CAS with the other direction working, against SCHED_PHASE 64
+       and 16. A write batch that ended by its length inside a phase was
+       followed by reads instead of the other rank's writes. A row that had
+       served two or more CAS was closed two to four cycles after its last
+       CAS for a class-0 owner of another row while its rank held the batch
+       (ROW_IDLE 16). Under the adaptive policy rows were auto-precharged
+       with no other row wanted, so each row of a stream arriving in bursts
+       was opened up to four times, and at the proof size a row stayed open
+       36 cycles after its last CAS with no hit queued (PAGE_IDLE 32). After
+       a read phase reached SCHED_PHASE with port 2's writes waiting, reads
+       went on until an entry waited 420 cycles. Two streams on one bank
+       kept their rows for 35 CAS or more with the other row waiting
+       (ROW_RUN 32), and an entry waited 423 cycles against AGE_THRESH 400,
+       with one rank or two configured.
+       The phase for rows that served one CAS passes at both sizes, and at
+       the proof size the phase with SCHED_PHASE 64 and the phase cap into
+       writes pass.
    * - ``test_dr26_write_only_share``
      - Port 2, guaranteed 0.199 lines a cycle and writing only, completes
        0.148 lines a cycle at 8 Gb and 0.151 at 16 Gb (74.2% and 75.8% of
@@ -77,6 +142,17 @@ failure and does not fail CI. The reason given is what the failing run showed.
        the guaranteed-rate exit for as long as the ports it was opened for
        had work gave 69.9% and lowered ``test_perf_stream`` to 60.7%, so
        that hold was not kept.
+   * - ``test_dr31_stream_share``
+     - Port 2, guaranteed 0.199 lines a cycle (RATE_GUAR 51) and streaming
+       2 KB reads over rank 0, completes 0.143 lines a cycle at 8 Gb and
+       0.148 at 16 Gb (71.8% and 74.3% of its share) while port 0 floods row
+       misses into bank group 0 of rank 0 and ports 1 and 3 run as in
+       ``test_perf_share``, against 95% (seed 62, run on the RTL of main at
+       d8478b5). Ports 1 and 3 get 106.0% and 105.9% at 8 Gb, 95.8% and
+       99.1% at 16 Gb. Keeping 4 or 16 bursts outstanding on port 2 gave the
+       same figures, so the stream is not held back by its own issue limit.
+       A quarter of the stream's lines fall in bank group 0, which matches
+       review row R31, but where they wait has not been traced.
    * - ``test_rc5_refresh_zq_limit``
      - Top-class reads miss the latency-class bound when rank 0 may postpone
        eight refreshes and ZQCS falls due every 1,024 cycles (POSTPONE_MAX 8,
@@ -142,12 +218,16 @@ measured it.
        figures were 68.6% and 67.8%, and 80.2% and 78.5%. The best figures
        of any scheduler in ``test_perf_stream`` are 73.5% (an earlier
        attempt not kept) and 69.2% (a phase build with SCHED_PHASE 32).
+       With row runs and the idle-timed close but without phases they were
+       66.9% and 64.1%, and 70.4% and 67.6%.
    * - Random utilization 55%
      - Missed at 16 Gb with direction phases: 55.5% (8 Gb) and 54.7%
        (16 Gb), ``test_perf_random``, against 63.2% and 62.6% before them.
        At 8 Gb 1,521 of 7,004 batch ends are guaranteed-rate exits (8 of
        5,522 before). GUAR_FLOOR 128 gave 56.9% and 56.6%, and a deficit
        counted only over entries with their row open gave 56.4% and 55.2%.
+       With row runs and the idle-timed close but without phases it was
+       62.3% and 60.7%.
    * - 95% of the guaranteed share under a port-0 flood
      - Missed for full lines with direction phases: 91.2% (8 Gb) and 92.2%
        (16 Gb), ``test_perf_share``, against 104.2% and 99.6% before them.
@@ -156,7 +236,9 @@ measured it.
        0.119 for partial writes, ``test_dr11_partial_share`` (before
        direction phases). A port that only writes gets 74.2% (8 Gb) and
        75.8% (16 Gb) of its share against three read streams,
-       ``test_dr26_write_only_share``.
+       ``test_dr26_write_only_share``, and a port that streams 2 KB reads at
+       a guarantee of 0.2 lines a cycle under the flood gets 71.8% and 74.3%
+       (before phases), ``test_dr31_stream_share``.
    * - Latency-class bound
      - Missed with direction phases at seed 57 of ``test_owner_stress``: a
        top-class read with one write of its line ahead and a REF of its rank
@@ -167,14 +249,17 @@ measured it.
        under the flood and 173 and 246 for a read of a line just written,
        ``test_perf_latency``, at most 187 and 263, ``test_dr25_top_class_other_batch``,
        and 84 against 90, ``test_zq_top_class``. The figures below are
-       from the scheduler before phases. Missed with eight postponed
+       from the schedulers before phases. Missed with eight postponed
        refreshes and ZQCS due at 8 Gb, and at one seed of the owner stress
        outside CI, met in the other tests.
-       Worst 155 cycles against 204 (8 Gb) and 260 against 284 (16 Gb)
-       under the flood, 157 and 238 for a read of a line just written on
-       rank 0, ``test_perf_latency``. With a row conflict on the read's bank
-       timed against a forced refresh, 188 against 204 (8 Gb) and 265
-       against 284 (16 Gb), ``test_refresh_row_conflict``. The bound moved
+       Worst 200 cycles against 204 (8 Gb) and 254 against 284 (16 Gb)
+       under the flood, 173 and 249 for a read of a line just written on
+       rank 0, ``test_perf_latency`` (seed 33), with row runs and the
+       idle-timed close, against 155, 260, 157 and 238 before them. The
+       8 Gb figure under the flood has 4 cycles of margin left, and its
+       rise was not traced. With a row conflict on the read's bank timed
+       against a forced refresh, 189 against 204 (8 Gb) and 266 against 284
+       (16 Gb), ``test_refresh_row_conflict``. The bound moved
        from 202 and 282 because the unloaded latency rose by one cycle (an
        ACT now follows its entry's insertion by four cycles). With the
        latency port's reads on a rank and direction that are neither
@@ -183,8 +268,9 @@ measured it.
        With forced ZQCS under a constant top-class read stream in the short
        timing set, 90 against 90, ``test_zq_top_class``. Under random
        partial writes, RMW chains and class-3 reads in the short timing set,
-       92 against 94 at seed 57, ``test_owner_stress``, where seeds 1, 2
-       and 4 also pass and seed 3 has one read of 775 at 96 cycles, with
+       90 against 94 at seed 57, ``test_owner_stress``. Before row runs,
+       seeds 1, 2 and 4 also passed (not rerun since) and seed 3 had one
+       read of 775 at 96 cycles, with
        one write of its line ahead and a REF of its rank during its wait
        (``make -f dv/tb.mk sim``, not traced). With eight postponed
        refreshes and ZQCS due, ``test_rc5_refresh_zq_limit`` misses it at 8 Gb,
@@ -257,6 +343,19 @@ requirements ask.
        guaranteed-rate exit, which the reset rates (64 for each port, the
        whole bus together) trigger GUAR_FLOOR cycles into most phases: with
        GUAR_FLOOR 128 it gave 56.9% and 56.6%.
+   * - Row-run and page-policy checks
+     - The scheduler checker counts CAS since ACT per bank from the command
+       interface and judges each PRE and auto-precharge against the state
+       two cycles earlier. A close inside a protected run passes when any
+       urgent or class-3 entry of the bank for another row was queued then,
+       not only when that entry was the owner. An idle close passes when no
+       queued entry hit the row two cycles earlier and the row had no ACT or
+       CAS for PAGE_IDLE + 2 cycles.
+   * - Owner choice timing
+     - The guaranteed-rate order adds one bit, compared beside the three-bit
+       group rank, to every pair of the 48x48 owner compare and of the ACT
+       and PRE picks. No synthesis has been run since, so the +235 ps slack
+       of the owner choice is not confirmed.
    * - Grant after a withdrawn request
      - A rank that gives up a requested REF, SRE or power-down entry stays
        blocked for two cycles and follows a grant that the refresh arbiter
@@ -350,25 +449,29 @@ requirements ask.
    * - Completion proof
      - The requirement is proved by parts (formal/README, section Completion
        by parts). The chain, the scheduler entries, the write buffer, the
-       data path, admission and the write side of the port front end (W beats
-       into the buffer, write lines in order, no write to a held line) are
-       proved by k-induction, the last two (``admit_kind``, ``port_wr_kind``)
-       in ``make formal-prove``. Of the B order of the write side,
-       ``port_b_chain_kind`` proves that the port keeps one chain per ID in
-       AW order, but the induction step of ``port_b_kind`` (B after the last
-       line of the write is settled, in AW order per ID, with its response)
-       was undecided after 44 minutes with bitwuzla, so the task fails. It
-       passes in a copy of the sources reduced to 4 transactions and 8 buffer
-       lines. Exclusive, WRAP and FIXED writes are outside that harness. The
-       read order and data of the port are checked only to depth 10, which
-       ends before the port's queues can fill. That a line keeps its region
-       attributes is proved only while the region table is unchanged. That
-       every accepted transaction is answered (the liveness half of the
-       requirement) is not proved, as the age cap is not. Of the bounded
-       responses only the data path's are proved (a write CAS releases its
-       buffer line and a read burst gives its result a fixed number of cycles
-       later). No bound from a settled write line to its B or from a read
-       result to its R beats is proved.
+       data path and admission are proved by k-induction, admission
+       (``admit_kind``) in ``make formal-prove``. The port front end is
+       proved by k-induction at 4 transactions and 8 lines only: read
+       order, R data, write lines and B order per ID. At the product size
+       (16 transactions, 32 lines) its write lines are proved
+       (``port_wr_kind``), the induction step of its B properties
+       (``port_b_kind``) was undecided after 44 minutes with bitwuzla, so
+       that task fails, and its read side is checked only to depth 10.
+       Exclusive accesses and WRAP and FIXED bursts are outside both port
+       harnesses. The port's read data is proved against the fill it was
+       given, and the link to the last write of the line rests on the data
+       path proofs, not on a memory model in the port harness. That a line
+       keeps its region attributes is proved only while the region table is
+       unchanged. That every accepted transaction is answered (the liveness
+       half of the requirement) is not proved. Behind the port it needs the
+       age cap, which is not proved either. At the port the bounded read
+       response (``port_rd_bound_bmc``, 96 cycles with RREADY and
+       admission's ready never low twice in a row and every line answered
+       within 3 cycles) reached depth 10 of the 97 it needs, so it shows
+       nothing, and the write side has no bounded response task. Of the
+       other bounded responses only the data path's are proved (a write
+       CAS releases its buffer line and a read burst gives its result a
+       fixed number of cycles later).
    * - Timing proof
      - ``make formal`` proves every scheduler timing rule unbounded by
        k-induction in all three two-bank layouts of the proof harness, each
@@ -385,6 +488,16 @@ requirements ask.
        pressing RMW, the turn for owed writes and the mask of an
        unconfigured rank, which are therefore not timed. The owner choice
        had +235.3 ps in that run.
+   * - Admission ready outputs
+     - ``make synth SYNTH_TOP=tdmc_pnr_admit`` times the ten ready outputs of
+       the admission wrapper (``port_rd_ready``, ``port_wr_ready``,
+       ``scrub_ready`` and ``prof_ready``) at -255.8 ps to -107.3 ps before
+       placement against the port budget of 30% of the period. Every other
+       path of the wrapper has at least +198.5 ps. A ready is the grant of
+       the arbitration, which a head's line address reaches through its rank
+       and batch match, so it cannot be registered without an input stage in
+       admission or a rank computed in the ports. The wrapper has not been
+       laid out with this RTL.
    * - Review rows without a full top-level run
      - ``test_rc5_refresh_latency_bound``, the test of rows R10 and S5, runs
        at 8 Gb and at 16 Gb (``test_rc5_refresh_latency_bound_16gb``), worst

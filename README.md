@@ -197,7 +197,7 @@ gives each harness, its abstractions and every task.
 | Property | Status | Command |
 | --- | --- | --- |
 | Every command meets every programmed timing | Proved unbounded by k-induction in three two-bank layouts (21 scheduler rules), and to depth 32 and 20. The maintenance and power rules (tRFC, tXS, tXSDLL, tXP, tXPR, tCKE, tCKESR, tMOD, tMRD, the ZQ times) are proved by k-induction at one and two ranks, with free maintenance sources and with the refresh and initialization units | `make formal`, two-rank unit sources in `make formal-prove` |
-| Completion and order of AXI transactions with their data | Proved in part. The same-line chain (with region attributes), a tagged scheduler entry from insert to retire and the write buffer are proved by k-induction, the data path behind a one-line memory model in four latency sets, the port's write side (W beats into the buffer, each line admitted once and in order, the buffer hold rule) and admission (a grant only with a free entry, each request granted once). Of the port's B order per ID the chain of each ID is proved (`port_b_chain_kind`) and the B properties are undecided at product size (`port_b_kind`, induction step open after 44 minutes, closed in 76 s at a reduced size run by hand), its read side is checked only to depth 10, and that every transaction is answered is not proved | `make formal` (chain, entry, buffer), `make formal-prove` (data path, port, admission) |
+| Completion and order of AXI transactions with their data | Proved in part, by parts. The same-line chain (with region attributes), a tagged scheduler entry from insert to retire and the write buffer are proved by k-induction, the data path behind a one-line memory model in four latency sets, and admission (a grant only with a free entry, each request granted once). The port front end is proved by k-induction at 4 transactions and 8 lines: read lines in AR order with their addresses, R beats in per-ID AR order with RLAST on the last and no beat beyond those owed (`port_rd_small_kind`), each beat with the data and response of its line (`port_rd_data_small_kind`), W beats into the buffer and write lines once and in order (`port_wr_small_kind`), and B in AW order per ID after every line of its write is settled, with its response (`port_b_chain_small_kind`, `port_b_small_kind`). At the product size (16 transactions, 32 lines) the port's write lines are proved, its B properties are undecided (`port_b_kind`) and its read side is checked to depth 10. That every transaction is answered is not proved: the bounded read response (96 cycles, fair environment) reached depth 10 (`port_rd_bound_bmc`) | `make formal` (chain, entry, buffer, port at 4 transactions and 8 lines), `make formal-prove` (data path, port read data and product size, bounded response, admission) |
 | Decode of encode is the identity | Proved for every mode, polarity and read DBI setting | `make formal` |
 | No stored byte holds a majority of weak values in the inversion modes | Proved | `make formal` |
 | No entry waits past the age cap | Not proved. At the shortest timings bounded checking at two entries (cap 52 cycles) found a wait of 53 at step 58, because the margin holds no term for a partial write's read result and its row could be lost while the result returned. With the bank hold of a pressing RMW it reaches step 58 without a counterexample, and steps 59 and 60 did not finish (doc/known_issues.rst). At eight entries and the shortest timings (cap 112) the simulation `age-short-sim` passes, seeds 1 to 30 waiting 73 to 106 cycles. The queue invariants are proved | `make formal-prove` |
@@ -240,7 +240,9 @@ build machines, so `make pnr` lays it out unit by unit (see Layout below).
 at a time, from the same `syn/config.mk` and `syn/constraints.sdc`. The top of
 each run is a flat-port wrapper from `rtl/tdmc_pnr.f`, whose ports are the unit
 ports of `tdmc_top` with each interface split into its signals. Every wrapper
-port gets the SDC budget of 30% of the period (5% for hold), and the resets,
+port gets the SDC budget of 30% of the period (5% for hold), counted from the
+clock at one register of the block, because the logic on the other side of a
+port hangs on the same clock tree. The resets,
 which are synchronous, are timed as data once the flow has buffered them. Hold
 is repaired to 20 ps rather than to zero, because the parasitics extracted after
 detailed routing take a few ps from the estimate that the repair works on.
@@ -262,7 +264,8 @@ and at `pclk` (10,000 ps, in `regs` only). Every figure in a row comes from
 `make pnr RUN=<run>` for the run named in it. The port front end, four in
 `tdmc_top`, is laid out once, and the scheduler at 16 of its 48 entries. A die
 is sized by its cells or by its pins, whichever needs more, so the wide line
-interfaces of the write path set its utilization to 4%.
+interfaces of the write path set its utilization to 4%, and the 4,861 pins of
+the maintenance run set its utilization to 10%.
 
 | Run | Units | Size | Cells | Area um2 | WNS/WHS WC | WNS/WHS BC | DRC | Routed nets | Hours | Peak GB |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -272,7 +275,7 @@ interfaces of the write path set its utilization to 4%.
 | `regs` | `tdmc_csr`, `tdmc_errmgr`, `tdmc_scrub` | full | not finished | | | | | | | |
 | `wpath` | `tdmc_wpath` | full | not finished | | | | | | | |
 | `port` | `tdmc_port` | one of four | not finished | | | | | | | |
-| `admit` | `tdmc_admit`, `tdmc_addr_map` | full | not finished | | | | | | | |
+| `admit` | `tdmc_admit`, `tdmc_addr_map` | full | stopped after clock tree synthesis, -504.7 ps setup | | | | | | | |
 | `maint` | `tdmc_refresh`, `tdmc_init`, `tdmc_dfi` | full | not finished | | | | | | | |
 | `sched` | `tdmc_sched` | 16 entries | not finished | | | | | | | |
 
@@ -290,9 +293,22 @@ corner. Hours and peak memory are summed and taken over all of its steps.
 The read path reached global routing with +590.0 ps of setup slack at the
 slow corner and no hold violation, and its detailed routing, which needs
 about 11 GB, was stopped in its first iteration to free the machine. The
-write path run stopped after detailed placement. The other six runs have not
-been started. One layout run of about 30,000 cells needs the machine to
-itself for several hours.
+write path run stopped after detailed placement. One layout run of about
+30,000 cells needs the machine to itself for several hours.
+
+The admission run placed 27,883 cells and was stopped after clock tree
+synthesis, where its worst setup slack at the slow corner was -504.7 ps on 258
+endpoints, every one an output of the exclusive-monitor snoop. The snoop was
+the arbitration's combinational result. It is now registered, and the
+exclusive check takes the registered snoop of the cycle before into account,
+so `make synth SYNTH_TOP=tdmc_pnr_admit` shows no failing snoop path. The
+wrapper's ten ready outputs still miss the 30% port budget before placement
+by up to 255.8 ps (see `doc/known_issues.rst`), so the run was not started
+again. The maintenance run first stopped in clock tree synthesis, because
+counting the port delays from the ideal clock edge made about 3,000
+input-to-register paths fail hold by the tree's insertion delay and the hold
+repair reached its buffer limit. With the delays counted from the clock at a
+register of the block, 828 endpoints needed 1,132 hold buffers.
 
 ### Gate-level simulation
 
