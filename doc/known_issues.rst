@@ -17,9 +17,13 @@ failure and does not fail CI. The reason given is what the failing run showed.
    * - Test
      - Reason
    * - ``test_perf_stream``
-     - Utilization 67.6% at 8 Gb and 66.3% at 16 Gb against the 85% target
-       (seed 25, ``make -s -f dv/tb.mk sim``) with direction phases, against
-       68.6% and 67.8% before them with the same test and seed. At 8 Gb the
+     - Utilization 67.0% at 8 Gb and 66.3% at 16 Gb against the 85% target
+       (seed 25, ``make -s -f dv/tb.mk sim``) with direction phases, row runs
+       and the idle-timed close together, with 42,884 CAS for 12,402 ACTs
+       and 5,323 batches of 8.1 CAS at 8 Gb, 1,564 of them ending by the
+       guaranteed-rate exit. With direction phases alone it was 67.6% and
+       66.3%, against 68.6% and 67.8% before them with the same test and
+       seed. At 8 Gb the
        monitor shows 5,746 CAS batches of 7.5 on average, 4,060 ending by
        the idle exit and 1,523 by the guaranteed-rate exit, 16,191 ACTs for
        43,266 CAS, and the current batch holding 9.2 of the queued entries
@@ -62,9 +66,11 @@ failure and does not fail CI. The reason given is what the failing run showed.
    * - ``test_perf_stream_split``
      - The traffic of ``test_perf_stream`` with the two ports of each rank
        32 KB apart, so that they stream in different banks. Utilization is
-       70.2% at 8 Gb and 68.4% at 16 Gb against the 85% target (seed 25,
-       ``make -s -f dv/tb.mk sim``) with direction phases, against 80.2%
-       and 78.5% before them. At 8 Gb the monitor shows 5,319 batches of
+       69.3% at 8 Gb and 68.1% at 16 Gb against the 85% target (seed 25,
+       ``make -s -f dv/tb.mk sim``) with direction phases, row runs and the
+       idle-timed close together (44,338 CAS for 10,911 ACTs at 8 Gb), and
+       70.2% and 68.4% with direction phases alone, against 80.2% and 78.5%
+       before either. At 8 Gb the monitor shows 5,319 batches of
        8.5 CAS on average, 3,385 ending by the idle exit and 1,576 by the
        guaranteed-rate exit, and 16,938 ACTs for 44,944 CAS. Phases turned
        by the guaranteed-rate exit find the rows of the other direction
@@ -133,7 +139,9 @@ failure and does not fail CI. The reason given is what the failing run showed.
      - Port 2, guaranteed 0.199 lines a cycle and writing only, completes
        0.148 lines a cycle at 8 Gb and 0.151 at 16 Gb (74.2% and 75.8% of
        its share) while ports 0, 1 and 3 stream 2 KB reads (seed 56),
-       against 95%. It was 49.3% and 43.0% before direction phases. At 8 Gb
+       against 95%, with direction phases alone. With row runs and the
+       idle-timed close as well it is 66.0% and 65.5%. It was 49.3% and
+       43.0% before direction phases. With phases alone, at 8 Gb
        580 of 3,606 batch ends are guaranteed-rate exits, and the write
        batches they open hold 2.6 CAS on average, because port 2's writes
        need a PRE and an ACT in banks that the read streams keep open. The
@@ -221,16 +229,18 @@ measured it.
        With row runs and the idle-timed close but without phases they were
        66.9% and 64.1%, and 70.4% and 67.6%.
    * - Random utilization 55%
-     - Missed at 16 Gb with direction phases: 55.5% (8 Gb) and 54.7%
-       (16 Gb), ``test_perf_random``, against 63.2% and 62.6% before them.
+     - Missed at 16 Gb with direction phases: 55.3% (8 Gb) and 54.7%
+       (16 Gb), ``test_perf_random``, with row runs as well, and 55.5% and
+       54.7% with phases alone, against 63.2% and 62.6% before them.
        At 8 Gb 1,521 of 7,004 batch ends are guaranteed-rate exits (8 of
        5,522 before). GUAR_FLOOR 128 gave 56.9% and 56.6%, and a deficit
        counted only over entries with their row open gave 56.4% and 55.2%.
        With row runs and the idle-timed close but without phases it was
        62.3% and 60.7%.
    * - 95% of the guaranteed share under a port-0 flood
-     - Missed for full lines with direction phases: 91.2% (8 Gb) and 92.2%
-       (16 Gb), ``test_perf_share``, against 104.2% and 99.6% before them.
+     - Missed for full lines with direction phases: 88.4% (8 Gb) and 86.7%
+       (16 Gb), ``test_perf_share``, with row runs as well, and 91.2% and
+       92.2% with phases alone, against 104.2% and 99.6% before them.
        Met: 110.0% and 105.2% while port 0 floods write row
        misses, ``test_perf_share_write``, and 0.187 lines a cycle against
        0.119 for partial writes, ``test_dr11_partial_share`` (before
@@ -242,7 +252,8 @@ measured it.
    * - Latency-class bound
      - Missed with direction phases at seed 57 of ``test_owner_stress``: a
        top-class read with one write of its line ahead and a REF of its rank
-       took 103 cycles against 94. With GUAR_FLOOR 255 the same test gave
+       took 103 cycles against 94, and 114 with row runs and the idle-timed
+       close as well. With GUAR_FLOOR 255 the same test gave
        94 against 94, and without the hold of a rule-opened phase against
        the idle exit 107. Under phases the other latency tests stay within
        their bounds: 186 against 204 (8 Gb) and 256 against 284 (16 Gb)

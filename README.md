@@ -129,10 +129,10 @@ refresh running. The requirement's target is given beside each.
 
 | Figure | Measured | Target | Test |
 | --- | --- | --- | --- |
-| Utilization, four ports streaming 2 KB bursts | 67.6% (8 Gb), 66.3% (16 Gb), CAS batches of 7.5 and 7.4 on average | 85% | `test_perf_stream` |
-| Utilization, the same with the ports of each rank in different banks | 70.2% (8 Gb), 68.4% (16 Gb) | 85% | `test_perf_stream_split` |
-| Utilization, random 64-byte accesses, 70% reads | 55.5% (8 Gb), 54.7% (16 Gb) | 55% | `test_perf_random` |
-| Worst share of ports 1 to 3 under a port-0 read row-miss flood | 91.2% (8 Gb), 92.2% (16 Gb) of guaranteed | 95% | `test_perf_share` |
+| Utilization, four ports streaming 2 KB bursts | 67.0% (8 Gb), 66.3% (16 Gb), CAS batches of 8.1 at 8 Gb | 85% | `test_perf_stream` |
+| Utilization, the same with the ports of each rank in different banks | 69.3% (8 Gb), 68.1% (16 Gb) | 85% | `test_perf_stream_split` |
+| Utilization, random 64-byte accesses, 70% reads | 55.3% (8 Gb), 54.7% (16 Gb) | 55% | `test_perf_random` |
+| Worst share of ports 1 to 3 under a port-0 read row-miss flood | 88.4% (8 Gb), 86.7% (16 Gb) of guaranteed | 95% | `test_perf_share` |
 | Worst share of ports 1 to 3 under a port-0 write row-miss flood | 110.0% (8 Gb), 105.2% (16 Gb) of guaranteed | 95% | `test_perf_share_write` |
 | Partial-write share of port 1 under a port-0 flood | 0.183 lines a cycle | 0.119 | `test_dr11_partial_share` |
 | Worst top-class read under the flood | 186 cycles (8 Gb), 256 (16 Gb) | 204, 284 | `test_perf_latency` |
@@ -141,12 +141,13 @@ refresh running. The requirement's target is given beside each.
 
 The streaming, random and full-line share targets are missed with direction
 phases. `doc/known_issues.rst` lists them with every other failing test and
-every limit. The figures of this table come from the scheduler with direction
-phases, run with the seed of `dv/tests/top.list` through the testbench binary
-(`make -s -f dv/tb.mk sim` without coverage), and the unloaded latency is from
-the scheduler before phases.
+every limit. The first four rows come from direction phases with row runs and
+the idle-timed close, the share, partial-write and latency rows after them
+from direction phases alone, and the unloaded latency from the scheduler
+before phases. Each was run with the seed of `dv/tests/top.list` through the
+testbench binary (`make -s -f dv/tb.mk sim` without coverage).
 
-Admission was measured both ways with phases. With the current and next batch
+Admission was measured both ways with direction phases alone. With the current and next batch
 heads taking turns, `test_perf_stream` gives 67.6% and 66.3% and
 `test_perf_stream_split` 70.2% and 68.4%. With current-batch heads always
 first they give 67.4% and 65.8%, and 70.0% and 68.2%, so the turns are kept.
