@@ -540,9 +540,15 @@ covered.
        counts the cycles in which it has an issuable entry in the other
        direction that does not wait behind an entry of its own port for the
        same bank.
-     - ``test_dr26_write_only_share`` (port 2 writes at a guarantee of 0.2
-       lines a cycle against three 2 KB read streams, at 8 Gb and 16 Gb)
-       fails, see the known issues.
+     - Not built: the direction phases are not in this build (see the known
+       issues). ``test_dr26_write_only_share`` (port 2 writes at a guarantee
+       of 0.2 lines a cycle against three 2 KB read streams, at 8 Gb and
+       16 Gb) fails with 42.1% and 46.1% of the share. The phase-cap phase of
+       ``unit_sched_rules`` (port 2's writes in the banks of port 0's read
+       stream, the first write CAS due within PRE, ACT and CAS of the last
+       read, with no read between) fails at both sizes. With the phases
+       built and not kept it gave 74.2% and 75.8%, and the unit phase passed
+       at product size.
    * - R29
      - A class-3 read T holds bank k after its ACT. Port 3 then reads a line
        queued behind port 1's write A, which is for another row of bank k,
@@ -559,12 +565,14 @@ covered.
      - ``test_dr29_press_hand_over`` (this sequence in three orders, timed
        across forced refreshes of the rank, with the testbench watchdog and
        a bound on the read of port 3 and the write CAS of port 1, at 8 Gb
-       and 16 Gb) passes at seed 61. The read of port 3 took at most 214
-       cycles at 8 Gb and 287 at 16 Gb against the test's bound of 237 and
+       and 16 Gb) passes at seed 61, with the read of port 3 at most 206
+       cycles at 8 Gb and 285 at 16 Gb against the test's bound of 237 and
        317, which adds the row change and turnaround behind A to the
-       latency-class bound (204 and 284). In 7 and 4 of the 24 samples a
-       write batch of rank 0 was current while T held the bank and the read
-       waited behind A.
+       latency-class bound (204 and 284). The review state (a write batch
+       of rank 0 current while T held the bank and the read waited behind A)
+       was reached in 6 of 24 samples at 8 Gb and 3 of 24 at 16 Gb, and no
+       sample hung. The rule of the fix belongs to the direction phases,
+       which are not built.
    * - R30
      - Row protection (ROW_IDLE) applied between batches keeps a rank's last
        row for 16 cycles after its last CAS, so every row change between
@@ -578,11 +586,14 @@ covered.
        85.6% and 81% for batches of 25, 22, 20 and 16.
      - ``test_perf_stream`` and ``test_perf_stream_split`` (both address
        layouts, with the monitor's batch and direction-phase lengths and
-       CAS per ACT) fail, see the known issues. At seed 25 the shared-bank
-       layout gave 68.6% (8 Gb) and 67.8% (16 Gb) with 2.69 and 2.73 CAS per
-       ACT, batches of 9.6 and 10.0 CAS and direction phases of 25.6 and
-       26.0 CAS. The split layout gave 80.2% and 78.5% with 3.63 and 3.69 CAS
-       per ACT, batches of 15.6 and 15.8 CAS and direction phases of 27.8 CAS.
+       CAS per ACT) fail, see the known issues. With row runs and the
+       idle-timed close the shared-bank layout gives 65.8% (8 Gb) and 65.4%
+       (16 Gb) with 3.98 and 4.35 CAS per ACT, and the split layout 69.0% and
+       68.4% with 4.97 and 5.21. Before those rules the figures were 68.6%
+       and 67.8% with 2.69 and 2.73 CAS per ACT, and 80.2% and 78.5% with
+       3.63 and 3.69. The row idle phase of ``unit_sched_rules`` also
+       requires a row change owed at the end of rank 0's batch to be made
+       before rank 0's next CAS, and passes at both sizes.
    * - R31
      - Port 0 floods row misses into bank group 0 while port 2 streams reads
        across all four bank groups at a guarantee of 0.2 lines a cycle.
@@ -594,10 +605,14 @@ covered.
      - Only rows that have served at least two CAS are protected. Within
        each owner group, entries of a port below its guaranteed rate go
        first, then the oldest.
-     - ``test_perf_share`` and ``test_perf_share_write`` pass at 8 Gb and
-       16 Gb. ``test_dr31_stream_share`` (port 2 streams 2 KB reads over
-       rank 0 at RATE_GUAR 51 under the flood, at 8 Gb and 16 Gb) fails,
-       see the known issues.
+     - ``test_perf_share`` passes with 97.8% (8 Gb) and 100.0% (16 Gb) for
+       its worst port and ``test_perf_share_write`` with 110.5% and 109.1%.
+       ``test_dr31_stream_share`` (port 2 streams 2 KB reads over rank 0 at
+       RATE_GUAR 51 under the flood, at 8 Gb and 16 Gb) fails with 63.7% and
+       68.8%, see the known issues. The one-CAS phase of
+       ``unit_sched_rules`` (misses to one bank with ROW_IDLE 64, each PRE
+       due within four cycles of becoming legal) passes at both sizes, as
+       does the row idle phase that protects rows of two CAS or more.
    * - R32
      - One rank carries two read streams on the same banks and no writes.
        Port 0's hits keep owner precedence and the PRE exception, and once
@@ -608,7 +623,12 @@ covered.
      - Once a row has served ROW_RUN CAS since its ACT, its hits lose owner
        precedence and the PRE exception, and the oldest entry for another
        row takes the bank.
-     - No test in the repository covers it yet.
+     - The row run phases of ``unit_sched_rules`` (two read streams on one
+       bank of one rank, port 2 at its read quota, with two ranks and with
+       one rank configured) require the bank to change hands within two CAS
+       after ROW_RUN and every entry to issue before AGE_THRESH. They pass at
+       product size (51 hand-overs, longest wait 123 cycles) and fail at the
+       proof size by one CAS, see the known issues.
    * - F1
      - A REF, a ZQCS or the PREA ahead of them reaches the DFI while
        ``dfi_ctrlupd_req`` waits for ``dfi_ctrlupd_ack`` to fall, because the

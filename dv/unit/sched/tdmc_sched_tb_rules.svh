@@ -39,14 +39,16 @@
   int unsigned rank_now;
   int unsigned rank_length;
   bit          rank_other_left;
+  longint      last_write_at      [MAX_RANKS];
 
   int unsigned errors_before;
+  longint      feed_from;
+  longint      feed_until;
   bit          phase_skipped;
 
   // Batch hint history
   longint      rank_current_since;
   int unsigned hint_rank_last;
-  bit          hint_write_last;
 
   function automatic void rules_clear();
     for (int fb = 0; fb < NUM_BANKS; fb++) begin
@@ -56,13 +58,15 @@
       row_cas_count[fb] = 0;
       row_last_cas[fb]  = -1;
     end
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      last_write_at[r] = -1;
+    end
     dir_open           = 1'b0;
     dir_runs_full      = 0;
     dir_runs_checked   = 0;
     rank_length        = 0;
     rank_current_since = cycle;
     hint_rank_last     = int'(batch_hint.cur_rank);
-    hint_write_last    = batch_hint.cur_write;
     streams.delete();
   endfunction
 
@@ -210,6 +214,8 @@
   bit          run_closed_full;
   bit          run_closed_own_left;
   longint      run_closed_last;
+  longint      run_closed_first;
+  longint      dir_first;
   bit          cas_other_work;
   bit          rank_closed;
   bit          rank_closed_write;
@@ -228,10 +234,16 @@
       rank_current_since = cycle;
     end
     hint_rank_last = rank_hint;
-    hint_write_last = batch_hint.cur_write;
 
     run_closed = 1'b0;
     rank_closed = 1'b0;
+    if ($test$plusargs("rules_cas_trace") && cmd.cas.valid) begin
+      $display(
+          "[rules] %0d CAS %s rank %0d, current %s %0d, next %s %0d, reads %0d/%0d writes %0d/%0d",
+          cycle, dir_name(cmd.cas.write), cmd.cas.rank, dir_name(batch_hint.cur_write),
+          batch_hint.cur_rank, dir_name(batch_hint.next_write), batch_hint.next_rank, work_of(
+          1'b0, 0), work_of(1'b0, 1), work_of(1'b1, 0), work_of(1'b1, 1));
+    end
     if (cmd.cas.valid) begin
       bit          write;
       int unsigned rank;
@@ -248,6 +260,7 @@
         run_closed_full     = dir_full;
         run_closed_own_left = dir_own_left;
         run_closed_last     = last_cas_at;
+        run_closed_first    = dir_first;
         dir_open            = 1'b0;
       end
       if ((rank_length != 0) && ((rank_now != rank) || run_closed)) begin
@@ -265,6 +278,7 @@
         dir_length      = 0;
         dir_length_work = 0;
         dir_full        = 1'b1;
+        dir_first       = cycle;
       end
       dir_length++;
       if (other_work) begin
@@ -277,6 +291,9 @@
       rank_length++;
       rank_other_left = (RANKS > 1) && (work_of(write, 1 - int'(rank)) != 0);
       last_cas_at = cycle;
+      if (write) begin
+        last_write_at[rank] = cycle;
+      end
     end
   endtask
 
@@ -484,6 +501,8 @@
       add_stream(OP_WRITE, 0, 0, 0, 1, 6, 2, 3);
     end
     feed_cycles = 3000;
+    feed_from = cycle + 200;
+    feed_until = cycle + feed_cycles;
     n = 0;
     while ((n < feed_cycles) || (!tb_idle() && (n < feed_cycles + 20000))) begin
       if (n < feed_cycles) begin
@@ -493,6 +512,9 @@
       n++;
       if (run_closed) begin
         check_phase_run(phase_cas);
+        if ((RANKS > 1) && (cycle < feed_until)) begin
+          check_turn_rank();
+        end
       end
       rules_rows();
     end
@@ -512,6 +534,33 @@
     return name;
   endfunction
 
+  // Writes start on the rank of the last read batch, and reads on the rank
+  // written least recently (specification, Direction rules). A pressing
+  // entry names its own rank, so such turns are left out.
+  function automatic void check_turn_rank();
+    int unsigned expected;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (rec[i].live && pressing_ref(i)) begin
+        return;
+      end
+    end
+    if (cmd.cas.write) begin
+      expected = rank_closed_rank;
+    end else begin
+      expected = (last_write_at[0] <= last_write_at[1]) ? 0 : 1;
+    end
+    if (work_of(cmd.cas.write, int'(expected)) != 0) begin
+      rule_check(int'(cmd.cas.rank) == expected, $sformatf(
+                 "%s phase started on rank %0d, not rank %0d",
+                 dir_name(
+                     cmd.cas.write
+                 ),
+                 cmd.cas.rank,
+                 expected
+                 ));
+    end
+  endfunction
+
   function automatic void check_phase_run(int unsigned phase_cas);
     string dir;
     dir = dir_name(run_closed_write);
@@ -527,8 +576,12 @@
     end
 
     // The 8-entry queue can run dry of ready entries of a direction, which
-    // ends a phase early, so the exact length is checked at product size
-    if (run_closed_full && run_closed_own_left && (ENTRIES > 8)) begin
+    // ends a phase early, so the exact length is checked at product size.
+    // While the queue fills and drains a watermark may turn a phase, so only
+    // phases between the first 200 cycles and the end of the feed count.
+    if (run_closed_full && run_closed_own_left && (ENTRIES > 8) &&
+        (run_closed_first >= feed_from) &&
+        (run_closed_last < feed_until)) begin
       dir_runs_checked++;
       rule_check(run_closed_length == phase_cas, $sformatf(
                  "%s phase ended at %0d held %0d CAS with both directions working throughout, SCHED_PHASE %0d",
@@ -545,11 +598,19 @@
   // ==========================================================================
   // Both ranks hold reads and writes throughout. A rank batch that ends by
   // its length before the phase is due to turn is followed by the other
-  // rank's batch in the same direction.
+  // rank's batch in the same direction, and that batch is the one announced
+  // on batch_hint when the batch starts.
   task automatic test_rules_rank_follow();
     int unsigned batch;
     int unsigned follows;
+    int unsigned announced;
     int unsigned n;
+    bit          cur_write_last;
+    int unsigned cur_rank_last;
+    longint      started_at;
+    int unsigned started_count;
+    bit          low_writes;
+    bit          low_writes_ended;
     rules_begin("rules: the other rank's batch follows inside a phase");
     if (RANKS < 2) begin
       $display("[tb]   not run: with one rank every batch of a phase is on that rank");
@@ -566,16 +627,65 @@
       add_stream(OP_READ, r, 0, 2, 0, 5, r, 10);
       add_stream(OP_WRITE, r, 1, 3, 1, 6, 2 + r, 10);
     end
-    follows = 0;
-    n = 0;
+    follows        = 0;
+    announced      = 0;
+    cur_write_last = batch_hint.cur_write;
+    cur_rank_last  = int'(batch_hint.cur_rank);
+    started_at     = -1;
+    started_count  = 0;
+    low_writes     = 1'b0;
+    n              = 0;
     while ((n < 3000) || (!tb_idle() && (n < 23000))) begin
       if (n < 3000) begin
         feed_streams();
       end
       rules_step();
       n++;
+      low_writes_ended = low_writes;
+
+      // The announcement is read one cycle after the batch starts, and only
+      // where the phase has room for two more batches, so that no turn of
+      // the phase is due
+      if ((started_at >= 0) && (cycle == started_at + 1)) begin
+        if ((started_count + 2 * batch <= 128) && !(batch_hint.cur_write && low_writes) && (work_of(
+                batch_hint.cur_write, 1 - int'(batch_hint.cur_rank)
+            ) != 0)) begin
+          announced++;
+          rule_check(
+              (batch_hint.next_write == batch_hint.cur_write) &&
+                         (batch_hint.next_rank != batch_hint.cur_rank),
+              $sformatf(
+              "%s batch of rank %0d started %0d CAS into the phase and announced a %s batch of rank %0d",
+              dir_name(
+                  batch_hint.cur_write
+              ),
+              batch_hint.cur_rank,
+              started_count,
+              dir_name(
+                  batch_hint.next_write
+              ),
+              batch_hint.next_rank
+              ));
+        end
+        started_at = -1;
+      end
+      if ((batch_hint.cur_write != cur_write_last) || (int'(batch_hint.cur_rank) != cur_rank_last))
+          begin
+        // Writes turn to reads at WM_LOW, counted less the ready writes of
+        // the batch's rank (specification, Next batch and row preparation),
+        // so such write batches are left out, with two writes of margin for
+        // the scheduler's lag
+        started_at = cycle;
+        low_writes = batch_hint.cur_write &&
+            (work_of(1'b1) <=
+             work_of(1'b1, int'(batch_hint.cur_rank)) + int'(cfg_bus.cfg.sched.wm_low) + 2);
+        started_count = (dir_open && (dir_write == batch_hint.cur_write)) ? dir_length : 0;
+      end
+      cur_write_last = batch_hint.cur_write;
+      cur_rank_last  = int'(batch_hint.cur_rank);
+
       if (rank_closed && (rank_closed_length == batch) && rank_closed_other_left &&
-          (rank_closed_dir_length < 128)) begin
+          (rank_closed_dir_length < 128) && !(rank_closed_write && low_writes_ended)) begin
         follows++;
         rule_check(!run_closed && (int'(cmd.cas.rank) != rank_closed_rank), $sformatf(
                    "%s batch of rank %0d ended by its length %0d CAS into the phase, and the next CAS is a %s of rank %0d",
@@ -593,10 +703,15 @@
       rules_rows();
     end
     rule_check(n < 23000, "drain timed out");
-    $display("[tb]   %0d batches ended by length with the other rank working", follows);
+    $display(
+        "[tb]   %0d batches ended by length with the other rank working, %0d announcements checked",
+        follows, announced);
     rule_check(follows >= 8, $sformatf(
                "start state: %0d batches ended by length with the other rank working, fewer than 8",
                follows
+               ));
+    rule_check(announced >= 8, $sformatf(
+               "start state: %0d batch starts with room left in the phase, fewer than 8", announced
                ));
   endtask
 
@@ -861,7 +976,7 @@
     in_burst = 0;
     next_at  = cycle + 20;
     n        = 0;
-    while ((rows < 3) || (!tb_idle() && (n < 20000))) begin
+    while ((rows < 3) || (cycle < next_at) || (!tb_idle() && (n < 20000))) begin
       if (rows < 3) begin
         if ((cycle >= next_at) && (pending_q.size() == 0)) begin
           pending_q.push_back(make_req(

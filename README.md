@@ -44,7 +44,8 @@ BL8 burst.
   bank-group alternation, write-drain watermarks, CAS batches of one rank and
   direction with a length and an announced next batch, a guaranteed-rate
   exit, an exit for urgent and top-class entries once their row is open, and
-  one owner per bank for ACT and PRE.
+  one owner per bank for ACT and PRE, with row runs (ROW_IDLE, ROW_RUN) and
+  an idle-timed page close (PAGE_IDLE) under the adaptive page policy.
 - Timing engine for every DDR4 constraint, programmed in DRAM clocks.
 - Per-rank refresh with postponement and pull-in, ZQCS with a deferral limit,
   power-down and self-refresh with DRAM clock stop, initialization with a
@@ -61,9 +62,10 @@ The specification is `doc/interface.rst`. Known issues are listed in
 
 ## Release
 
-Release 1.0 is not yet made. Layout has one finished run of nine, the
-completion proof is done only in part, the age cap is not proved and fails at the shortest
-timings, and the streaming target is missed (see `doc/known_issues.rst`).
+Release 1.0 is not yet made. Layout has two finished runs of nine, one of
+them failing hold at the fast corner, the direction phases of the scheduler
+are not built, the completion proof is done only in part, the age cap is not
+proved, and the streaming target is missed (see `doc/known_issues.rst`).
 
 ## Build and test
 
@@ -77,7 +79,7 @@ flow for ASAP7, Python 3 and ccache.
 | `make test` | Every unit testbench and top-level test in `dv/tests.list` and `dv/tests/top.list` |
 | `make coverage` | `make test COVERAGE=1`, then line, branch and cover point figures per unit against 90% (`make coverage-report` alone reports existing data) |
 | `make mutants-ci` | The deliberate test bugs of `dv/mutants/mutants.csv` for the units named in its header |
-| `make formal` | Coding proofs, scheduler timing proofs by induction and to a bound in three bank layouts, the scheduler's queue invariants, and the scheduler rules as SVA in simulation |
+| `make formal` | Coding proofs, scheduler timing proofs by induction and to a bound in three bank layouts, the scheduler's queue invariants, the scheduler rules as SVA in simulation, and the age cap in simulation at the shortest timings |
 | `make model` | Murphi ordering models (rumur) |
 | `make synth` | OpenROAD flow synthesis of `tdmc_top` (or `SYNTH_TOP=<unit>`) and slow-corner timing |
 | `make pnr` | OpenROAD flow layout unit by unit (or `RUN=<run>`), timed at the slow and fast corners |
@@ -99,27 +101,26 @@ of each step and the compiler cache hits. The units and the top-level
 testbench are compiled once, with coverage, and the mutant copies reuse those
 builds from the cache.
 
-A fresh clone ran `.ci/run` with an empty HOME on eight cores in 32.0 minutes
-of wall time and 138 minutes of CPU time (user and system), against the aims
-of 30 minutes and about 180 minutes. A full-size synthesis, a layout run on
-three cores and a bounded proof shared the machine, and the previous run, of
-139 CPU minutes with only the synthesis beside it, took 23.0 minutes. It ran
-73 tests that passed, 0 unexpected failures and 4 known failures, and 29 of
-the 30 mutants were killed (m04 survives, as listed). Its coverage step
-failed because two tests listed as known failures passed and wrote coverage
-data. The commits after it take those two off the lists, which
-`make coverage-report` on the same build then passed, and change only the
-README and the documents otherwise. The steps are listed below.
+A fresh clone ran `.ci/run` with an empty HOME on eight cores in 15.9 minutes
+of wall time and 92.8 minutes of CPU time (user and system), against the aims
+of 30 minutes and about 180 minutes, with a layout run beside it for most of
+that time. It ran 75 tests that passed, 0 unexpected failures and
+7 known failures. Its mutant step failed, because the port's new size
+parameters had moved nine recorded mutant lines and one of them (m34) then
+matched three lines near its old number. The commit after it records the
+moved lines, and `make mutants-ci` on the same build then killed 29 of the 30
+mutants (m04 survives, as listed). The other commits after it change only the
+README and the documents. The steps are listed below.
 
 | Step | Wall s | CPU s (user and system) |
 | --- | --- | --- |
-| `make lint` | 72 | 195 |
-| `make elab` | 75 | 86 |
-| `make -f dv/tb.mk tb-lint` | 74 | 66 |
-| `make formal` (beside the tests) | 1,200 | 1,749 |
-| `make test COVERAGE=1` | 1,426 | 6,499 |
-| `make coverage-report` | 6 | 5 |
-| `make mutants-ci` | 258 | 1,411 |
+| `make lint` | 45 | 155 |
+| `make elab` | 43 | 52 |
+| `make -f dv/tb.mk tb-lint` | 44 | 44 |
+| `make formal` (beside the tests) | 444 | 1,097 |
+| `make test COVERAGE=1` | 655 | 4,293 |
+| `make coverage-report` | 4 | 3 |
+| `make mutants-ci` | 153 | 1,011 |
 
 ## Measured results
 
@@ -129,39 +130,35 @@ refresh running. The requirement's target is given beside each.
 
 | Figure | Measured | Target | Test |
 | --- | --- | --- | --- |
-| Utilization, four ports streaming 2 KB bursts | 67.0% (8 Gb), 66.3% (16 Gb), CAS batches of 8.1 at 8 Gb | 85% | `test_perf_stream` |
-| Utilization, the same with the ports of each rank in different banks | 69.3% (8 Gb), 68.1% (16 Gb) | 85% | `test_perf_stream_split` |
-| Utilization, random 64-byte accesses, 70% reads | 55.3% (8 Gb), 54.7% (16 Gb) | 55% | `test_perf_random` |
-| Worst share of ports 1 to 3 under a port-0 read row-miss flood | 88.4% (8 Gb), 86.7% (16 Gb) of guaranteed | 95% | `test_perf_share` |
-| Worst share of ports 1 to 3 under a port-0 write row-miss flood | 110.0% (8 Gb), 105.2% (16 Gb) of guaranteed | 95% | `test_perf_share_write` |
-| Partial-write share of port 1 under a port-0 flood | 0.183 lines a cycle | 0.119 | `test_dr11_partial_share` |
-| Worst top-class read under the flood | 186 cycles (8 Gb), 256 (16 Gb) | 204, 284 | `test_perf_latency` |
-| Worst top-class read of a line just written on rank 0 | 173 cycles (8 Gb), 246 (16 Gb) | 204, 284 | `test_perf_latency` |
+| Utilization, four ports streaming 2 KB bursts | 65.8% (8 Gb), 65.4% (16 Gb), 3.98 and 4.35 CAS per ACT | 85% | `test_perf_stream` |
+| The same with the two ports of each rank 32 KB apart, in different banks | 69.0% (8 Gb), 68.4% (16 Gb), 4.97 and 5.21 CAS per ACT | 85% | `test_perf_stream_split` |
+| Utilization, random 64-byte accesses, 70% reads | 62.4% (8 Gb), 61.5% (16 Gb) | 55% | `test_perf_random` |
+| Worst share of ports 1 to 3 under a port-0 read row-miss flood | 97.8% (8 Gb), 100.0% (16 Gb) of guaranteed | 95% | `test_perf_share` |
+| Worst share of ports 1 to 3 under a port-0 write row-miss flood | 110.5% (8 Gb), 109.1% (16 Gb) of guaranteed | 95% | `test_perf_share_write` |
+| Share of a port streaming 2 KB reads at a guarantee of 0.2 lines a cycle under a port-0 read row-miss flood | 63.7% (8 Gb), 68.8% (16 Gb) of guaranteed | 95% | `test_dr31_stream_share` |
+| Share of a port that only writes, at a guarantee of 0.2 lines a cycle, against three read streams | 42.1% (8 Gb), 46.1% (16 Gb) of guaranteed | 95% | `test_dr26_write_only_share` |
+| Partial-write share of port 1 under a port-0 flood | 0.213 lines a cycle | 0.119 | `test_dr11_partial_share` |
+| Worst top-class read under the flood | 181 cycles (8 Gb), 257 (16 Gb) | 204, 284 | `test_perf_latency` |
+| Worst top-class read of a line just written on rank 0 | 173 cycles (8 Gb), 244 (16 Gb) | 204, 284 | `test_perf_latency` |
 | Unloaded top-class read, AR to last R beat, refresh off | 32.0 cycles mean | | `test_perf_latency` |
 
-The streaming, random and full-line share targets are missed with direction
-phases. `doc/known_issues.rst` lists them with every other failing test and
-every limit. The first four rows come from direction phases with row runs and
-the idle-timed close, the share, partial-write and latency rows after them
-from direction phases alone, and the unloaded latency from the scheduler
-before phases. Each was run with the seed of `dv/tests/top.list` through the
-testbench binary (`make -s -f dv/tb.mk sim` without coverage).
-
-Admission was measured both ways with direction phases alone. With the current and next batch
-heads taking turns, `test_perf_stream` gives 67.6% and 66.3% and
-`test_perf_stream_split` 70.2% and 68.4%. With current-batch heads always
-first they give 67.4% and 65.8%, and 70.0% and 68.2%, so the turns are kept.
+The streaming target is missed, and so are the shares of a streaming port under
+the flood and of a port that only writes. `doc/known_issues.rst` lists them
+with every other failing test and every limit. The figures are those of the
+`.ci/run` below (`make test COVERAGE=1`).
 
 `test_perf_random` also counts the ACTs whose row is closed before any CAS
-uses it: 4,506 of 40,016 (11.3%) at 8 Gb and 4,543 of 39,569 (11.5%) at
-16 Gb, against 1.8% before the bank owners. The scheduler monitor of every
-performance test prints batch lengths, batch end causes, queue composition
-and the reason for each cycle without a CAS as `SCHEDMON` lines (defined in
-`dv/README.rst`). In `test_perf_stream` at 8 Gb the CAS batches hold 7.5 CAS
-on average, 4,060 of 5,746 end by the idle exit and 1,523 by the
-guaranteed-rate exit, in `test_perf_random` 5.1, in `test_perf_share` 3.3, in
-`test_perf_share_write` 3.7, in `test_dr11_partial_share` 3.8 and in
-`test_perf_latency` 2.5 under the flood.
+uses it: 5,059 of 45,024 (11.2%) at 8 Gb and 4,848 of 44,239 (11.0%) at
+16 Gb. The scheduler monitor of every performance test prints batch lengths,
+batch end causes, queue composition and the reason for each cycle without a
+CAS as `SCHEDMON` lines (defined in `dv/README.rst`). In `test_perf_stream` at
+8 Gb the CAS batches hold 8.7 CAS on average and 4,233 of 4,864 end by the
+idle exit, in `test_perf_random` 7.1, in `test_perf_share` 3.8, in
+`test_perf_share_write` 3.8, in `test_dr11_partial_share` 4.7 and in
+`test_perf_latency` 2.7 under the flood. The same lines give CAS per ACT and
+the length of each run of CAS of one direction, both taken from the DRAM
+command trace. In `test_perf_stream` at 8 Gb such runs hold 25.3 CAS on
+average, and 26.9 in `test_perf_stream_split`.
 
 The CAS slots lost in the measurement windows, by cause, are listed below as a
 share of all slots in percent. The causes are derived in the testbench from the
@@ -169,19 +166,19 @@ DRAM command trace and the programmed timings.
 
 | Cause | stream 8 Gb | stream 16 Gb | random 8 Gb | random 16 Gb | share 8 Gb | share 16 Gb | share write 8 Gb | share write 16 Gb |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| Read-to-write turnaround | 3.1 | 3.0 | 0.8 | 0.8 | 2.2 | 2.2 | 2.7 | 2.2 |
-| Write-to-read turnaround | 1.2 | 1.1 | 0.4 | 0.4 | 1.8 | 2.0 | 2.4 | 1.9 |
-| Rank switch | 4.4 | 4.1 | 7.8 | 7.5 | 9.6 | 9.4 | 9.4 | 9.5 |
-| Same bank group (tCCD_L) | 0.7 | 0.7 | 3.1 | 3.1 | 5.2 | 5.1 | 5.0 | 5.0 |
-| Row miss, no other CAS | 4.1 | 3.6 | 4.9 | 4.3 | 12.5 | 13.4 | 13.7 | 13.0 |
-| tFAW and tRRD | 0.8 | 0.9 | 5.3 | 5.4 | 4.8 | 4.5 | 4.1 | 4.0 |
-| Refresh and ZQ | 3.6 | 5.9 | 3.4 | 5.0 | 3.1 | 5.0 | 3.0 | 4.9 |
+| Read-to-write turnaround | 2.9 | 2.8 | 0.8 | 0.9 | 2.6 | 2.1 | 2.2 | 2.7 |
+| Write-to-read turnaround | 1.1 | 1.0 | 0.4 | 0.5 | 2.2 | 1.9 | 1.7 | 1.9 |
+| Rank switch | 4.8 | 4.6 | 7.9 | 7.7 | 9.6 | 9.7 | 10.2 | 9.6 |
+| Same bank group (tCCD_L) | 0.9 | 0.7 | 3.4 | 3.2 | 5.2 | 5.1 | 5.1 | 4.8 |
+| Row miss, no other CAS | 3.9 | 3.0 | 5.5 | 5.2 | 14.5 | 13.4 | 14.6 | 14.4 |
+| tFAW and tRRD | 0.4 | 0.5 | 5.6 | 5.5 | 4.3 | 4.6 | 4.0 | 4.3 |
+| Refresh and ZQ | 3.4 | 5.4 | 3.2 | 4.9 | 3.2 | 4.6 | 2.4 | 3.3 |
 | No queued work | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 |
-| Mode-switch wait | 5.5 | 5.2 | 1.2 | 1.2 | 2.7 | 2.6 | 3.1 | 2.5 |
-| Other | 7.9 | 7.6 | 9.9 | 9.6 | 9.9 | 9.4 | 10.1 | 10.3 |
-| Used | 68.6 | 67.8 | 63.2 | 62.6 | 48.2 | 46.3 | 46.5 | 46.8 |
+| Mode-switch wait | 4.3 | 4.0 | 1.3 | 1.2 | 3.3 | 2.7 | 2.6 | 3.5 |
+| Other | 12.5 | 12.6 | 9.4 | 9.3 | 9.6 | 9.6 | 10.4 | 9.5 |
+| Used | 65.8 | 65.4 | 62.4 | 61.5 | 45.5 | 46.4 | 46.8 | 46.1 |
 
-`make coverage` measured 99.3% of the design's lines and 98.8% of its branch
+`make coverage` measured 99.3% of the design's lines and 98.9% of its branch
 arms against the 90% target. Of the 151 cover point bins, 143 are hit, every
 batch-end cause of the scheduler among them, and 8 are listed with their
 reasons in `dv/cov/exclusions.txt` (six raw-storage bins with DBI on, one bin
@@ -201,7 +198,7 @@ gives each harness, its abstractions and every task.
 | Completion and order of AXI transactions with their data | Proved in part, by parts. The same-line chain (with region attributes), a tagged scheduler entry from insert to retire and the write buffer are proved by k-induction, the data path behind a one-line memory model in four latency sets, and admission (a grant only with a free entry, each request granted once). The port front end is proved by k-induction at 4 transactions and 8 lines: read lines in AR order with their addresses, R beats in per-ID AR order with RLAST on the last and no beat beyond those owed (`port_rd_small_kind`), each beat with the data and response of its line (`port_rd_data_small_kind`), W beats into the buffer and write lines once and in order (`port_wr_small_kind`), and B in AW order per ID after every line of its write is settled, with its response (`port_b_chain_small_kind`, `port_b_small_kind`). At the product size (16 transactions, 32 lines) the port's write lines are proved, its B properties are undecided (`port_b_kind`) and its read side is checked to depth 10. That every transaction is answered is not proved: the bounded read response (96 cycles, fair environment) reached depth 10 (`port_rd_bound_bmc`) | `make formal` (chain, entry, buffer, port at 4 transactions and 8 lines), `make formal-prove` (data path, port read data and product size, bounded response, admission) |
 | Decode of encode is the identity | Proved for every mode, polarity and read DBI setting | `make formal` |
 | No stored byte holds a majority of weak values in the inversion modes | Proved | `make formal` |
-| No entry waits past the age cap | Not proved. At the shortest timings bounded checking at two entries (cap 52 cycles) found a wait of 53 at step 58, because the margin holds no term for a partial write's read result and its row could be lost while the result returned. With the bank hold of a pressing RMW it reaches step 58 without a counterexample, and steps 59 and 60 did not finish (doc/known_issues.rst). At eight entries and the shortest timings (cap 112) the simulation `age-short-sim` passes, seeds 1 to 30 waiting 73 to 106 cycles. The queue invariants are proved | `make formal-prove` |
+| No entry waits past the age cap | Not proved. At two and eight entries with the shortest timings (caps 306 and 1,174 cycles) k-induction of depth 8 with the queue invariants fails its induction step on the cap (`age_small_kind`, `age_kind`), and `abc pdr` is undecided after 3,238 s and 2,400 s (`age_small_pdr`, `age_pdr`, stopped before their 3,600 s limit). `age-short-sim` holds the cap at eight entries, seeds 1 to 30 waiting at most 66 to 100 cycles with direction phases and row runs. The queue invariants are proved (`age_inv`) | `make formal-prove`, `age-short-sim` in `make formal` |
 
 ### Synthesis
 
@@ -214,23 +211,25 @@ ports are left out because resets are not yet buffered.
 
 | Figure | Value | Command |
 | --- | --- | --- |
-| Worst setup slack, `clk` at 2,500 ps | +163.7 ps | `make synth` |
+| Worst setup slack, `clk` at 2,500 ps | +130.4 ps | `make synth` |
 | Worst setup slack, `pclk` at 10,000 ps | +6,767.7 ps | `make synth` |
-| Cells | 669,485 | `make synth` |
-| Area | 91,334.4 um2 | `make synth` |
-| Run time, peak memory | 3 h 03 min, 2.6 GB | `make synth` |
+| Cells | 671,579 | `make synth` |
+| Area | 91,587.7 um2 | `make synth` |
+| Run time, peak memory | 1 h 55 min of synthesis, 2.6 GB | `make synth` |
 
-No path fails. The worst paths run from the read path into the ports'
-response order (+163.7 ps), from a port's write request into the profiler's
-outstanding count (+187.8 ps) and from the profiler into the scheduler's bank
-owner hold (+235.3 ps). The largest units are the 48 scheduler entries
-(90,048 cells), the ports' read reorder logic and write buffers (63,348 and
-63,036 over four ports), the scheduler's pick stage (60,360) and its owner
-choice (55,508). The run took the RTL of the commit before the owner order
-by inherited class, the bank hold of a pressing RMW, the turn for owed writes
-and the mask of an unconfigured rank. Those changes add registered sums and
-a few gates ahead of the owner and mode registers and have not been
-synthesized.
+No path fails. The worst paths run from the profiler into the scheduler's bank
+owner hold (+130.4 ps), from the read path into the ports' response order
+(+163.7 ps) and from a port's write request into the profiler's outstanding
+count (+187.8 ps). The largest units are the 48 scheduler entries (90,048
+cells), the ports' read reorder logic and write buffers (63,348 and 63,036
+over four ports), the scheduler's pick stage (61,056) and its owner choice
+(54,458). The run took the RTL of the commit before the scheduler fields of
+SCHED_BATCH and SCHED_ROW were added. The row runs, the idle-timed page close,
+the owner order by guaranteed rate, the held age and class of a blocked rank,
+the pressing read on a held row and the registered exclusive-monitor snoop
+came later and have not been synthesized. The row state adds per-bank counters
+ahead of the owner registers, and the owner compare one bit beside the group
+rank.
 
 The design is far above the 40,000 cells that one layout run can take on the
 build machines, so `make pnr` lays it out unit by unit (see Layout below).
@@ -277,7 +276,7 @@ the maintenance run set its utilization to 10%.
 | `wpath` | `tdmc_wpath` | full | not finished | | | | | | | |
 | `port` | `tdmc_port` | one of four | not finished | | | | | | | |
 | `admit` | `tdmc_admit`, `tdmc_addr_map` | full | stopped after clock tree synthesis, -504.7 ps setup | | | | | | | |
-| `maint` | `tdmc_refresh`, `tdmc_init`, `tdmc_dfi` | full | not finished | | | | | | | |
+| `maint` | `tdmc_refresh`, `tdmc_init`, `tdmc_dfi` | full | 19,506 | 2,118.3 | +232.6 / +75.3 | +646.2 / -18.4 | 0 | 21,655 of 21,655 | 1.5 | 9.1 |
 | `sched` | `tdmc_sched` | 16 entries | not finished | | | | | | | |
 
 The timing engine run is the only one finished. It was made in two parts
@@ -309,7 +308,14 @@ again. The maintenance run first stopped in clock tree synthesis, because
 counting the port delays from the ideal clock edge made about 3,000
 input-to-register paths fail hold by the tree's insertion delay and the hold
 repair reached its buffer limit. With the delays counted from the clock at a
-register of the block, 828 endpoints needed 1,132 hold buffers.
+register of the block, 828 endpoints needed 1,132 hold buffers, and the run
+routed every net with no DRC violation and met setup at both corners and hold
+at the slow corner. It fails hold at the fast corner by 18.4 ps, on outputs
+such as `phymstr_late` that leave a register directly: the flow repairs hold
+at the slow corner only, where these paths have +75 ps or more. Its reset is
+timed with +1,068.7 ps recovery and +189.2 ps removal slack at the slow
+corner. The hours in its row count only the final run from synthesis, not
+the two stopped before it.
 
 ### Gate-level simulation
 
