@@ -1054,13 +1054,20 @@ the watermarks.
        counted for WR_IDLE_EXIT cycles
 
 A phase also turns by its length. While the other direction has work, a
-phase issues at most SCHED_PHASE CAS: the batch in which the phase's CAS
+phase issues at most SCHED_PHASE CAS. The batch in which the phase's CAS
 count reaches SCHED_PHASE ends there (the PHASE exit), and the batch that
-starts it is announced in advance (section 10.5.3). SCHED_PHASE 0 turns the
-length rule off, so a phase then turns only by the watermark, pressing,
-guaranteed-rate and idle rules. That setting keeps the age cap of section
-10.5.4, because an urgent entry is pressing, but lets one direction hold the
-bus until the other's oldest entry is urgent.
+follows it is announced in advance (section 10.5.3). For this rule the other
+direction has work when it has an issuable entry on a rank that is not
+blocked for maintenance. The exit sees that work one cycle late, so when the
+work appears after the phase has reached SCHED_PHASE, one more CAS of the
+phase can issue, and an exit ranked above PHASE in section 10.5.2 that keeps
+the direction adds one more.
+
+SCHED_PHASE 0 turns the length rule off, so a phase then turns only by the
+watermark, pressing, guaranteed-rate and idle rules. That setting keeps the
+age cap of section 10.5.4, because an urgent entry is pressing, but lets one
+direction hold the bus until the other's oldest entry is urgent. The formal
+harnesses leave SCHED_PHASE at 0.
 
 Under sustained load with complete write lines waiting at the ports, phases
 of the two directions therefore alternate and hold one batch on each rank.
@@ -1081,7 +1088,17 @@ that is ready except for its row (predecessor done, no read result awaited,
 rank not blocked) and has no older entry of the same port in its bank. It
 falls by one line with each CAS of the port and is held between 0 and 16
 lines. The port is below its rate while the deficit is at least one line.
-The deficit follows the queue two cycles late.
+The deficit follows the queue two cycles late, and its test for an older
+entry of the same port three cycles late, because that 48 x 48 compare has
+a register stage of its own.
+
+A port is served in a phase once one of its CAS has issued in the phase. A
+port below its rate that has been served in the phase does not turn it
+(GUAR exit, section 10.5.2). Its deficit keeps growing, and it turns a later
+phase in which it is not served. Without this rule every port whose
+guaranteed rate exceeds what its traffic can reach (random accesses, or a
+flood of row misses in one bank group) stays below its rate and turns every
+phase GUAR_FLOOR cycles after it starts.
 
 Batch exits
 ~~~~~~~~~~~
@@ -1117,21 +1134,21 @@ issuable entry of its direction. The announced batch is the one of section
      - the announced batch
    * - PHASE
      - SCHED_PHASE is not 0, the phase has issued SCHED_PHASE CAS, and the
-       other direction has work
+       other direction has work (section 10.5.1)
      - the announced batch if it is of the other direction, otherwise the
        first rank of the new direction (below)
    * - GUAR
      - the phase is GUAR_FLOOR cycles old, the batch is past its settle
-       time, and a port below its guaranteed rate has an entry counted
-       toward its deficit (section 10.5.1)
+       time, and a port below its guaranteed rate that has not been served
+       in the phase has an entry counted toward its deficit (section 10.5.1)
      - the other direction, on a rank where such a port has such an entry,
        preferring the batch's rank after a read phase and the other rank
        after a write phase
    * - IDLE
      - past its settle time the batch has had no legal CAS for two cycles,
        and a target below has a ready entry
-     - the batch's direction on the other rank, otherwise the announced
-       batch, otherwise the rank and direction with the most ready entries,
+     - the announced batch, otherwise the batch's direction on the other
+       rank, otherwise the rank and direction with the most ready entries,
        reads first from the rank written least recently. A held phase
        (section 10.5.1) takes only targets of its own direction.
    * - WM_HIGH, NO_READ
@@ -1171,16 +1188,20 @@ batch, and T_RTRS otherwise.
 Next batch and row preparation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The next batch is announced in the cycle that the announced batch starts,
-or that any batch starts while the announced batch has no work, from the
-state of that cycle. While the announced batch equals the current batch (after
-reset, and with one rank while the phase is not due to turn), it is announced
-again in every cycle. A batch entered by another exit leaves the announcement
-in place, so the rows opened for it stay in use. Only a pressing entry
-renames it. When the announced batch has no issuable pressing entry and a
-rank and direction other than the current batch has one, that pair becomes
-the announced batch, preferring the current direction on the other rank, then
-the other direction on the current rank.
+The next batch is announced, from the state of that cycle, in the cycle
+that the announced batch starts, that any batch starts while the announced
+batch has no work, or that a batch of the other direction from the announced
+batch starts. The last case covers a phase turned by another exit (GUAR,
+PRESSING or IDLE), so that the rest of that phase gets its rows. While the
+announced batch has no work or equals the current batch (after reset, and
+with one rank while the phase is not due to turn), it is announced again in
+every cycle for the current batch. A batch of the announced direction
+entered by another exit leaves the announcement in place, so the rows opened
+for it stay in use. Only a pressing entry renames it. When the announced
+batch has no issuable pressing entry and a rank and direction other than the
+current batch has one, that pair becomes the announced batch, preferring the
+current direction on the other rank, then the other direction on the current
+rank.
 
 The announcement for a batch of direction D on rank R is the first of the
 rules below that applies. In them, N is the number of CAS that the phase has

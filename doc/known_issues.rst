@@ -75,21 +75,24 @@ failure and does not fail CI. The reason given is what the failing run showed.
        opened for a current-batch owner, and the PRE of 71 of them coming
        from a current-batch entry that was not pressing.
    * - ``unit_sched_rules``
-     - The phases of direction phases fail, because direction phases are not
-       built (see features below), and the row-run hand-over fails at the
-       proof size (``make -f dv/unit/sched/unit.mk run-rules``, seeds 1 and
-       2, which give the same result because the phases draw no random
-       stimulus). At product size the phase-length phases see read phases
-       of up to 64 CAS under SCHED_PHASE 16, a write batch that ended by its
-       length is followed by reads instead of the other rank's writes, and
-       after a read phase reached SCHED_PHASE with port 2's writes waiting
-       the next CAS is not a write. Row idle protection and its lapse, the
-       one-CAS row, the idle page close and the hand-over after ROW_RUN pass
-       at product size. At the proof size, with one rank, rows of two streams
-       sharing a bank served 35 CAS with the other row waiting since the
-       32nd (ROW_RUN 32), one more than the two picks that the state two
-       cycles before a command allows, although the bank changed hands 35
-       times and no entry waited more than 90 cycles.
+     - Every phase passes at product size (``make -f dv/unit/sched/unit.mk
+       run-rules``, seeds 1 and 2, which give the same result because the
+       phases draw no random stimulus). Three phases fail at the proof size.
+       In the two phase-length phases and the phase-cap phase, reads of the
+       8-entry queue pass AGE_THRESH (400) while a read phase runs, so in
+       the cycle after the PHASE exit turns to writes an urgent read ends the
+       write batch by the pressing exit before any write CAS, and a new read
+       phase starts (a run of 306 read CAS against SCHED_PHASE 64 at seed 1,
+       traced on the mode unit). The phases count runs of CAS of one
+       direction on the command interface, so the empty write phase between
+       them is not seen. The pressing exit ranks above the phase length in
+       the specification, so the scheduler follows it, but the proof size
+       then does not exercise the length rule. The row-run hand-over fails
+       as before: with one rank, rows of two streams sharing a bank served
+       35 CAS with the other row waiting since the 32nd (ROW_RUN 32), one
+       more than the two picks that the state two cycles before a command
+       allows, although the bank changed hands 35 times and no entry waited
+       more than 90 cycles.
    * - ``test_dr26_write_only_share``
      - Port 2, guaranteed 0.199 lines a cycle and writing only, completes
        0.084 lines a cycle at 8 Gb and 0.092 at 16 Gb (42.1% and 46.1% of
@@ -265,36 +268,18 @@ requirements ask.
        group rank, to every pair of the 48x48 owner compare and of the ACT
        and PRE picks. No synthesis has been run since, so the +235 ps slack
        of the owner choice is not confirmed.
-   * - Direction phases
-     - The scheduler still runs the rank batches of the specification
-       (section Scheduling), one batch per rank and direction while the other
-       direction has work. The direction phases of the architecture, with
-       rank batches alternating inside a phase, SCHED_BATCH.SCHED_PHASE, a
-       guaranteed-rate floor counted over the phase and a deficit counted
-       only for entries not waiting behind their own port in the same bank,
-       were built and measured but are not in this build, because three
-       tests that pass here failed with them: ``test_perf_random`` 55.5% and
-       54.7% against 55%, ``test_perf_share`` 91.2% and 92.2% against 95%,
-       and ``test_owner_stress`` 103 cycles against 94. The same build gave
-       ``test_perf_stream`` 67.6% and 66.3%, ``test_perf_stream_split``
-       70.2% and 68.4% and ``test_dr26_write_only_share`` 74.2% and 75.8% of
-       the share (8 Gb and 16 Gb, seeds of ``dv/tests/top.list``, ``make -s
-       -f dv/tb.mk sim``). Together with row runs the streaming figures were
-       67.0% and 66.3%, and 69.3% and 68.1%. SCHED_PHASE is held by the
-       register file and has no effect. With current-batch heads always
-       ahead of next-batch heads at admission, the phase build gave 67.4% and
-       65.8% in place of 67.6% and 66.3%, so admission keeps its turns.
-   * - Turn for owed writes
-     - The architecture turns reads to writes only by the watermarks, the
-       pressing entries and the guaranteed-rate exit. A port that only
-       writes reaches none of them under read streams (see
-       ``test_dr26_write_only_share``), so the announcement also turns
-       reads to writes, without waiting for the other rank, for a port below
-       its rate that has more than WM_LOW ready writes on a rank. The ready
-       writes keep a port whose writes miss in one bank group from turning
-       every batch. The rule raises the write-only share from 30% to 43% at
-       worst and leaves ``test_perf_share`` and ``test_perf_share_write``
-       at or near their figures, but does not give the share.
+   * - Guaranteed-rate exit of a served port
+     - The architecture lets any port below its guaranteed rate end a phase
+       once the phase is GUAR_FLOOR cycles old. The scheduler leaves out a
+       port that has had a CAS in the phase, because with the deficit of the
+       architecture every port whose rate its traffic cannot reach is below
+       its rate in almost every cycle. In the build of direction phases
+       before this condition, the idle exit to the announced batch first and
+       the new announcement at a turn, the exit ended 1,507 of 7,017 batches
+       in ``test_perf_random`` and 531 of 4,218 in ``test_perf_share`` at
+       8 Gb (seeds of ``dv/tests/top.list``, ``make -s -f dv/tb.mk sim``),
+       which gave 55.3% and 54.7%, and a worst share of 88.4% and 86.7%, at
+       8 Gb and 16 Gb.
    * - Grant after a withdrawn request
      - A rank that gives up a requested REF, SRE or power-down entry stays
        blocked for two cycles and follows a grant that the refresh arbiter

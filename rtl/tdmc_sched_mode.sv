@@ -361,6 +361,7 @@ module tdmc_sched_mode
   logic         [          7:0] phase_cas;
   logic         [          7:0] phase_cycles;
   logic         [MAX_RANKS-1:0] phase_ranks;
+  logic         [NUM_PORTS-1:0] phase_served;
   logic         [          7:0] wr_idle;
   logic         [          1:0] idle;
   logic         [ SETTLE_W-1:0] settle;
@@ -381,11 +382,12 @@ module tdmc_sched_mode
 
   always_comb begin
     other_rank = ~cur_rank;
-    cur_pair   = pair(cur_rank, mode_write);
-    next_pair  = pair(next_rank, next_write);
-    settled    = (settle == '0);
-    next_work  = has_work[next_pair] && (next_pair != cur_pair);
-    other_work = mode_write ? rd_any : wr_any;
+    cur_pair = pair(cur_rank, mode_write);
+    next_pair = pair(next_rank, next_write);
+    settled = (settle == '0);
+    next_work = has_work[next_pair] && (next_pair != cur_pair);
+    other_work = has_work[pair(RANK_W'(0), !mode_write)] ||
+        (two_ranks && has_work[pair(RANK_W'(1), !mode_write)]);
   end
 
   // ==========================================================================
@@ -476,13 +478,14 @@ module tdmc_sched_mode
   logic                       idle_pick_valid;
   logic       [   PAIR_W-1:0] idle_pick;
 
-  // Ranks where a port below its rate has work in the other direction.
-  // Reads after a write phase go to the other rank when they can, to skip
-  // the write-to-read gap, and writes after reads stay on the rank.
+  // Ranks where a port below its rate, and not yet served in the phase, has
+  // work in the other direction. Reads after a write phase go to the other
+  // rank when they can, to skip the write-to-read gap, and writes after
+  // reads stay on the rank.
   always_comb begin
     guar_ranks = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (below_rate[p]) begin
+      if (below_rate[p] && !phase_served[p]) begin
         guar_ranks = guar_ranks | port_other_rank[p];
       end
     end
@@ -514,9 +517,10 @@ module tdmc_sched_mode
   end
 
   // Idle exit target, registered because the exit needs two quiet cycles of
-  // the same batch before it uses it: the other rank of the phase, then the
-  // announced batch, then the pair with the most ready entries, reads first
-  // from the rank written least recently. A held phase keeps its direction.
+  // the same batch before it uses it: the announced batch, then the other
+  // rank of the phase, then the pair with the most ready entries, reads
+  // first from the rank written least recently. A held phase keeps its
+  // direction.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       idle_pick       <= '0;
@@ -545,13 +549,13 @@ module tdmc_sched_mode
           pick_valid = 1'b1;
         end
       end
+      if (two_ranks && (ready_count[sibling] != '0)) begin
+        pick       = sibling;
+        pick_valid = 1'b1;
+      end
       if ((next_pair != cur_pair) && (turn_ok || (next_write == mode_write)) &&
           (ready_count[next_pair] != '0)) begin
         pick       = next_pair;
-        pick_valid = 1'b1;
-      end
-      if (two_ranks && (ready_count[sibling] != '0)) begin
-        pick       = sibling;
         pick_valid = 1'b1;
       end
       idle_pick       <= pick;
@@ -675,11 +679,13 @@ module tdmc_sched_mode
   // Next batch register
   // ==========================================================================
   // A batch that starts by an exit other than into the announced batch
-  // leaves the announcement in place while it has work, so the rows opened
-  // for it stay in use. Only a pressing entry renames it, preferring the
-  // direction of the batch on the other rank. An announcement without work,
-  // or equal to the current batch as after reset or with one rank, is
-  // planned again every cycle.
+  // leaves the announcement in place while it has work and the phase keeps
+  // its direction, so the rows opened for it stay in use. A batch that turns
+  // the phase away from the announced direction is planned again, so that
+  // the rest of its phase gets rows. Only a pressing entry renames the
+  // announcement otherwise, preferring the direction of the batch on the
+  // other rank. An announcement without work, or equal to the current batch
+  // as after reset or with one rank, is planned again every cycle.
   logic [PAIR_W-1:0] start_pair;
 
   assign start_pair = pair(end_rank, end_write);
@@ -689,7 +695,7 @@ module tdmc_sched_mode
       next_write  <= 1'b0;
       next_rank_q <= '0;
     end else if (end_valid) begin
-      if ((start_pair == next_pair) || !next_work) begin
+      if ((start_pair == next_pair) || !next_work || (end_write != next_write)) begin
         {next_rank_q, next_write} <= plans[start_pair];
       end
     end else if (!next_work) begin
@@ -748,6 +754,7 @@ module tdmc_sched_mode
       phase_cas      <= '0;
       phase_cycles   <= '0;
       phase_ranks    <= MAX_RANKS'(1);
+      phase_served   <= '0;
       wr_idle        <= '0;
       idle           <= '0;
       settle         <= '0;
@@ -779,6 +786,7 @@ module tdmc_sched_mode
         phase_cas <= '0;
         phase_cycles <= '0;
         phase_ranks <= MAX_RANKS'(1) << end_rank;
+        phase_served <= '0;
       end else begin
         phase_state <= phase_now;
         if (cas_issued && (phase_cas != '1)) begin
@@ -789,6 +797,11 @@ module tdmc_sched_mode
         end
         if (end_valid) begin
           phase_ranks <= phase_ranks | (MAX_RANKS'(1) << end_rank);
+        end
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (cas_issued && (cas_src == SRC_W'(p))) begin
+            phase_served[p] <= 1'b1;
+          end
         end
       end
 

@@ -39,6 +39,8 @@ bind tdmc_sched tdmc_sched_chk #(
     .end_write        (end_write),
     .end_rank         (end_rank),
     .below_rate       (below_rate),
+    .rd_issuable      (rd_issuable),
+    .wr_issuable      (wr_issuable),
     .ready            (ready),
     .owns             (owns),
     .owner_pressed    (owner_pressed),

@@ -47,6 +47,8 @@ module tdmc_sched_chk
     input logic                             end_write,
     input logic       [   RANK_W-1:0]       end_rank,
     input logic       [NUM_PORTS-1:0]       below_rate,
+    input logic       [  ENTRIES-1:0]       rd_issuable,
+    input logic       [  ENTRIES-1:0]       wr_issuable,
 
     // Bank owners
     input logic [  ENTRIES-1:0]              ready,
@@ -643,6 +645,57 @@ module tdmc_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (batch_end_valid && (batch_end_cause == BATCH_END_GUAR)) |-> (below_rate != '0))
   else $error("guaranteed-rate exit with no port below its rate");
+
+  // ==========================================================================
+  // Direction phase length
+  // ==========================================================================
+  // A phase runs from the batch end that turns the direction. The phase exit
+  // sees the other direction's work one cycle late and takes effect on the
+  // CAS after it, so a CAS is checked against the work of the cycle two
+  // before, and the cycle three before must show work too. An exit ranked
+  // above the phase exit in the cycle before excuses the CAS, because that
+  // exit passes the phase to a batch of its own direction and the phase exit
+  // follows a cycle later.
+  logic [2:0] other_hist;
+  logic [8:0] phase_cas;
+  logic       phase_over;
+  logic       end_higher_q;
+  logic       other_now;
+
+  always_comb begin
+    other_now = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if ((batch_write ? rd_issuable[i] : wr_issuable[i]) && !rank_block[entry[i].addr.rank]) begin
+        other_now = 1'b1;
+      end
+    end
+  end
+
+  assign phase_over = (cfg.sched.sched_phase != '0) && (phase_cas >= 9'(cfg.sched.sched_phase));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      other_hist   <= '0;
+      phase_cas    <= '0;
+      end_higher_q <= 1'b0;
+    end else begin
+      end_higher_q <= batch_end_valid && (batch_end_cause != BATCH_END_PHASE);
+      if (batch_end_valid && (end_write != batch_write)) begin
+        other_hist <= '0;
+        phase_cas  <= '0;
+      end else begin
+        other_hist <= {other_hist[1:0], other_now};
+        if (cas.valid && (phase_cas != '1)) begin
+          phase_cas <= phase_cas + 9'd1;
+        end
+      end
+    end
+  end
+
+  a_phase_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(cas.valid && phase_over && other_hist[1] && other_hist[2] && !end_higher_q))
+  else $error("direction phase past SCHED_PHASE CAS while the other direction had work");
 
   a_one_rank :
   assert property (@(posedge clk) disable iff (!rst_n)
