@@ -818,6 +818,14 @@ current batch. When only one of the two groups has a candidate it is granted,
 and the turn stays with the other group. The current batch has the first turn
 after reset.
 
+Inside a direction phase the current and next batches are the two ranks of
+the phase's direction (section 10.5.3), so the heads of level 2 and 1 are
+all of that direction. Heads of the other direction are granted from groups
+1, 2, 5 and 6 of section 9 within their quotas, until a batch of the other
+direction is announced. With one rank the
+next batch equals the current one inside a phase, and every head of the
+other direction is of level 0 until the turn is announced.
+
 The preference never admits a request without tokens and an entry, and it adds
 no stage and no idle cycle to admission.
 
@@ -1067,7 +1075,8 @@ SCHED_PHASE 0 turns the length rule off, so a phase then turns only by the
 watermark, pressing, guaranteed-rate and idle rules. That setting keeps the
 age cap of section 10.5.4, because an urgent entry is pressing, but lets one
 direction hold the bus until the other's oldest entry is urgent. The formal
-harnesses leave SCHED_PHASE at 0.
+timing and maintenance tasks leave SCHED_PHASE at 0, and the age tasks and
+simulations set it to 8.
 
 Under sustained load with complete write lines waiting at the ports, phases
 of the two directions therefore alternate and hold one batch on each rank.
@@ -1080,7 +1089,9 @@ chose its direction, that is, when it was opened by any exit other than an
 idle exit into a batch that was not announced. The idle exit never turns a
 held phase, so a phase turned for writes that wait on rows of the last read
 batch is not undone while those rows change. The pressing exit is not held
-off.
+off. After its first CAS a phase opened by the PHASE exit may be turned back
+by a watermark exit only once its batch has issued MIN_BATCH CAS, while a
+phase opened by any other rule may be turned back at once.
 
 A port's guaranteed-rate deficit grows by RATE_GUAR/256 of a line in every
 cycle in which the port has an entry in the direction opposite to the phase
@@ -1092,13 +1103,20 @@ The deficit follows the queue two cycles late, and its test for an older
 entry of the same port three cycles late, because that 48 x 48 compare has
 a register stage of its own.
 
+A port below its guaranteed rate turns the phase toward its work once the
+phase is GUAR_FLOOR cycles old and the current batch is past its settle time
+(section 10.5.2). The turn is announced as the next batch (section 10.5.3)
+and taken when the current batch ends by the EMPTY, LENGTH or IDLE exit, so
+the rows of the new direction open while the current batch carries the bus.
+It is announced on the other rank when the port has work of the other
+direction there, and on the current rank otherwise.
+
 A port is served in a phase once one of its CAS has issued in the phase. A
-port below its rate that has been served in the phase does not turn it
-(GUAR exit, section 10.5.2). Its deficit keeps growing, and it turns a later
-phase in which it is not served. Without this rule every port whose
-guaranteed rate exceeds what its traffic can reach (random accesses, or a
-flood of row misses in one bank group) stays below its rate and turns every
-phase GUAR_FLOOR cycles after it starts.
+port that has been served in the phase does not turn it. Its deficit keeps
+growing, and it turns a later phase in which it is not served. Without this
+rule every port whose guaranteed rate exceeds what its traffic can reach
+(random accesses, or a flood of row misses in one bank group) stays below
+its rate and turns every phase GUAR_FLOOR cycles after it starts.
 
 Batch exits
 ~~~~~~~~~~~
@@ -1109,6 +1127,8 @@ is taken, in the order given. ``batch_end_cause`` names the exit in the cycle
 that ``batch_end_valid`` is high. A batch has work while its rank has an
 issuable entry of its direction. The announced batch is the one of section
 10.5.3. It never counts as having work while it equals the current batch.
+An EMPTY, LENGTH or IDLE exit into a batch that the guaranteed-rate rule
+announced is reported as GUAR while a port is still below its rate.
 
 .. list-table::
    :header-rows: 1
@@ -1137,13 +1157,6 @@ issuable entry of its direction. The announced batch is the one of section
        other direction has work (section 10.5.1)
      - the announced batch if it is of the other direction, otherwise the
        first rank of the new direction (below)
-   * - GUAR
-     - the phase is GUAR_FLOOR cycles old, the batch is past its settle
-       time, and a port below its guaranteed rate that has not been served
-       in the phase has an entry counted toward its deficit (section 10.5.1)
-     - the other direction, on a rank where such a port has such an entry,
-       preferring the batch's rank after a read phase and the other rank
-       after a write phase
    * - IDLE
      - past its settle time the batch has had no legal CAS for two cycles,
        and a target below has a ready entry
@@ -1170,7 +1183,8 @@ when it has issuable reads or R has none. With one rank it is rank 0.
 
 A batch may fall back when the announced batch has no work or RANK_BATCH is
 0, and the batch has issued MIN_BATCH CAS, has no work, or belongs to a phase
-opened by a rule (section 10.5.1). RANK_BATCH 0 turns the length exit off.
+opened by a rule other than the phase length (section 10.5.1). RANK_BATCH 0
+turns the length exit off.
 In the cycle a batch ends, the CAS pick already takes the batch that starts,
 so the change itself costs no slot and a batch that ends by length holds
 exactly RANK_BATCH CAS.
@@ -1191,17 +1205,21 @@ Next batch and row preparation
 The next batch is announced, from the state of that cycle, in the cycle
 that the announced batch starts, that any batch starts while the announced
 batch has no work, or that a batch of the other direction from the announced
-batch starts. The last case covers a phase turned by another exit (GUAR,
-PRESSING or IDLE), so that the rest of that phase gets its rows. While the
-announced batch has no work or equals the current batch (after reset, and
-with one rank while the phase is not due to turn), it is announced again in
-every cycle for the current batch. A batch of the announced direction
-entered by another exit leaves the announcement in place, so the rows opened
-for it stay in use. Only a pressing entry renames it. When the announced
-batch has no issuable pressing entry and a rank and direction other than the
-current batch has one, that pair becomes the announced batch, preferring the
-current direction on the other rank, then the other direction on the current
-rank.
+batch starts. The last case covers a phase turned by the PRESSING, PHASE or
+IDLE exit, so that the rest of that phase gets its rows. While the announced
+batch has no work or equals the current batch (after reset, and with one
+rank while the phase is not due to turn), it is announced again in every
+cycle for the current batch. A batch of the announced direction entered by
+another exit leaves the announcement in place, so the rows opened for it
+stay in use.
+
+Between batch starts only two rules rename the announced batch. While it is
+of the current direction, the guaranteed-rate rule of section 10.5.1 names
+the other direction in the cycle after its conditions hold. When the
+announced batch has no issuable pressing entry and a rank and direction
+other than the current batch has one, that pair becomes the announced batch,
+preferring the current direction on the other rank, then the other direction
+on the current rank. The guaranteed-rate rule goes first when both apply.
 
 The announcement for a batch of direction D on rank R is the first of the
 rules below that applies. In them, N is the number of CAS that the phase has
@@ -1528,7 +1546,14 @@ recommended values are listed below.
        16 Gb after refresh
    * - SCHED_BATCH.GUAR_FLOOR
      - 32
-     - Batches cut to 16 CAS would leave 84%
+     - Cycles of a phase before a port below its rate may turn it. Phases
+       cut to 16 CAS would leave about 84%
+   * - SCHED_BATCH.SCHED_PHASE
+     - 64
+     - Reset value. Two and a half batches of 25 CAS. Under write pressure
+       the watermarks turn a phase after one batch on each rank first. Any
+       value keeps the age cap, and 0 turns the length rule off (section
+       10.5.1)
    * - SCHED_ROW.ROW_IDLE
      - 16
      - Reset value

@@ -17,36 +17,33 @@ failure and does not fail CI. The reason given is what the failing run showed.
    * - Test
      - Reason
    * - ``test_perf_stream``
-     - Utilization is 65.8% at 8 Gb and 65.4% at 16 Gb against the 85% target
-       (seed 25, 64,000-cycle windows, ``make test COVERAGE=1``), with 3.98
-       and 4.35 CAS per ACT, CAS batches of 8.7 and 8.9 on average (4,233 of
-       4,864 ending by the idle exit at 8 Gb) and runs of one direction of
-       25.3 and 26.1 CAS. The lost-slot table of the README gives the causes.
-       Before row runs and the idle-timed page close it was 68.6% and 67.8%
-       with 2.69 and 2.73 CAS per ACT and batches of 9.6 CAS. Row runs keep a
-       stream's row open until an owner of another row closes it, so fewer
-       rows are ready when a batch starts. The rank batches of this build run
-       one batch per rank and direction while the other direction has work,
-       and the batches stay short; the direction phases of the architecture
-       are not built (see features below). Guaranteed rates of 0 or 32 in
-       place of the reset 64 gave 67.8% and 68.2% at 8 Gb on an earlier
-       build, but 32 took the 16 Gb top-class read under the flood in
-       ``test_perf_latency`` to 410 cycles against 284, so the rates stay as
-       the test sets them.
+     - Utilization is 67.7% at 8 Gb and 67.6% at 16 Gb against the 85% target
+       (seed 25, 64,000-cycle windows, ``make -s -f dv/tb.mk sim``) with
+       direction phases, with 3.62 and 3.80 CAS per ACT, CAS batches of 10.3
+       and 10.5 on average (3,806 of 4,191 ending by the idle exit at 8 Gb,
+       153 by length and 9 by the phase length) and direction phases of 24.1
+       and 24.6 CAS. Before direction phases, with row runs and the
+       idle-timed close, it was 65.8% and 65.4% (``make test COVERAGE=1``)
+       with 3.98 and 4.35 CAS per ACT and batches of 8.7 CAS, and before
+       those rules 68.6% and 67.8%. The batches still end mostly by the idle
+       exit, after about 10 CAS, so phases stay near 25 CAS against
+       SCHED_PHASE 64. Guaranteed rates of 0 or 32 in place of the reset 64
+       gave 67.8% and 68.2% at 8 Gb on an earlier build, but 32 took the
+       16 Gb top-class read under the flood in ``test_perf_latency`` to 410
+       cycles against 284, so the rates stay as the test sets them.
    * - ``test_perf_stream_split``
      - The traffic of ``test_perf_stream`` with the two ports of each rank
        32 KB apart, so that they stream in different banks. Utilization is
-       69.0% at 8 Gb and 68.4% at 16 Gb against the 85% target (seed 25,
-       ``make test COVERAGE=1``) with 4.97 and 5.21 CAS per ACT. The build
-       before row runs and the idle-timed close gave 80.2% and 78.5% with
-       3.63 and 3.69 CAS per ACT. The batches at the start of which rows are
-       open hold fewer hits (7.5 against 11.0 at 8 Gb on the monitor of an
-       earlier run), because a row left by one stream now stays open until an
-       owner of another row closes it with its own PRE. Single runs with
-       ROW_IDLE 0, ROW_RUN 0, PAGE_IDLE 0, 8, 128 or 255, or the open policy,
-       gave between 67.6% and 73.8% at 8 Gb, so no one field accounts for the
-       drop, and the spread between such runs is about as large as the
-       differences.
+       73.4% at 8 Gb and 71.9% at 16 Gb against the 85% target (seed 25,
+       ``make -s -f dv/tb.mk sim``) with direction phases, with 4.89 and
+       4.97 CAS per ACT, CAS batches of 12.6 and 12.5 (2,600 of 3,739 ending
+       by the idle exit at 8 Gb and 638 by length) and direction phases of
+       28.0 and 27.2 CAS. Before direction phases it was 69.0% and 68.4%
+       (``make test COVERAGE=1``), and before row runs and the idle-timed
+       close 80.2% and 78.5% with 3.63 and 3.69 CAS per ACT. Single runs of
+       the build before direction phases with ROW_IDLE 0, ROW_RUN 0,
+       PAGE_IDLE 0, 8, 128 or 255, or the open policy, gave between 67.6%
+       and 73.8% at 8 Gb, so no one field accounts for the drop.
    * - ``unit_sched_prep``
      - In the class-0 random mix 8.5% of the ACTs are closed by a PRE before
        any CAS to their row (183 of 2,159 at seed 1, ``make test
@@ -95,32 +92,29 @@ failure and does not fail CI. The reason given is what the failing run showed.
        more than 90 cycles.
    * - ``test_dr26_write_only_share``
      - Port 2, guaranteed 0.199 lines a cycle and writing only, completes
-       0.084 lines a cycle at 8 Gb and 0.092 at 16 Gb (42.1% and 46.1% of
-       its share) while ports 0, 1 and 3 stream 2 KB reads (seed 56,
-       ``make test COVERAGE=1``), against 95%. The build before row runs gave
-       0.098 and 0.086 (49.3% and 43.0%). The direction phases with the
-       deficit of the architecture gave 74.2% and 75.8% in a build that is
-       not kept (see features below). Before the turn for owed writes (see features below) it
-       completed 0.062 and 0.060. A signal trace of that build at 8 Gb showed
-       port 2 below its rate in almost every cycle, with about 15 queued
-       writes, 6 of them with their rows open, about 7 banks owned through
-       the last owner group, and a ready write in at least 97% of the read
-       cycles after the first 8,000, so the deficit and the owner groups
-       worked. No write batch was
-       announced, because one port's writes count only up to WR_MAX (16)
-       toward WM_HIGH (40), and the guaranteed-rate exit fired in 3 of
-       3,307 batches, because read batches end by the idle exit after about
-       10 cycles and rarely reach GUAR_FLOOR (32). With the turn, write
-       batches hold about 5 writes and come after about four read batches,
-       and the data bus is used in 59.5% of the cycles at 8 Gb. A build
-       that turned for any port with an issuable write and a deficit counted
-       over every cycle with queued work (which also chose the owner group)
-       gave port 2 83.4% and 81.7%, but the flooding port then turned every
-       read batch, and ``test_perf_share_write`` fell to 70.4% and
-       ``test_perf_share`` to 82.5% (8 Gb). A build with the ready-write
-       rule, that deficit for the turn, and owed writes of the other rank
-       holding off the low watermark gave 41.1% and 46.4%. All figures are
-       from builds without coverage.
+       0.124 lines a cycle at 8 Gb and 0.119 at 16 Gb (62.1% and 59.9% of
+       its share) while ports 0, 1 and 3 stream 2 KB reads (seed 56, ``make
+       -s -f dv/tb.mk sim``), against 95%, with direction phases. The build
+       before direction phases gave 42.1% and 46.1%. The data bus is used
+       in about half the cycles (16,830 CAS in 32,000 at 8 Gb), and the
+       readers get 0.13 lines a cycle each, so the channel has room. The
+       write phases are short (4.9 CAS on average against 15.8 for the read
+       phases, 1,626 phases at 8 Gb). Port 2's writes are random, and when a
+       phase turns to them most of their rows are still held by the read
+       streams, so the write batch has few row hits and the idle exit turns
+       back to reads after a few CAS. A full-line write completes when it
+       is admitted, so port 2's rate is the rate at which its queue entries
+       are freed. Two variants were measured and not kept. Holding a phase
+       that a guaranteed-rate turn opened, against the idle and watermark
+       exits, while that port has queued writes or complete write lines
+       waiting at its port and is below its rate, gave 74.3% and 72.6% (and
+       73.4% and 72.2% with the turn announced), but ``test_perf_share``
+       fell to 91.3% and 86.8%. The first build of direction phases, whose
+       guaranteed-rate exit ended the batch at once for any port below its
+       rate, gave 74.2% and 75.8% before row runs were merged and 66.0% and
+       65.5% after, with ``test_perf_random`` and ``test_perf_share``
+       failing. No derivation shows 95% to be out of reach, so the test is
+       listed as failing.
    * - ``test_dr31_stream_share``
      - Port 2, guaranteed 0.199 lines a cycle (RATE_GUAR 51) and streaming
        2 KB reads over rank 0, completes 0.127 lines a cycle at 8 Gb and
@@ -162,28 +156,36 @@ measured it.
    * - Target
      - Status
    * - Streaming utilization 85%
-     - Missed: 65.8% (8 Gb) and 65.4% (16 Gb), ``test_perf_stream``, and
-       69.0% and 68.4%, ``test_perf_stream_split``, with row runs and the
-       idle-timed page close (``make test COVERAGE=1``). Before those rules,
-       with bank owners, the announced next batch and admission without
-       rounds, 68.6% and 67.8%, and 80.2% and 78.5%. The best figures of any
-       scheduler are these and 73.5% (an earlier attempt not kept). The
-       direction phases of the architecture are not built (see features
-       below).
+     - Missed: 67.7% (8 Gb) and 67.6% (16 Gb), ``test_perf_stream``, and
+       73.4% and 71.9%, ``test_perf_stream_split``, with direction phases
+       (``make -s -f dv/tb.mk sim``, seed 25). Before direction phases, with
+       row runs and the idle-timed page close, 65.8% and 65.4%, and 69.0%
+       and 68.4% (``make test COVERAGE=1``). Before those rules, with bank
+       owners, the announced next batch and admission without rounds, 68.6%
+       and 67.8%, and 80.2% and 78.5%. The best figures of any scheduler are
+       these and 73.5% (an earlier attempt not kept).
    * - Random utilization 55%
-     - Met: 62.4% (8 Gb) and 61.5% (16 Gb), ``test_perf_random`` (seed 26),
-       with 11.2% and 11.0% of the ACTs closed before any CAS (see
-       ``unit_sched_prep``). Before row runs and the idle-timed close it was
-       63.2% and 62.6% with 10.9% and 10.8%.
+     - Met: 58.2% (8 Gb) and 57.2% (16 Gb), ``test_perf_random`` (seed 26,
+       ``make -s -f dv/tb.mk sim``), with direction phases, with 10.9% and
+       11.0% of the ACTs closed before any CAS (see ``unit_sched_prep``).
+       Before direction phases it was 62.4% and 61.5% with 11.2% and 11.0%
+       (``make test COVERAGE=1``), and before row runs and the idle-timed
+       close 63.2% and 62.6%. Direction phases lengthen the runs of one
+       direction to about 37 CAS, and the write batches that follow a turn
+       start with fewer rows open (2.2 row hits against 4.2 before).
    * - 95% of the guaranteed share under a port-0 flood
-     - Met for ports that issue random full lines: 97.8% (8 Gb) and 100.0%
-       (16 Gb), ``test_perf_share``, 110.5% and 109.1% while port 0 floods
-       write row misses, ``test_perf_share_write``, and 0.213 lines a cycle
-       against 0.119 for partial writes, ``test_dr11_partial_share``. Missed
-       for a port that only writes, 42.1% (8 Gb) and 46.1% (16 Gb) of its
-       share against three read streams, ``test_dr26_write_only_share``,
-       and for a port that streams 2 KB reads at a guarantee of 0.2 lines a
-       cycle under the flood, 63.7% and 68.8%, ``test_dr31_stream_share``.
+     - Met for ports that issue random full lines: 96.3% (8 Gb) and 95.1%
+       (16 Gb), ``test_perf_share``, 103.5% and 99.5% while port 0 floods
+       write row misses, ``test_perf_share_write``, and 0.207 lines a cycle
+       against 0.119 for partial writes, ``test_dr11_partial_share``, with
+       direction phases (``make -s -f dv/tb.mk sim``). Before direction
+       phases they were 97.8% and 100.0%, 110.5% and 109.1%, and 0.213
+       (``make test COVERAGE=1``). ``test_perf_share`` has little margin at
+       16 Gb. Missed for a port that only writes, 62.1% (8 Gb) and 59.9%
+       (16 Gb) of its share against three read streams,
+       ``test_dr26_write_only_share``, and for a port that streams 2 KB
+       reads at a guarantee of 0.2 lines a cycle under the flood, 63.7% and
+       68.8% before direction phases, ``test_dr31_stream_share``.
    * - Latency-class bound
      - Missed with eight postponed refreshes and ZQCS due at 8 Gb, 212
        against 202.1 (``test_rc5_refresh_zq_limit``, see above), and at
@@ -268,18 +270,25 @@ requirements ask.
        group rank, to every pair of the 48x48 owner compare and of the ACT
        and PRE picks. No synthesis has been run since, so the +235 ps slack
        of the owner choice is not confirmed.
-   * - Guaranteed-rate exit of a served port
+   * - Guaranteed-rate turn
      - The architecture lets any port below its guaranteed rate end a phase
-       once the phase is GUAR_FLOOR cycles old. The scheduler leaves out a
-       port that has had a CAS in the phase, because with the deficit of the
-       architecture every port whose rate its traffic cannot reach is below
-       its rate in almost every cycle. In the build of direction phases
-       before this condition, the idle exit to the announced batch first and
-       the new announcement at a turn, the exit ended 1,507 of 7,017 batches
-       in ``test_perf_random`` and 531 of 4,218 in ``test_perf_share`` at
-       8 Gb (seeds of ``dv/tests/top.list``, ``make -s -f dv/tb.mk sim``),
-       which gave 55.3% and 54.7%, and a worst share of 88.4% and 86.7%, at
-       8 Gb and 16 Gb.
+       once the phase is GUAR_FLOOR cycles old. The scheduler differs in two
+       ways, both stated in the specification (Direction rules). A port
+       that has had a CAS in the phase does not turn it, because with the
+       deficit of the architecture every port whose rate its traffic cannot
+       reach is below its rate in almost every cycle. In the first build of
+       direction phases, without this condition, the exit ended 1,507 of
+       7,017 batches in ``test_perf_random`` and 531 of 4,218 in
+       ``test_perf_share`` at 8 Gb, which gave 55.3% and 54.7% and a worst
+       share of 88.4% and 86.7% (8 Gb and 16 Gb). A scratch copy of this
+       scheduler without the condition gave a worst share of 84.5% and
+       86.6%. The turn is also announced as the next batch,
+       on the rank where the port has work and the other rank first, and
+       taken when the current batch ends, instead of ending the batch at
+       once. With the exit at once the worst share was 95.9% and 94.8% and
+       ``test_dr26_write_only_share`` gave 48.7% and 48.6%, against 96.3%
+       and 95.1%, and 62.1% and 59.9%, with the announced turn. All runs
+       are seeds of ``dv/tests/top.list`` through the testbench binary.
    * - Grant after a withdrawn request
      - A rank that gives up a requested REF, SRE or power-down entry stays
        blocked for two cycles and follows a grant that the refresh arbiter

@@ -470,8 +470,9 @@ module tdmc_sched_mode
   // Exit targets
   // ==========================================================================
   logic       [MAX_RANKS-1:0] guar_ranks;
-  logic       [   RANK_W-1:0] guar_first;
   logic       [   RANK_W-1:0] guar_rank;
+  logic                       guar_due;
+  logic                       guar_next;
   logic       [   PAIR_W-1:0] phase_pair;
   logic       [   PAIR_W-1:0] mark_pair;
   batch_end_e                 mark_cause;
@@ -479,9 +480,9 @@ module tdmc_sched_mode
   logic       [   PAIR_W-1:0] idle_pick;
 
   // Ranks where a port below its rate, and not yet served in the phase, has
-  // work in the other direction. Reads after a write phase go to the other
-  // rank when they can, to skip the write-to-read gap, and writes after
-  // reads stay on the rank.
+  // work in the other direction. The turn for it is announced on the other
+  // rank when that rank has such work, so its rows open while this batch
+  // carries the bus.
   always_comb begin
     guar_ranks = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -489,8 +490,9 @@ module tdmc_sched_mode
         guar_ranks = guar_ranks | port_other_rank[p];
       end
     end
-    guar_first = mode_write ? other_rank : cur_rank;
-    guar_rank  = guar_ranks[guar_first] ? guar_first : ~guar_first;
+    guar_rank = (two_ranks && guar_ranks[other_rank]) ? other_rank : cur_rank;
+    guar_due  = settled && (phase_cycles >= guar_floor) && (guar_ranks != '0) &&
+        (next_write == mode_write);
   end
 
   // The phase length turns into the announced batch when it is of the other
@@ -599,7 +601,6 @@ module tdmc_sched_mode
   logic exit_empty;
   logic exit_length;
   logic exit_phase;
-  logic exit_guar;
   logic exit_idle;
   logic exit_mark;
   logic exit_rank;
@@ -615,7 +616,6 @@ module tdmc_sched_mode
     exit_empty = !has_work[cur_pair] && next_work;
     exit_length = length_done && next_work;
     exit_phase = (sched_phase != '0) && (phase_count >= 9'(sched_phase)) && other_work;
-    exit_guar = settled && (phase_cycles >= guar_floor) && (guar_ranks != '0);
     exit_idle = settled && (idle == 2'd2) && idle_pick_valid;
     exit_mark = fall_back && (mark_cause != BATCH_END_NONE);
     exit_rank = fall_back && two_ranks && has_work[pair(other_rank, mode_write)] &&
@@ -650,10 +650,6 @@ module tdmc_sched_mode
       end_pair  = phase_pair;
       end_kept  = 1'b1;
       end_cause = BATCH_END_PHASE;
-    end else if (exit_guar) begin
-      end_pair  = pair(guar_rank, !mode_write);
-      end_kept  = 1'b1;
-      end_cause = BATCH_END_GUAR;
     end else if (exit_idle) begin
       end_pair  = idle_pick;
       end_rule  = (idle_pick == next_pair);
@@ -667,6 +663,13 @@ module tdmc_sched_mode
     end else begin
       end_valid = 1'b0;
       end_pair  = cur_pair;
+    end
+
+    // Taking a turn that the guaranteed-rate rule announced
+    if (guar_next && (below_rate != '0) && (end_pair == next_pair) &&
+        ((end_cause == BATCH_END_EMPTY) || (end_cause == BATCH_END_LENGTH) ||
+         (end_cause == BATCH_END_IDLE))) begin
+      end_cause = BATCH_END_GUAR;
     end
   end
 
@@ -690,6 +693,26 @@ module tdmc_sched_mode
 
   assign start_pair = pair(end_rank, end_write);
 
+  // A pressing entry renames an announcement that has no pressing work
+  logic press_rename;
+
+  always_comb begin
+    logic lead_other;
+    lead_other = lead_work[pair(cur_rank, !mode_write)] ||
+        (two_ranks &&
+         (lead_work[pair(other_rank, mode_write)] || lead_work[pair(other_rank, !mode_write)]));
+    press_rename = !lead_work[next_pair] && lead_other;
+  end
+
+  // The announcement stands as the guaranteed-rate rule made it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      guar_next <= 1'b0;
+    end else begin
+      guar_next <= !end_valid && (guar_due || (guar_next && next_work && !press_rename));
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       next_write  <= 1'b0;
@@ -698,6 +721,9 @@ module tdmc_sched_mode
       if ((start_pair == next_pair) || !next_work || (end_write != next_write)) begin
         {next_rank_q, next_write} <= plans[start_pair];
       end
+    end else if (guar_due) begin
+      next_write  <= !mode_write;
+      next_rank_q <= guar_rank;
     end else if (!next_work) begin
       {next_rank_q, next_write} <= plans[cur_pair];
     end else if (!lead_work[next_pair]) begin

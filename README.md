@@ -130,22 +130,32 @@ refresh running. The requirement's target is given beside each.
 
 | Figure | Measured | Target | Test |
 | --- | --- | --- | --- |
-| Utilization, four ports streaming 2 KB bursts | 65.8% (8 Gb), 65.4% (16 Gb), 3.98 and 4.35 CAS per ACT | 85% | `test_perf_stream` |
-| The same with the two ports of each rank 32 KB apart, in different banks | 69.0% (8 Gb), 68.4% (16 Gb), 4.97 and 5.21 CAS per ACT | 85% | `test_perf_stream_split` |
-| Utilization, random 64-byte accesses, 70% reads | 62.4% (8 Gb), 61.5% (16 Gb) | 55% | `test_perf_random` |
-| Worst share of ports 1 to 3 under a port-0 read row-miss flood | 97.8% (8 Gb), 100.0% (16 Gb) of guaranteed | 95% | `test_perf_share` |
-| Worst share of ports 1 to 3 under a port-0 write row-miss flood | 110.5% (8 Gb), 109.1% (16 Gb) of guaranteed | 95% | `test_perf_share_write` |
+| Utilization, four ports streaming 2 KB bursts | 67.7% (8 Gb), 67.6% (16 Gb), 3.62 and 3.80 CAS per ACT | 85% | `test_perf_stream` |
+| The same with the two ports of each rank 32 KB apart, in different banks | 73.4% (8 Gb), 71.9% (16 Gb), 4.89 and 4.97 CAS per ACT | 85% | `test_perf_stream_split` |
+| Utilization, random 64-byte accesses, 70% reads | 58.2% (8 Gb), 57.2% (16 Gb) | 55% | `test_perf_random` |
+| Worst share of ports 1 to 3 under a port-0 read row-miss flood | 96.3% (8 Gb), 95.1% (16 Gb) of guaranteed | 95% | `test_perf_share` |
+| Worst share of ports 1 to 3 under a port-0 write row-miss flood | 103.5% (8 Gb), 99.5% (16 Gb) of guaranteed | 95% | `test_perf_share_write` |
 | Share of a port streaming 2 KB reads at a guarantee of 0.2 lines a cycle under a port-0 read row-miss flood | 63.7% (8 Gb), 68.8% (16 Gb) of guaranteed | 95% | `test_dr31_stream_share` |
-| Share of a port that only writes, at a guarantee of 0.2 lines a cycle, against three read streams | 42.1% (8 Gb), 46.1% (16 Gb) of guaranteed | 95% | `test_dr26_write_only_share` |
-| Partial-write share of port 1 under a port-0 flood | 0.213 lines a cycle | 0.119 | `test_dr11_partial_share` |
+| Share of a port that only writes, at a guarantee of 0.2 lines a cycle, against three read streams | 62.1% (8 Gb), 59.9% (16 Gb) of guaranteed | 95% | `test_dr26_write_only_share` |
+| Partial-write share of port 1 under a port-0 flood | 0.207 lines a cycle | 0.119 | `test_dr11_partial_share` |
 | Worst top-class read under the flood | 181 cycles (8 Gb), 257 (16 Gb) | 204, 284 | `test_perf_latency` |
 | Worst top-class read of a line just written on rank 0 | 173 cycles (8 Gb), 244 (16 Gb) | 204, 284 | `test_perf_latency` |
 | Unloaded top-class read, AR to last R beat, refresh off | 32.0 cycles mean | | `test_perf_latency` |
 
 The streaming target is missed, and so are the shares of a streaming port under
 the flood and of a port that only writes. `doc/known_issues.rst` lists them
-with every other failing test and every limit. The figures are those of the
-`.ci/run` below (`make test COVERAGE=1`).
+with every other failing test and every limit. The rows of the first five
+tests, the write-only share and the partial-write share were measured on the
+scheduler with direction phases, at the seeds of `dv/tests/top.list`, through
+the testbench binary (`make -s -f dv/tb.mk sim`). The other rows, the
+paragraph below and the lost-slot table are those of the `.ci/run` below
+(`make test COVERAGE=1`) on the scheduler before direction phases.
+
+With direction phases the runs of CAS of one direction hold 24.1 CAS on
+average in `test_perf_stream` at 8 Gb, 28.0 in `test_perf_stream_split`, 37.2
+in `test_perf_random` and 20.0 in `test_perf_share`, and the CAS batches 10.3,
+12.6, 6.0 and 3.7. `test_perf_random` closes 4,554 of 41,775 ACTs (10.9%)
+before any CAS at 8 Gb.
 
 `test_perf_random` also counts the ACTs whose row is closed before any CAS
 uses it: 5,059 of 45,024 (11.2%) at 8 Gb and 4,848 of 44,239 (11.0%) at
