@@ -188,26 +188,31 @@ measured it.
        68.8% before direction phases, ``test_dr31_stream_share``.
    * - Latency-class bound
      - Missed with eight postponed refreshes and ZQCS due at 8 Gb, 212
-       against 202.1 (``test_rc5_refresh_zq_limit``, see above), and at
-       seed 2 of ``test_owner_stress``, 96 against 95.2, which CI does not
-       run (``make -s -f dv/tb.mk sim``, seeds 1, 3 and 4 give 85, 90 and
-       81 against 94, and CI's seed 57 gives 82 against 94). A limit found by
-       reasoning is listed under features (two class-3 reads of one bank).
-       Met in the other tests (``make test COVERAGE=1``): worst 181 cycles
-       against 204 (8 Gb) and 257 against 284 (16 Gb) under the flood, 173
-       and 244 for a read of a line just written on rank 0,
-       ``test_perf_latency`` (seed 33). With a row conflict on the read's
-       bank timed against a forced refresh, 189 against 204 and 270 against
-       284, ``test_refresh_row_conflict``. With the latency port's reads on
-       a rank and direction that are neither current nor next, 170 against
-       204 and 259 against 284, ``test_dr25_top_class_other_batch``. With
-       forced ZQCS under a constant top-class read stream in the short
-       timing set, 82 against 90, ``test_zq_top_class``. With eight
-       postponed refreshes and ZQCS due at 16 Gb, 261 against 283.1,
-       ``test_rc5_refresh_zq_limit_16gb``. A top-class read holding a bank
+       against 202.1 on the build before direction phases
+       (``test_rc5_refresh_zq_limit``, see above), and at seed 2 of
+       ``test_owner_stress``, 96 against 95.2 on that build, which CI does
+       not run. Neither was run on the build with direction phases. A limit
+       found by reasoning is listed under features (two class-3 reads of one
+       bank). Met in the tests below, run with direction phases at the seeds
+       of ``dv/tests/top.list`` (``make -s -f dv/tb.mk sim``). Under the
+       flood, worst 164 cycles against 204 (8 Gb) and 254 against 284
+       (16 Gb), and 163 and 249 for a read of a line just written on rank 0,
+       ``test_perf_latency`` (181, 257, 173 and 244 before direction
+       phases). With a row conflict on the read's bank timed against a
+       forced refresh, 189 against 204 and 268 against 284,
+       ``test_refresh_row_conflict``. With the latency port's reads on a rank
+       and direction that are neither current nor next, 188 against 204 and
+       252 against 284, ``test_dr25_top_class_other_batch``. With forced ZQCS
+       under a constant top-class read stream in the short timing set, 85
+       against 90, ``test_zq_top_class``. In ``test_owner_stress``, 82
+       against 94 at seed 57, and 87, 88 and 88 at seeds 1, 3 and 4 on a
+       scratch copy of the same rules. A top-class read holding a bank
        against an inheriting write of another row across forced refreshes
-       ends within 206 (8 Gb) and 285 (16 Gb) cycles against the bounds of
-       237 and 317 that ``test_dr29_press_hand_over`` derives.
+       ends within 225 (8 Gb) and 311 (16 Gb) cycles against the bounds of
+       237 and 317 that ``test_dr29_press_hand_over`` derives (206 and 285
+       before direction phases). With eight postponed refreshes and ZQCS due
+       at 16 Gb, 261 against 283.1 before direction phases,
+       ``test_rc5_refresh_zq_limit_16gb``, not run since.
    * - Coverage: 90% of lines and branches, every cover point
      - Met, ``make coverage`` (figures in the README). Eight cover point bins
        are reached by no passing test and are listed with their reasons in

@@ -41,9 +41,10 @@ BL8 burst.
 - Programmable address map with bank hashing, 16 regions with cell polarity and
   coding mode, same-line ordering chain across ports.
 - Scheduler with two-stage pipelined selection, row-hit-first with an age cap,
-  bank-group alternation, write-drain watermarks, CAS batches of one rank and
-  direction with a length and an announced next batch, a guaranteed-rate
-  exit, an exit for urgent and top-class entries once their row is open, and
+  bank-group alternation, write-drain watermarks, direction phases of at most
+  SCHED_PHASE CAS in which CAS batches of one rank alternate between the
+  ranks, an announced next batch, a guaranteed-rate turn, an exit for urgent
+  and top-class entries once their row is open, and
   one owner per bank for ACT and PRE, with row runs (ROW_IDLE, ROW_RUN) and
   an idle-timed page close (PAGE_IDLE) under the adaptive page policy.
 - Timing engine for every DDR4 constraint, programmed in DRAM clocks.
@@ -63,9 +64,9 @@ The specification is `doc/interface.rst`. Known issues are listed in
 ## Release
 
 Release 1.0 is not yet made. Layout has two finished runs of nine, one of
-them failing hold at the fast corner, the direction phases of the scheduler
-are not built, the completion proof is done only in part, the age cap is not
-proved, and the streaming target is missed (see `doc/known_issues.rst`).
+them failing hold at the fast corner, the completion proof is done only in
+part, the age cap is not proved, the streaming target is missed, and so is
+the share of a port that only writes (see `doc/known_issues.rst`).
 
 ## Build and test
 
@@ -138,18 +139,19 @@ refresh running. The requirement's target is given beside each.
 | Share of a port streaming 2 KB reads at a guarantee of 0.2 lines a cycle under a port-0 read row-miss flood | 63.7% (8 Gb), 68.8% (16 Gb) of guaranteed | 95% | `test_dr31_stream_share` |
 | Share of a port that only writes, at a guarantee of 0.2 lines a cycle, against three read streams | 62.1% (8 Gb), 59.9% (16 Gb) of guaranteed | 95% | `test_dr26_write_only_share` |
 | Partial-write share of port 1 under a port-0 flood | 0.207 lines a cycle | 0.119 | `test_dr11_partial_share` |
-| Worst top-class read under the flood | 181 cycles (8 Gb), 257 (16 Gb) | 204, 284 | `test_perf_latency` |
-| Worst top-class read of a line just written on rank 0 | 173 cycles (8 Gb), 244 (16 Gb) | 204, 284 | `test_perf_latency` |
+| Worst top-class read under the flood | 164 cycles (8 Gb), 254 (16 Gb) | 204, 284 | `test_perf_latency` |
+| Worst top-class read of a line just written on rank 0 | 163 cycles (8 Gb), 249 (16 Gb) | 204, 284 | `test_perf_latency` |
 | Unloaded top-class read, AR to last R beat, refresh off | 32.0 cycles mean | | `test_perf_latency` |
 
 The streaming target is missed, and so are the shares of a streaming port under
 the flood and of a port that only writes. `doc/known_issues.rst` lists them
 with every other failing test and every limit. The rows of the first five
-tests, the write-only share and the partial-write share were measured on the
-scheduler with direction phases, at the seeds of `dv/tests/top.list`, through
-the testbench binary (`make -s -f dv/tb.mk sim`). The other rows, the
-paragraph below and the lost-slot table are those of the `.ci/run` below
-(`make test COVERAGE=1`) on the scheduler before direction phases.
+tests, the write-only share, the partial-write share and the two latency rows
+were measured on the scheduler with direction phases, at the seeds of
+`dv/tests/top.list`, through the testbench binary (`make -s -f dv/tb.mk sim`).
+The other rows, the paragraph below and the lost-slot table are those of the
+`.ci/run` below (`make test COVERAGE=1`) on the scheduler before direction
+phases.
 
 With direction phases the runs of CAS of one direction hold 24.1 CAS on
 average in `test_perf_stream` at 8 Gb, 28.0 in `test_perf_stream_split`, 37.2
