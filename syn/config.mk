@@ -54,5 +54,6 @@ export PLACE_DENSITY    ?= 0.55
 # ----------------------------------------------------------------------------
 # Hold is repaired to 20 ps, not to zero, because the parasitics extracted
 # after detailed routing can take a few ps from the global-route estimate
-# that the repair works on
+# that the repair works on. Runs with thousands of output ports take more
+# (Makefile, PNR_HOLD_*).
 export HOLD_SLACK_MARGIN ?= 20
