@@ -94,9 +94,10 @@ failure and does not fail CI. The reason given is what the failing run showed.
      - Port 2, guaranteed 0.199 lines a cycle and writing only, completes
        0.124 lines a cycle at 8 Gb and 0.119 at 16 Gb (62.1% and 59.9% of
        its share) while ports 0, 1 and 3 stream 2 KB reads (seed 56, ``make
-       -s -f dv/tb.mk sim``), against 95%, with direction phases. The build
-       before direction phases gave 42.1% and 46.1%. The data bus is used
-       in about half the cycles (16,830 CAS in 32,000 at 8 Gb), and the
+       -s -f dv/tb.mk sim`` on a scratch copy that selects the rules of this
+       scheduler by run-time switches), against 95%, with direction phases.
+       The build before direction phases gave 42.1% and 46.1%. The data bus
+       is used in about half the cycles (16,830 CAS in 32,000 at 8 Gb), and the
        readers get 0.13 lines a cycle each, so the channel has room. The
        write phases are short (4.9 CAS on average against 15.8 for the read
        phases, 1,626 phases at 8 Gb). Port 2's writes are random, and when a
@@ -176,7 +177,8 @@ measured it.
    * - 95% of the guaranteed share under a port-0 flood
      - Met for ports that issue random full lines: 96.3% (8 Gb) and 95.1%
        (16 Gb), ``test_perf_share``, 103.5% and 99.5% while port 0 floods
-       write row misses, ``test_perf_share_write``, and 0.207 lines a cycle
+       write row misses, ``test_perf_share_write`` (on the scratch copy of
+       ``test_dr26_write_only_share``), and 0.207 lines a cycle
        against 0.119 for partial writes, ``test_dr11_partial_share``, with
        direction phases (``make -s -f dv/tb.mk sim``). Before direction
        phases they were 97.8% and 100.0%, 110.5% and 109.1%, and 0.213

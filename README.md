@@ -153,7 +153,9 @@ the flood and of a port that only writes. `doc/known_issues.rst` lists them
 with every other failing test and every limit. The rows of the first five
 tests, the write-only share, the partial-write share and the two latency rows
 were measured on the scheduler with direction phases, at the seeds of
-`dv/tests/top.list`, through the testbench binary (`make -s -f dv/tb.mk sim`).
+`dv/tests/top.list`, through the testbench binary (`make -s -f dv/tb.mk sim`),
+the write-flood share and the write-only share on a scratch copy that selects
+the same rules by run-time switches.
 The other rows, the paragraph below and the lost-slot table are those of the
 `.ci/run` below (`make test COVERAGE=1`) on the scheduler before direction
 phases.
