@@ -135,13 +135,18 @@ failure and does not fail CI. The reason given is what the failing run showed.
        top-class reads of rank 0 at one line in eight cycles, and port 3
        (class 3) issues 400 single reads of rank 0, 40 to 160 cycles apart.
        Each port 3 read must end within twice its unloaded mean plus one
-       tRFC, 202.1 cycles. The worst takes 212 cycles. It took 266 before a
+       tRFC, 202.1 cycles. On the build before direction phases the worst
+       takes 212 cycles. It took 266 before a
        REF requested on a closed rank gave way to a top-class request, an
        entry's age and class were held while its rank is blocked, and a
        pressing read on a held row could issue while its rank closes. With
        those rules and the direction phases of the architecture the worst
-       was 184, so the rest of the miss comes from the rank batches of this
-       build, and it has not been traced. The 16 Gb run
+       was 184 on an earlier build. On a scratch copy that selects the
+       direction-phase rules of this build by run-time switches it passes at
+       seed 59 with 191 cycles against 202.1 (``make -s -f dv/tb.mk sim``),
+       and seed 2 of ``test_owner_stress`` gives 82 against 95.2. Neither was
+       run on this build itself, so the row stays until ``make test``
+       confirms it. The 16 Gb run
        (``test_rc5_refresh_zq_limit_16gb``) passes.
 
 Missed targets
@@ -296,6 +301,16 @@ requirements ask.
        ``test_dr26_write_only_share`` gave 48.7% and 48.6%, against 96.3%
        and 95.1%, and 62.1% and 59.9%, with the announced turn. All runs
        are seeds of ``dv/tests/top.list`` through the testbench binary.
+   * - Announcement between a pressing entry and an owed port
+     - Found by reasoning, not seen in a test. While the announced batch is
+       of the current direction and has no pressing entry, a pressing entry
+       of the current direction on the other rank renames it to that rank,
+       and in the next cycle the guaranteed-rate rule renames it to the
+       other direction. As long as both conditions hold the announcement
+       changes every cycle, so the owners of the next-batch group change
+       with it. The pressing entry itself owns its bank through its own
+       group and ends the batch once its row is open, so the age cap and
+       the latency bound do not depend on the announcement.
    * - Grant after a withdrawn request
      - A rank that gives up a requested REF, SRE or power-down entry stays
        blocked for two cycles and follows a grant that the refresh arbiter
