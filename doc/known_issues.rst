@@ -17,41 +17,33 @@ failure and does not fail CI. The reason given is what the failing run showed.
    * - Test
      - Reason
    * - ``test_perf_stream``
-     - Utilization is 69.3% at 8 Gb and 67.1% at 16 Gb against the 85% target
-       (seed 25, 64,000-cycle windows, ``make -s -f dv/tb.mk sim``), with
-       3.72 and 3.67 CAS per ACT and CAS batches of 11.1 and 10.9 on
-       average (3,754 of 3,986 ending by the idle exit at 8 Gb). The
-       lost-slot table of the README gives the causes (from an earlier
-       build). The build with the owner order by guaranteed rate gave 65.8%
-       and 65.4% with 3.98 and 4.35 CAS per ACT and batches of 8.7 and 8.9
-       (``make test COVERAGE=1``), and the build before row runs and the
-       idle-timed page close 68.6% and 67.8% with 2.69 and 2.73 CAS per ACT
-       and batches of 9.6 CAS. The rank batches of this build run one batch
-       per rank and direction while the other direction has work, and the
-       batches stay short; the direction phases of the architecture are not
-       built (see features below). Guaranteed rates of 0 or 32 in place of
-       the reset 64 gave 67.8% and 68.2% at 8 Gb on an earlier build, but 32
-       took the 16 Gb top-class read under the flood in
-       ``test_perf_latency`` to 410 cycles against 284, so the rates stay as
-       the test sets them.
+     - Utilization is 67.7% at 8 Gb and 67.6% at 16 Gb against the 85% target
+       (seed 25, 64,000-cycle windows, ``make -s -f dv/tb.mk sim``) with
+       direction phases, with 3.62 and 3.80 CAS per ACT, CAS batches of 10.3
+       and 10.5 on average (3,806 of 4,191 ending by the idle exit at 8 Gb,
+       153 by length and 9 by the phase length) and direction phases of 24.1
+       and 24.6 CAS. Before direction phases, with row runs and the
+       idle-timed close, it was 65.8% and 65.4% (``make test COVERAGE=1``)
+       with 3.98 and 4.35 CAS per ACT and batches of 8.7 CAS, and before
+       those rules 68.6% and 67.8%. The batches still end mostly by the idle
+       exit, after about 10 CAS, so phases stay near 25 CAS against
+       SCHED_PHASE 64. Guaranteed rates of 0 or 32 in place of the reset 64
+       gave 67.8% and 68.2% at 8 Gb on an earlier build, but 32 took the
+       16 Gb top-class read under the flood in ``test_perf_latency`` to 410
+       cycles against 284, so the rates stay as the test sets them.
    * - ``test_perf_stream_split``
      - The traffic of ``test_perf_stream`` with the two ports of each rank
        32 KB apart, so that they stream in different banks. Utilization is
-       78.2% at 8 Gb and 76.9% at 16 Gb against the 85% target (seed 25,
-       ``make -s -f dv/tb.mk sim``), with 6.82 and 6.74 CAS per ACT and
-       batches of 15.4 and 15.3 CAS. The build before row runs and the
-       idle-timed close gave 80.2% and 78.5% with 3.63 and 3.69 CAS per ACT,
-       and the build with the owner order by guaranteed rate 69.0% and
-       68.4% with 4.97 and 5.21 (see features below). A DRAM command trace
-       shows that the two ports of a rank do not stay in different banks.
-       Each port has up to 16 KB in flight, and once one port's reads reach
-       the bank that the other port's writes are still using, the two
-       streams change the rows of that bank between batches. In a DRAM
-       command trace of the 8 Gb run of a copy of the RTL with the same
-       owner order, which gave the same figures, 616 of the 818 ACTs of the second
-       10,000 cycles opened a bank whose last row belonged to the other
-       port of its rank, and 1,274 of 1,410 in the seventh, while the CAS in
-       those spans fell from 8,717 to 6,996.
+       73.4% at 8 Gb and 71.9% at 16 Gb against the 85% target (seed 25,
+       ``make -s -f dv/tb.mk sim``) with direction phases, with 4.89 and
+       4.97 CAS per ACT, CAS batches of 12.6 and 12.5 (2,600 of 3,739 ending
+       by the idle exit at 8 Gb and 638 by length) and direction phases of
+       28.0 and 27.2 CAS. Before direction phases it was 69.0% and 68.4%
+       (``make test COVERAGE=1``), and before row runs and the idle-timed
+       close 80.2% and 78.5% with 3.63 and 3.69 CAS per ACT. Single runs of
+       the build before direction phases with ROW_IDLE 0, ROW_RUN 0,
+       PAGE_IDLE 0, 8, 128 or 255, or the open policy, gave between 67.6%
+       and 73.8% at 8 Gb, so no one field accounts for the drop.
    * - ``unit_sched_prep``
      - In the class-0 random mix 8.5% of the ACTs are closed by a PRE before
        any CAS to their row (183 of 2,159 at seed 1, ``make test
@@ -90,45 +82,50 @@ failure and does not fail CI. The reason given is what the failing run showed.
        at 8 Gb for N of 64 and 54.8% for N of 128, against 62.4% without
        the rule, so none of these was kept.
    * - ``unit_sched_rules``
-     - The phases of direction phases fail, because direction phases are not
-       built (see features below) (``make -f dv/unit/sched/unit.mk
+     - Every phase passes at product size (``make -f dv/unit/sched/unit.mk
        run-rules``, seeds 1 and 2, which give the same result because the
-       phases draw no random stimulus). At product size the phase-length
-       phases see read phases of up to 64 CAS under SCHED_PHASE 16, a write
-       batch that ended by its length is followed by reads instead of the
-       other rank's writes, and after a read phase reached SCHED_PHASE with
-       port 2's writes waiting the next CAS is not a write. Row idle
-       protection and its lapse, the one-CAS row, the idle page close and
-       the hand-over after ROW_RUN pass at product size and at the proof
-       size (71 hand-overs at the proof size, longest wait 93 cycles).
+       phases draw no random stimulus). Three phases fail at the proof size.
+       In the two phase-length phases and the phase-cap phase, reads of the
+       8-entry queue pass AGE_THRESH (400) while a read phase runs, so in
+       the cycle after the PHASE exit turns to writes an urgent read ends the
+       write batch by the pressing exit before any write CAS, and a new read
+       phase starts (a run of 306 read CAS against SCHED_PHASE 64 at seed 1,
+       traced on the mode unit). The phases count runs of CAS of one
+       direction on the command interface, so the empty write phase between
+       them is not seen. The pressing exit ranks above the phase length in
+       the specification, so the scheduler follows it, but the proof size
+       then does not exercise the length rule. The row-run hand-over fails
+       as before: with one rank, rows of two streams sharing a bank served
+       35 CAS with the other row waiting since the 32nd (ROW_RUN 32), one
+       more than the two picks that the state two cycles before a command
+       allows, although the bank changed hands 35 times and no entry waited
+       more than 90 cycles.
    * - ``test_dr26_write_only_share``
      - Port 2, guaranteed 0.199 lines a cycle and writing only, completes
-       0.084 lines a cycle at 8 Gb and 0.092 at 16 Gb (42.1% and 46.1% of
-       its share) while ports 0, 1 and 3 stream 2 KB reads (seed 56,
-       ``make test COVERAGE=1``), against 95%. The build before row runs gave
-       0.098 and 0.086 (49.3% and 43.0%). The direction phases with the
-       deficit of the architecture gave 74.2% and 75.8% in a build that is
-       not kept (see features below). Before the turn for owed writes (see features below) it
-       completed 0.062 and 0.060. A signal trace of that build at 8 Gb showed
-       port 2 below its rate in almost every cycle, with about 15 queued
-       writes, 6 of them with their rows open, about 7 banks owned through
-       the last owner group, and a ready write in at least 97% of the read
-       cycles after the first 8,000, so the deficit and the owner groups
-       worked. No write batch was
-       announced, because one port's writes count only up to WR_MAX (16)
-       toward WM_HIGH (40), and the guaranteed-rate exit fired in 3 of
-       3,307 batches, because read batches end by the idle exit after about
-       10 cycles and rarely reach GUAR_FLOOR (32). With the turn, write
-       batches hold about 5 writes and come after about four read batches,
-       and the data bus is used in 59.5% of the cycles at 8 Gb. A build
-       that turned for any port with an issuable write and a deficit counted
-       over every cycle with queued work (which also chose the owner group)
-       gave port 2 83.4% and 81.7%, but the flooding port then turned every
-       read batch, and ``test_perf_share_write`` fell to 70.4% and
-       ``test_perf_share`` to 82.5% (8 Gb). A build with the ready-write
-       rule, that deficit for the turn, and owed writes of the other rank
-       holding off the low watermark gave 41.1% and 46.4%. All figures are
-       from builds without coverage.
+       0.124 lines a cycle at 8 Gb and 0.119 at 16 Gb (62.1% and 59.9% of
+       its share) while ports 0, 1 and 3 stream 2 KB reads (seed 56, ``make
+       -s -f dv/tb.mk sim`` on a scratch copy that selects the rules of this
+       scheduler by run-time switches), against 95%, with direction phases.
+       The build before direction phases gave 42.1% and 46.1%. The data bus
+       is used in about half the cycles (16,830 CAS in 32,000 at 8 Gb), and the
+       readers get 0.13 lines a cycle each, so the channel has room. The
+       write phases are short (4.9 CAS on average against 15.8 for the read
+       phases, 1,626 phases at 8 Gb). Port 2's writes are random, and when a
+       phase turns to them most of their rows are still held by the read
+       streams, so the write batch has few row hits and the idle exit turns
+       back to reads after a few CAS. A full-line write completes when it
+       is admitted, so port 2's rate is the rate at which its queue entries
+       are freed. Two variants were measured and not kept. Holding a phase
+       that a guaranteed-rate turn opened, against the idle and watermark
+       exits, while that port has queued writes or complete write lines
+       waiting at its port and is below its rate, gave 74.3% and 72.6% (and
+       73.4% and 72.2% with the turn announced), but ``test_perf_share``
+       fell to 91.3% and 86.8%. The first build of direction phases, whose
+       guaranteed-rate exit ended the batch at once for any port below its
+       rate, gave 74.2% and 75.8% before row runs were merged and 66.0% and
+       65.5% after, with ``test_perf_random`` and ``test_perf_share``
+       failing. No derivation shows 95% to be out of reach, so the test is
+       listed as failing.
    * - ``test_dr31_stream_share``
      - Port 2, guaranteed 0.199 lines a cycle (RATE_GUAR 51) and streaming
        2 KB reads over rank 0, completes 0.149 lines a cycle at 8 Gb and
@@ -181,13 +178,18 @@ failure and does not fail CI. The reason given is what the failing run showed.
        top-class reads of rank 0 at one line in eight cycles, and port 3
        (class 3) issues 400 single reads of rank 0, 40 to 160 cycles apart.
        Each port 3 read must end within twice its unloaded mean plus one
-       tRFC, 202.1 cycles. The worst takes 212 cycles. It took 266 before a
+       tRFC, 202.1 cycles. On the build before direction phases the worst
+       takes 212 cycles. It took 266 before a
        REF requested on a closed rank gave way to a top-class request, an
        entry's age and class were held while its rank is blocked, and a
        pressing read on a held row could issue while its rank closes. With
        those rules and the direction phases of the architecture the worst
-       was 184, so the rest of the miss comes from the rank batches of this
-       build, and it has not been traced. The 16 Gb run
+       was 184 on an earlier build. On a scratch copy that selects the
+       direction-phase rules of this build by run-time switches it passes at
+       seed 59 with 191 cycles against 202.1 (``make -s -f dv/tb.mk sim``),
+       and seed 2 of ``test_owner_stress`` gives 82 against 95.2. Neither was
+       run on this build itself, so the row stays until ``make test``
+       confirms it. The 16 Gb run
        (``test_rc5_refresh_zq_limit_16gb``) passes.
 
 Missed targets
@@ -203,52 +205,64 @@ measured it.
    * - Target
      - Status
    * - Streaming utilization 85%
-     - Missed: 69.3% (8 Gb) and 67.1% (16 Gb), ``test_perf_stream``, and
-       78.2% and 76.9%, ``test_perf_stream_split``, with row runs and the
-       idle-timed page close and without the owner order by guaranteed rate
-       (``make -s -f dv/tb.mk sim``, seed 25). Before row runs, with bank
+     - Missed: 67.7% (8 Gb) and 67.6% (16 Gb), ``test_perf_stream``, and
+       73.4% and 71.9%, ``test_perf_stream_split``, with direction phases
+       (``make -s -f dv/tb.mk sim``, seed 25). Before direction phases, with
+       row runs and the idle-timed page close, 65.8% and 65.4%, and 69.0%
+       and 68.4% (``make test COVERAGE=1``). Before those rules, with bank
        owners, the announced next batch and admission without rounds, 68.6%
-       and 67.8%, and 80.2% and 78.5% (``make test COVERAGE=1``). The
-       direction phases of the architecture are not built (see features
-       below).
+       and 67.8%, and 80.2% and 78.5%. The best figures of any scheduler are
+       these and 73.5% (an earlier attempt not kept).
    * - Random utilization 55%
-     - Met: 62.4% (8 Gb) and 61.3% (16 Gb), ``test_perf_random`` (seed 26,
-       ``make -s -f dv/tb.mk sim``), with 11.7% and 11.4% of the ACTs
-       closed before any CAS (see ``unit_sched_prep``). Before row runs and
-       the idle-timed close it was 63.2% and 62.6% with 10.9% and 10.8%
-       (``make test COVERAGE=1``).
+     - Met: 58.2% (8 Gb) and 57.2% (16 Gb), ``test_perf_random`` (seed 26,
+       ``make -s -f dv/tb.mk sim``), with direction phases, with 10.9% and
+       11.0% of the ACTs closed before any CAS (see ``unit_sched_prep``).
+       Before direction phases it was 62.4% and 61.5% with 11.2% and 11.0%
+       (``make test COVERAGE=1``), and before row runs and the idle-timed
+       close 63.2% and 62.6%. Direction phases lengthen the runs of one
+       direction to about 37 CAS, and the write batches that follow a turn
+       start with fewer rows open (2.2 row hits against 4.2 before).
    * - 95% of the guaranteed share under a port-0 flood
-     - Met for ports that issue random full lines: 101.7% (8 Gb) and 96.9%
-       (16 Gb), ``test_perf_share``, 110.6% and 109.3% while port 0 floods
-       write row misses, ``test_perf_share_write``, and 0.213 lines a cycle
-       against 0.119 for partial writes, ``test_dr11_partial_share``
-       (``make -s -f dv/tb.mk sim`` at the seeds of ``dv/tests/top.list``). Missed
-       for a port that only writes, 42.1% (8 Gb) and 46.1% (16 Gb) of its
-       share against three read streams, ``test_dr26_write_only_share``,
-       and for a port that streams 2 KB reads at a guarantee of 0.2 lines a
-       cycle under the flood, 74.8% and 73.3%, ``test_dr31_stream_share``.
+     - Met for ports that issue random full lines: 96.3% (8 Gb) and 95.1%
+       (16 Gb), ``test_perf_share``, 103.5% and 99.5% while port 0 floods
+       write row misses, ``test_perf_share_write`` (on the scratch copy of
+       ``test_dr26_write_only_share``), and 0.207 lines a cycle
+       against 0.119 for partial writes, ``test_dr11_partial_share``, with
+       direction phases (``make -s -f dv/tb.mk sim``). Before direction
+       phases they were 97.8% and 100.0%, 110.5% and 109.1%, and 0.213
+       (``make test COVERAGE=1``). ``test_perf_share`` has little margin at
+       16 Gb. Missed for a port that only writes, 62.1% (8 Gb) and 59.9%
+       (16 Gb) of its share against three read streams,
+       ``test_dr26_write_only_share``, and for a port that streams 2 KB
+       reads at a guarantee of 0.2 lines a cycle under the flood, 63.7% and
+       68.8% before direction phases, ``test_dr31_stream_share``.
    * - Latency-class bound
      - Missed with eight postponed refreshes and ZQCS due at 8 Gb, 212
-       against 202.1 (``test_rc5_refresh_zq_limit``, see above), and at
-       seed 2 of ``test_owner_stress``, 96 against 95.2, which CI does not
-       run (``make -s -f dv/tb.mk sim``, seeds 1, 3 and 4 give 85, 90 and
-       81 against 94, and CI's seed 57 gives 82 against 94). A limit found by
-       reasoning is listed under features (two class-3 reads of one bank).
-       Met in the other tests (``make test COVERAGE=1``): worst 181 cycles
-       against 204 (8 Gb) and 257 against 284 (16 Gb) under the flood, 173
-       and 244 for a read of a line just written on rank 0,
-       ``test_perf_latency`` (seed 33). With a row conflict on the read's
-       bank timed against a forced refresh, 189 against 204 and 270 against
-       284, ``test_refresh_row_conflict``. With the latency port's reads on
-       a rank and direction that are neither current nor next, 170 against
-       204 and 259 against 284, ``test_dr25_top_class_other_batch``. With
-       forced ZQCS under a constant top-class read stream in the short
-       timing set, 82 against 90, ``test_zq_top_class``. With eight
-       postponed refreshes and ZQCS due at 16 Gb, 261 against 283.1,
-       ``test_rc5_refresh_zq_limit_16gb``. A top-class read holding a bank
+       against 202.1 on the build before direction phases
+       (``test_rc5_refresh_zq_limit``, see above), and at seed 2 of
+       ``test_owner_stress``, 96 against 95.2 on that build, which CI does
+       not run. Neither was run on the build with direction phases. A limit
+       found by reasoning is listed under features (two class-3 reads of one
+       bank). Met in the tests below, run with direction phases at the seeds
+       of ``dv/tests/top.list`` (``make -s -f dv/tb.mk sim``). Under the
+       flood, worst 164 cycles against 204 (8 Gb) and 254 against 284
+       (16 Gb), and 163 and 249 for a read of a line just written on rank 0,
+       ``test_perf_latency`` (181, 257, 173 and 244 before direction
+       phases). With a row conflict on the read's bank timed against a
+       forced refresh, 189 against 204 and 268 against 284,
+       ``test_refresh_row_conflict``. With the latency port's reads on a rank
+       and direction that are neither current nor next, 188 against 204 and
+       252 against 284, ``test_dr25_top_class_other_batch``. With forced ZQCS
+       under a constant top-class read stream in the short timing set, 85
+       against 90, ``test_zq_top_class``. In ``test_owner_stress``, 82
+       against 94 at seed 57, and 87, 88 and 88 at seeds 1, 3 and 4 on a
+       scratch copy of the same rules. A top-class read holding a bank
        against an inheriting write of another row across forced refreshes
-       ends within 206 (8 Gb) and 285 (16 Gb) cycles against the bounds of
-       237 and 317 that ``test_dr29_press_hand_over`` derives.
+       ends within 225 (8 Gb) and 311 (16 Gb) cycles against the bounds of
+       237 and 317 that ``test_dr29_press_hand_over`` derives (206 and 285
+       before direction phases). With eight postponed refreshes and ZQCS due
+       at 16 Gb, 261 against 283.1 before direction phases,
+       ``test_rc5_refresh_zq_limit_16gb``, not run since.
    * - Coverage: 90% of lines and branches, every cover point
      - Met, ``make coverage`` (figures in the README). Eight cover point bins
        are reached by no passing test and are listed with their reasons in
@@ -307,57 +321,39 @@ requirements ask.
        queued entry hit the row two cycles earlier and the row had no ACT or
        CAS for PAGE_IDLE + 2 cycles.
    * - Owner choice timing
-     - The 48x48 owner compare and the ACT and PRE picks compare the
-       three-bit group rank and age, as in the synthesized RTL. The row-run
-       terms reach the group register and the PRE eligibility through one
-       per-bank flag each. No synthesis has been run on them, so the
-       +235 ps slack of the owner choice is not confirmed.
-   * - Owner order by guaranteed rate
-     - The architecture orders the entries of a port below its guaranteed
-       rate first within each owner group (review row R31). This is not
-       built, and the owner groups are ordered by age alone. With the rule,
-       ``test_perf_stream_split`` gave 69.0% (8 Gb) and 68.4% (16 Gb) with
-       4.97 and 5.21 CAS per ACT, and without it 78.2% and 76.9% with 6.82 and 6.74
-       (``make -s -f dv/tb.mk sim``, seed 25). A copy of the RTL that kept
-       the rule in the ACT and PRE picks only gave 78.2% at 8 Gb, and one
-       that kept it in the owner choice only gave 73.1%, so most of the loss
-       comes from the owner choice. In streaming every port is guaranteed a
-       quarter of the channel and falls below its rate in turn, so the rule
-       hands shared banks to whichever stream lags and keeps the two streams
-       of a rank in the same banks. It did not help the case of R31 either,
-       because the flooding port is below its own rate as well:
-       ``test_dr31_stream_share`` gave port 2 63.7% and 68.8% with it and
-       74.8% and 73.3% without it.
-   * - Direction phases
-     - The scheduler still runs the rank batches of the specification
-       (section Scheduling), one batch per rank and direction while the other
-       direction has work. The direction phases of the architecture, with
-       rank batches alternating inside a phase, SCHED_BATCH.SCHED_PHASE, a
-       guaranteed-rate floor counted over the phase and a deficit counted
-       only for entries not waiting behind their own port in the same bank,
-       were built and measured but are not in this build, because three
-       tests that pass here failed with them: ``test_perf_random`` 55.5% and
-       54.7% against 55%, ``test_perf_share`` 91.2% and 92.2% against 95%,
-       and ``test_owner_stress`` 103 cycles against 94. The same build gave
-       ``test_perf_stream`` 67.6% and 66.3%, ``test_perf_stream_split``
-       70.2% and 68.4% and ``test_dr26_write_only_share`` 74.2% and 75.8% of
-       the share (8 Gb and 16 Gb, seeds of ``dv/tests/top.list``, ``make -s
-       -f dv/tb.mk sim``). Together with row runs the streaming figures were
-       67.0% and 66.3%, and 69.3% and 68.1%. SCHED_PHASE is held by the
-       register file and has no effect. With current-batch heads always
-       ahead of next-batch heads at admission, the phase build gave 67.4% and
-       65.8% in place of 67.6% and 66.3%, so admission keeps its turns.
-   * - Turn for owed writes
-     - The architecture turns reads to writes only by the watermarks, the
-       pressing entries and the guaranteed-rate exit. A port that only
-       writes reaches none of them under read streams (see
-       ``test_dr26_write_only_share``), so the announcement also turns
-       reads to writes, without waiting for the other rank, for a port below
-       its rate that has more than WM_LOW ready writes on a rank. The ready
-       writes keep a port whose writes miss in one bank group from turning
-       every batch. The rule raises the write-only share from 30% to 43% at
-       worst and leaves ``test_perf_share`` and ``test_perf_share_write``
-       at or near their figures, but does not give the share.
+     - The guaranteed-rate order adds one bit, compared beside the three-bit
+       group rank, to every pair of the 48x48 owner compare and of the ACT
+       and PRE picks. No synthesis has been run since, so the +235 ps slack
+       of the owner choice is not confirmed.
+   * - Guaranteed-rate turn
+     - The architecture lets any port below its guaranteed rate end a phase
+       once the phase is GUAR_FLOOR cycles old. The scheduler differs in two
+       ways, both stated in the specification (Direction rules). A port
+       that has had a CAS in the phase does not turn it, because with the
+       deficit of the architecture every port whose rate its traffic cannot
+       reach is below its rate in almost every cycle. In the first build of
+       direction phases, without this condition, the exit ended 1,507 of
+       7,017 batches in ``test_perf_random`` and 531 of 4,218 in
+       ``test_perf_share`` at 8 Gb, which gave 55.3% and 54.7% and a worst
+       share of 88.4% and 86.7% (8 Gb and 16 Gb). A scratch copy of this
+       scheduler without the condition gave a worst share of 84.5% and
+       86.6%. The turn is also announced as the next batch,
+       on the rank where the port has work and the other rank first, and
+       taken when the current batch ends, instead of ending the batch at
+       once. With the exit at once the worst share was 95.9% and 94.8% and
+       ``test_dr26_write_only_share`` gave 48.7% and 48.6%, against 96.3%
+       and 95.1%, and 62.1% and 59.9%, with the announced turn. All runs
+       are seeds of ``dv/tests/top.list`` through the testbench binary.
+   * - Announcement between a pressing entry and an owed port
+     - Found by reasoning, not seen in a test. While the announced batch is
+       of the current direction and has no pressing entry, a pressing entry
+       of the current direction on the other rank renames it to that rank,
+       and in the next cycle the guaranteed-rate rule renames it to the
+       other direction. As long as both conditions hold the announcement
+       changes every cycle, so the owners of the next-batch group change
+       with it. The pressing entry itself owns its bank through its own
+       group and ends the batch once its row is open, so the age cap and
+       the latency bound do not depend on the announcement.
    * - Grant after a withdrawn request
      - A rank that gives up a requested REF, SRE or power-down entry stays
        blocked for two cycles and follows a grant that the refresh arbiter

@@ -41,9 +41,10 @@ BL8 burst.
 - Programmable address map with bank hashing, 16 regions with cell polarity and
   coding mode, same-line ordering chain across ports.
 - Scheduler with two-stage pipelined selection, row-hit-first with an age cap,
-  bank-group alternation, write-drain watermarks, CAS batches of one rank and
-  direction with a length and an announced next batch, a guaranteed-rate
-  exit, an exit for urgent and top-class entries once their row is open, and
+  bank-group alternation, write-drain watermarks, direction phases of at most
+  SCHED_PHASE CAS in which CAS batches of one rank alternate between the
+  ranks, an announced next batch, a guaranteed-rate turn, an exit for urgent
+  and top-class entries once their row is open, and
   one owner per bank for ACT and PRE, with row runs (ROW_IDLE, ROW_RUN) and
   an idle-timed page close (PAGE_IDLE) under the adaptive page policy.
 - Timing engine for every DDR4 constraint, programmed in DRAM clocks.
@@ -63,9 +64,9 @@ The specification is `doc/interface.rst`. Known issues are listed in
 ## Release
 
 Release 1.0 is not yet made. Layout has two finished runs of nine, one of
-them failing hold at the fast corner, the direction phases of the scheduler
-are not built, the completion proof is done only in part, the age cap is not
-proved, and the streaming target is missed (see `doc/known_issues.rst`).
+them failing hold at the fast corner, the completion proof is done only in
+part, the age cap is not proved, the streaming target is missed, and so is
+the share of a port that only writes (see `doc/known_issues.rst`).
 
 ## Build and test
 
@@ -135,26 +136,35 @@ refresh running. The requirement's target is given beside each.
 
 | Figure | Measured | Target | Test |
 | --- | --- | --- | --- |
-| Utilization, four ports streaming 2 KB bursts | 69.3% (8 Gb), 67.1% (16 Gb), 3.72 and 3.67 CAS per ACT | 85% | `test_perf_stream` |
-| The same with the two ports of each rank 32 KB apart, in different banks | 78.2% (8 Gb), 76.9% (16 Gb), 6.82 and 6.74 CAS per ACT | 85% | `test_perf_stream_split` |
-| Utilization, random 64-byte accesses, 70% reads | 62.4% (8 Gb), 61.3% (16 Gb) | 55% | `test_perf_random` |
-| Worst share of ports 1 to 3 under a port-0 read row-miss flood | 101.7% (8 Gb), 96.9% (16 Gb) of guaranteed | 95% | `test_perf_share` |
-| Worst share of ports 1 to 3 under a port-0 write row-miss flood | 110.6% (8 Gb), 109.3% (16 Gb) of guaranteed | 95% | `test_perf_share_write` |
-| Share of a port streaming 2 KB reads at a guarantee of 0.2 lines a cycle under a port-0 read row-miss flood | 74.8% (8 Gb), 73.3% (16 Gb) of guaranteed | 95% | `test_dr31_stream_share` |
-| Share of a port that only writes, at a guarantee of 0.2 lines a cycle, against three read streams | 42.1% (8 Gb), 46.1% (16 Gb) of guaranteed | 95% | `test_dr26_write_only_share` |
-| Partial-write share of port 1 under a port-0 flood | 0.213 lines a cycle | 0.119 | `test_dr11_partial_share` |
-| Worst top-class read under the flood | 181 cycles (8 Gb), 257 (16 Gb) | 204, 284 | `test_perf_latency` |
-| Worst top-class read of a line just written on rank 0 | 173 cycles (8 Gb), 244 (16 Gb) | 204, 284 | `test_perf_latency` |
+| Utilization, four ports streaming 2 KB bursts | 67.7% (8 Gb), 67.6% (16 Gb), 3.62 and 3.80 CAS per ACT | 85% | `test_perf_stream` |
+| The same with the two ports of each rank 32 KB apart, in different banks | 73.4% (8 Gb), 71.9% (16 Gb), 4.89 and 4.97 CAS per ACT | 85% | `test_perf_stream_split` |
+| Utilization, random 64-byte accesses, 70% reads | 58.2% (8 Gb), 57.2% (16 Gb) | 55% | `test_perf_random` |
+| Worst share of ports 1 to 3 under a port-0 read row-miss flood | 96.3% (8 Gb), 95.1% (16 Gb) of guaranteed | 95% | `test_perf_share` |
+| Worst share of ports 1 to 3 under a port-0 write row-miss flood | 103.5% (8 Gb), 99.5% (16 Gb) of guaranteed | 95% | `test_perf_share_write` |
+| Share of a port streaming 2 KB reads at a guarantee of 0.2 lines a cycle under a port-0 read row-miss flood | 63.7% (8 Gb), 68.8% (16 Gb) of guaranteed | 95% | `test_dr31_stream_share` |
+| Share of a port that only writes, at a guarantee of 0.2 lines a cycle, against three read streams | 62.1% (8 Gb), 59.9% (16 Gb) of guaranteed | 95% | `test_dr26_write_only_share` |
+| Partial-write share of port 1 under a port-0 flood | 0.207 lines a cycle | 0.119 | `test_dr11_partial_share` |
+| Worst top-class read under the flood | 164 cycles (8 Gb), 254 (16 Gb) | 204, 284 | `test_perf_latency` |
+| Worst top-class read of a line just written on rank 0 | 163 cycles (8 Gb), 249 (16 Gb) | 204, 284 | `test_perf_latency` |
 | Unloaded top-class read, AR to last R beat, refresh off | 32.0 cycles mean | | `test_perf_latency` |
 
 The streaming target is missed, and so are the shares of a streaming port under
 the flood and of a port that only writes. `doc/known_issues.rst` lists them
-with every other failing test and every limit. The figures are those of the
-`.ci/run` below (`make test COVERAGE=1`), except the two streaming rows, the
-random row and the three share rows of ports under the read or write flood,
-which were measured by `make -s -f dv/tb.mk sim` at the seeds of
-`dv/tests/top.list` after the owner order by guaranteed rate was taken out.
-The text and the lost-slot table below are from the earlier run.
+with every other failing test and every limit. The rows of the first five
+tests, the write-only share, the partial-write share and the two latency rows
+were measured on the scheduler with direction phases, at the seeds of
+`dv/tests/top.list`, through the testbench binary (`make -s -f dv/tb.mk sim`),
+the write-flood share and the write-only share on a scratch copy that selects
+the same rules by run-time switches.
+The other rows, the paragraph below and the lost-slot table are those of the
+`.ci/run` below (`make test COVERAGE=1`) on the scheduler before direction
+phases.
+
+With direction phases the runs of CAS of one direction hold 24.1 CAS on
+average in `test_perf_stream` at 8 Gb, 28.0 in `test_perf_stream_split`, 37.2
+in `test_perf_random` and 20.0 in `test_perf_share`, and the CAS batches 10.3,
+12.6, 6.0 and 3.7. `test_perf_random` closes 4,554 of 41,775 ACTs (10.9%)
+before any CAS at 8 Gb.
 
 `test_perf_random` also counts the ACTs whose row is closed before any CAS
 uses it: 5,059 of 45,024 (11.2%) at 8 Gb and 4,848 of 44,239 (11.0%) at
