@@ -325,6 +325,22 @@ requirements ask.
        group rank, to every pair of the 48x48 owner compare and of the ACT
        and PRE picks. No synthesis has been run since, so the +235 ps slack
        of the owner choice is not confirmed.
+   * - Owner order by guaranteed rate
+     - The architecture orders the entries of a port below its guaranteed
+       rate first within each owner group (review row R31). This is not
+       built, and the owner groups are ordered by age alone. With the rule,
+       ``test_perf_stream_split`` gave 69.0% (8 Gb) and 68.4% (16 Gb) with
+       4.97 and 5.21 CAS per ACT, and without it 78.2% and 76.9% with 6.82 and 6.74
+       (``make -s -f dv/tb.mk sim``, seed 25). A copy of the RTL that kept
+       the rule in the ACT and PRE picks only gave 78.2% at 8 Gb, and one
+       that kept it in the owner choice only gave 73.1%, so most of the loss
+       comes from the owner choice. In streaming every port is guaranteed a
+       quarter of the channel and falls below its rate in turn, so the rule
+       hands shared banks to whichever stream lags and keeps the two streams
+       of a rank in the same banks. It did not help the case of R31 either,
+       because the flooding port is below its own rate as well:
+       ``test_dr31_stream_share`` gave port 2 63.7% and 68.8% with it and
+       74.8% and 73.3% without it.
    * - Guaranteed-rate turn
      - The architecture lets any port below its guaranteed rate end a phase
        once the phase is GUAR_FLOOR cycles old. The scheduler differs in two

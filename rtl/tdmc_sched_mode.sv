@@ -120,6 +120,7 @@ module tdmc_sched_mode
   // Per rank and direction, indexed by pair()
   logic [    PAIRS-1:0]                has_work;
   logic [    PAIRS-1:0][    CNT_W-1:0] ready_count;
+  logic [    PAIRS-1:0][  ENTRIES-1:0] ready_member;
   logic [    PAIRS-1:0]                lead_ready;
   logic [    PAIRS-1:0]                urgent_ready;
   logic [    PAIRS-1:0]                lead_work;
@@ -134,6 +135,7 @@ module tdmc_sched_mode
       wr_blocking     <= '0;
       has_work        <= '0;
       ready_count     <= '0;
+      ready_member    <= '0;
       lead_ready      <= '0;
       urgent_ready    <= '0;
       lead_work       <= '0;
@@ -155,6 +157,9 @@ module tdmc_sched_mode
       wr_urgent   <= {wr_urgent[0], |(wr_issuable & urgent)};
       wr_blocking <= {wr_blocking[0], |(wr_issuable & blocks_read)};
 
+      // The ready counts are summed from the members of the cycle before,
+      // because the legality that makes an entry ready arrives too late for
+      // a 48-input count in the same cycle
       for (int p = 0; p < PAIRS; p++) begin
         logic [CNT_W-1:0] sum;
         logic             any;
@@ -173,7 +178,8 @@ module tdmc_sched_mode
               (p[0] ? wr_issuable[i] : rd_issuable[i]);
           lead = urgent[i] || top_class[i] || blocks_read[i];
           any = any || member;
-          sum = sum + CNT_W'(member && hit_ready[i]);
+          sum = sum + CNT_W'(ready_member[p][i]);
+          ready_member[p][i] <= member && hit_ready[i];
           lead_hit = lead_hit || (member && hit_ready[i] && lead);
           urgent_hit = urgent_hit || (member && hit_ready[i] && urgent[i]);
           lead_any = lead_any || (member && lead);
