@@ -901,14 +901,18 @@ closed.
   ``LEAD = floor((C + tRP + tXP + tZQCS + 2 x tRFC) / 4) + 16`` and
   ``C = max(tRAS, AL + CWL + 4 + tWR, AL + tRTP)``.
 
-A REF requested before the last moment while no top-class request waited
-for the rank and every bank of the rank was closed (by the first moment above,
-by joining the other rank's window, or as a due refresh) is withdrawn when a
-top-class request for the rank enters the queue before the REF is granted,
-and is requested again by the same rules. Otherwise a second owed REF,
-requested during the first one's tRFC, would cost a read queued in that tRFC
-a second tRFC. A REF that has precharged the rank is not withdrawn, because
-the rows it closed are lost either way.
+A REF started before the last moment while no top-class request waited for
+the rank (by the first moment above, by joining the other rank's window, or
+as a due refresh) is withdrawn when a top-class request for the rank enters
+the queue before the REF is granted, provided every bank of the rank was
+closed when the REF started or the rank still has a row open. The REF is
+requested again by the same rules. Otherwise a second owed REF, requested
+during the first one's tRFC, or a REF that joined the other rank's window
+just before the read arrived, would cost that read a tRFC it need not pay.
+A REF whose own PREA has closed the rank is not withdrawn, because the rows
+it closed are lost either way. The queue state reaches the refresh unit a
+cycle late, so a REF can still be withdrawn in the two cycles after its
+PREA.
 
 The block lasts until the precharge is legal, which is the longest of tRAS
 after the last ACT, AL + CWL + 4 + tWR after the last write and AL + tRTP after

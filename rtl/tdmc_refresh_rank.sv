@@ -102,6 +102,7 @@ module tdmc_refresh_rank
   logic                     mstr_entry_d;
   logic                     ref_first_q;
   logic                     ref_yield_q;
+  logic                     ref_open_q;
   logic                     withdraw_last_q;
 
   // ==========================================================================
@@ -298,18 +299,22 @@ module tdmc_refresh_rank
   // ==========================================================================
   // Refresh that gives way to a top-class request
   // ==========================================================================
-  // A REF started on a closed rank before the last moment, with no top-class
-  // request waiting, is given up if one arrives before its grant. Otherwise
-  // a second owed REF queued behind the first one's tRFC costs a read that
-  // arrived in between another tRFC. A REF that had to precharge the rank
-  // is kept, because the rows it closed are already lost.
+  // A REF started before the last moment, with no top-class request waiting,
+  // is given up if one arrives before its grant while the rank is either
+  // still open or was already closed at the start. Otherwise a second owed
+  // REF queued behind the first one's tRFC, or a REF that joined the other
+  // rank's window, costs a read that arrived in between a tRFC it need not
+  // pay. Once its own PREA has closed the rank the REF is kept, because the
+  // rows it closed are already lost.
   always_ff @(posedge clk) begin
     if (!rst_n || !enable) begin
       ref_yield_q <= 1'b0;
+      ref_open_q  <= 1'b0;
     end else if ((state_q == ST_IDLE) && !mstr_active &&
                  (force_start || due_start || join_start)) begin
-      ref_yield_q <= closed && !last_moment && !ref_first_q;
-    end else if (last_moment || gnt) begin
+      ref_yield_q <= !last_moment && !ref_first_q;
+      ref_open_q  <= !closed;
+    end else if (last_moment || gnt || (ref_open_q && closed)) begin
       ref_yield_q <= 1'b0;
     end
   end
