@@ -914,6 +914,11 @@ it closed are lost either way. The queue state reaches the refresh unit a
 cycle late, so a REF can still be withdrawn in the two cycles after its
 PREA.
 
+A rank does not request a REF, ZQCS or SRE until tRFC less two cycles has
+passed since its last REF. Such a request could not be granted earlier, and
+while it waited it would hold the maintenance request slot against a REF of
+the other rank that is ready to go.
+
 The block lasts until the precharge is legal, which is the longest of tRAS
 after the last ACT, AL + CWL + 4 + tWR after the last write and AL + tRTP after
 the last read of the rank (C above, 13 cycles at DDR4-3200), never their sum.

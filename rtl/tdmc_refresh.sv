@@ -61,9 +61,10 @@ module tdmc_refresh
   localparam int unsigned BANK_IDX_W = RANK_W + BG_W + BA_W;
 
   // Covers the block reaching the scheduler, the PREA pick and the REF
-  // request. Two tRFC are counted because a REF of the other rank may hold
-  // the request slot while it waits for its own tRFC.
+  // request. Two tRFC are counted, which also covers a REF of the other rank
+  // taking the request slot first.
   localparam int unsigned LEAD_MARGIN = 16;
+  localparam int unsigned RFC_W = 9;
 
   // ==========================================================================
   // Derived configuration
@@ -75,6 +76,7 @@ module tdmc_refresh
   logic [NCK_SUM_W-1:0] row_close_q;
   logic [NCK_SUM_W-1:0] wait_sum_q;
   logic [   LEAD_W-1:0] lead_cycles_q;
+  logic [    RFC_W-1:0] rfc_wait_q;
   logic [NCK_SUM_W-1:0] close_nck;
   logic [   REFI_W-1:0] refi_cycles;
   logic [          3:0] postpone_limit;
@@ -90,6 +92,7 @@ module tdmc_refresh
       row_close_q      <= '0;
       wait_sum_q       <= '0;
       lead_cycles_q    <= '1;
+      rfc_wait_q       <= '0;
     end else begin
       write_recovery_q <= NCK_SUM_W'(csr.cfg.timing.cwl) + NCK_SUM_W'(csr.cfg.timing.al) +
                           NCK_SUM_W'(csr.cfg.timing.t_wr) + NCK_SUM_W'(4);
@@ -99,6 +102,9 @@ module tdmc_refresh
                           NCK_SUM_W'(csr.cfg.timing.t_zqcs) +
                           (NCK_SUM_W'(csr.cfg.timing.t_rfc) << 1);
       lead_cycles_q <= LEAD_W'((close_nck + wait_sum_q) >> 2) + LEAD_W'(LEAD_MARGIN);
+      // Two cycles short of tRFC, the request and its pick
+      rfc_wait_q <= (csr.cfg.timing.t_rfc[10:2] > RFC_W'(2)) ?
+          csr.cfg.timing.t_rfc[10:2] - RFC_W'(2) : '0;
     end
   end
 
@@ -207,7 +213,8 @@ module tdmc_refresh
       tdmc_refresh_rank #(
           .REFI_W(REFI_W),
           .LEAD_W(LEAD_W),
-          .DEBT_W(DEBT_W)
+          .DEBT_W(DEBT_W),
+          .RFC_W (RFC_W)
       ) u_rank (
           .clk           (clk),
           .rst_n         (rst_n),
@@ -226,6 +233,7 @@ module tdmc_refresh
           .pd_clk_stop   (csr.cfg.refresh.pd_clk_stop),
           .zq_limit      (csr.cfg.refresh.zq_limit),
           .zq_guard      (csr.cfg.refresh.zq_guard),
+          .rfc_wait      (rfc_wait_q),
           .kilo_tick     (kilo_tick),
           .pending       (maint.pending[r]),
           .top_pending   (maint.top_pending[r]),

@@ -7,7 +7,8 @@ module tdmc_refresh_rank
     parameter int unsigned REFI_W = 14,
     parameter int unsigned LEAD_W = 12,
     parameter int unsigned IDLE_W = 24,
-    parameter int unsigned DEBT_W = 6
+    parameter int unsigned DEBT_W = 6,
+    parameter int unsigned RFC_W  = 9
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,6 +29,7 @@ module tdmc_refresh_rank
     input logic              pd_clk_stop,
     input logic [      15:0] zq_limit,
     input logic [      11:0] zq_guard,
+    input logic [ RFC_W-1:0] rfc_wait,
     input logic              kilo_tick,
 
     // Rank status
@@ -104,6 +106,7 @@ module tdmc_refresh_rank
   logic                     ref_yield_q;
   logic                     ref_open_q;
   logic                     withdraw_last_q;
+  logic        [ RFC_W-1:0] rfc_count_q;
 
   // ==========================================================================
   // Refresh interval and owed count
@@ -178,6 +181,26 @@ module tdmc_refresh_rank
       idle_q <= idle_q + IDLE_W'(1);
     end
   end
+
+  // ==========================================================================
+  // tRFC after a REF
+  // ==========================================================================
+  // A REF, ZQCS or SRE is not requested while the rank's last REF still runs,
+  // so that it never holds the arbiter against the other rank's REF
+  logic rfc_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      rfc_count_q <= '0;
+    end else if (ref_grant) begin
+      rfc_count_q <= rfc_wait;
+    end else if (rfc_count_q != '0) begin
+      rfc_count_q <= rfc_count_q - RFC_W'(1);
+    end
+  end
+
+  assign rfc_busy = (rfc_count_q != '0) &&
+                    ((op_q == MNT_REF) || (op_q == MNT_ZQCS) || (op_q == MNT_SRE));
 
   // ==========================================================================
   // ZQ calibration
@@ -491,7 +514,8 @@ module tdmc_refresh_rank
 
   always_comb begin : outputs
     // SRX and PDX wait until the clock has run for tCKSRX
-    issue_req = (state_q == ST_ISSUE) && (clk_ready || ((op_q != MNT_SRX) && (op_q != MNT_PDX)));
+    issue_req = (state_q == ST_ISSUE) && !rfc_busy &&
+                (clk_ready || ((op_q != MNT_SRX) && (op_q != MNT_PDX)));
     issue_op = op_q;
     block = (state_q != ST_IDLE);
     close = closing && ((op_q == MNT_REF) || (op_q == MNT_ZQCS) || (op_q == MNT_SRE) ||
