@@ -2,7 +2,8 @@
 // tdmc_maint_bind.sv : binds the refresh and initialization checkers
 // ============================================================================
 bind tdmc_refresh_rank tdmc_maint_chk #(
-    .DEBT_W(DEBT_W)
+    .DEBT_W(DEBT_W),
+    .RFC_W (RFC_W)
 ) u_maint_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -26,7 +27,8 @@ bind tdmc_refresh_rank tdmc_maint_chk #(
     .mstr_sr       (mstr_sr),
     .zq_force_go   (zq_force_go),
     .ref_first     (ref_first_q),
-    .ref_yield     (ref_yield_q)
+    .ref_yield     (ref_yield_q),
+    .rfc_wait      (rfc_wait)
 );
 
 bind tdmc_init tdmc_init_chk u_init_chk (

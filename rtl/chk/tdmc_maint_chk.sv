@@ -4,7 +4,8 @@
 module tdmc_maint_chk
   import tdmc_pkg::*;
 #(
-    parameter int unsigned DEBT_W = 6
+    parameter int unsigned DEBT_W = 6,
+    parameter int unsigned RFC_W  = 9
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -28,7 +29,8 @@ module tdmc_maint_chk
     input logic                     mstr_sr,
     input logic                     zq_force_go,
     input logic                     ref_first,
-    input logic                     ref_yield
+    input logic                     ref_yield,
+    input logic        [ RFC_W-1:0] rfc_wait
 );
 
   logic signed [DEBT_W-1:0] postpone_s;
@@ -111,6 +113,26 @@ module tdmc_maint_chk
       issue_op
   ))
   else $error("maintenance request dropped before its grant");
+
+  // A REF, ZQCS or SRE is requested only once the last REF's tRFC, less two
+  // cycles, has passed
+  logic [RFC_W:0] since_ref;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      since_ref <= '1;
+    end else if (gnt && issue_op == MNT_REF) begin
+      since_ref <= '0;
+    end else if (since_ref != '1) begin
+      since_ref <= since_ref + 1'b1;
+    end
+  end
+
+  a_req_after_rfc :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+    issue_req && (issue_op == MNT_REF || issue_op == MNT_ZQCS || issue_op == MNT_SRE) |->
+      (since_ref >= {1'b0, rfc_wait}))
+  else $error("REF, ZQCS or SRE requested within the last REF's tRFC");
 
   a_req_blocked :
   assert property (@(posedge clk) disable iff (!rst_n || !enable) issue_req |-> block)
