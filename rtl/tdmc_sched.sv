@@ -331,6 +331,7 @@ module tdmc_sched
       .bank_kept    (bank_kept),
       .bank_run_over(bank_run_over),
       .act_picked   (act_picked),
+      .rmw_picked   (cas_picked & rmw_read & pressing),
       .owns         (owns),
       .lose         (lose),
       .act_elig     (act_elig),

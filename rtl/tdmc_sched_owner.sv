@@ -31,6 +31,9 @@ module tdmc_sched_owner
     // ACT picked this cycle, one-hot or zero
     input logic [ENTRIES-1:0] act_picked,
 
+    // Read CAS of an urgent or class-3 RMW picked this cycle
+    input logic [ENTRIES-1:0] rmw_picked,
+
     // Per entry
     output logic [ENTRIES-1:0]              owns,
     output logic [ENTRIES-1:0]              lose,
@@ -144,7 +147,8 @@ module tdmc_sched_owner
   // own hold register clears. A pressing RMW keeps the bank after its read
   // CAS while the merge read returns, because its write CAS needs the same
   // row and a row change in that gap costs the class bound about tRAS + tRP
-  // + tRCD.
+  // + tRCD. Its read CAS takes the hold even when the row was already open
+  // and the RMW never issued an ACT.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       cand[i] = ready[i] && (group[i] != GROUP_NONE);
@@ -194,7 +198,7 @@ module tdmc_sched_owner
   for (genvar i = 0; i < ENTRIES; i++) begin : g_keep
     assign displaced[i] = |(same_bank[i] & takes);
     assign own_d[i]     = takes[i] || (held[i] && !displaced[i]);
-    assign hold_d[i]    = own_d[i] && (held[i] || act_picked[i]);
+    assign hold_d[i]    = own_d[i] && (held[i] || act_picked[i] || rmw_picked[i]);
   end
 
   assign lose     = owns & ~own_d;
