@@ -761,9 +761,12 @@ ESCAL_TIME cycles the request waits, up to 3. An entry becomes urgent once it
 has waited AGE_THRESH cycles. Neither count includes the cycles in which the
 entry's rank is blocked for maintenance, so the entries that wait through a
 refresh or ZQCS keep their class and urgency, and the rank's top-class
-requests are served first after it. Urgent entries go first, oldest first.
-The age cap, the longest time an entry may wait in the queue, is AGE_THRESH
-plus the margin given in section 10.5, not counting those cycles either.
+requests are served first after it. A top-class request that reaches the
+queue while a REF of its rank waits for its grant can make that REF give way
+(section 10.3), so that it does not pay a tRFC the rank does not yet need.
+Urgent entries go first, oldest first. The age cap, the longest time an
+entry may wait in the queue, is AGE_THRESH plus the margin given in section
+10.5, not counting those cycles either.
 
 Each cycle admission also gives the scheduler, for each port, the complete
 full-line writes waiting in its write stream (head included), capped at
@@ -904,15 +907,23 @@ closed.
 A REF started before the last moment while no top-class request waited for
 the rank (by the first moment above, by joining the other rank's window, or
 as a due refresh) is withdrawn when a top-class request for the rank enters
-the queue before the REF is granted, provided every bank of the rank was
-closed when the REF started or the rank still has a row open. The REF is
-requested again by the same rules. Otherwise a second owed REF, requested
-during the first one's tRFC, or a REF that joined the other rank's window
-just before the read arrived, would cost that read a tRFC it need not pay.
-A REF whose own PREA has closed the rank is not withdrawn, because the rows
-it closed are lost either way. The queue state reaches the refresh unit a
-cycle late, so a REF can still be withdrawn in the two cycles after its
-PREA.
+the queue before the REF is granted, in the cases below. The REF is then
+requested again by the same rules.
+
+* Every bank of the rank was closed when the REF started. Otherwise a second
+  owed REF, requested during the first one's tRFC, would cost a read queued
+  in that tRFC a second tRFC.
+* The REF is due or joined the other rank's window, and its own PREA has not
+  yet closed the rank. Otherwise a read that arrives just after the join
+  pays a tRFC that the rank did not yet need. A rank whose joined REF was
+  withdrawn this way does not join the same window again, so that a
+  top-class stream does not find the rank blocked at each of its gaps.
+
+A forced REF that found a row open is not withdrawn, because the first moment
+above starts it at every gap of a top-class stream. A REF whose own PREA has
+closed the rank is not withdrawn either, because the rows it closed are lost.
+The queue state reaches the refresh unit a cycle late, so a REF can still be
+withdrawn in the cycle of its PREA or the next.
 
 A rank does not request a REF, ZQCS or SRE until tRFC less two cycles has
 passed since its last REF. Such a request could not be granted earlier, and

@@ -105,6 +105,7 @@ module tdmc_refresh_rank
   logic                     ref_first_q;
   logic                     ref_yield_q;
   logic                     ref_open_q;
+  logic                     join_skip_q;
   logic                     withdraw_last_q;
   logic        [ RFC_W-1:0] rfc_count_q;
 
@@ -293,7 +294,7 @@ module tdmc_refresh_rank
   assign force_start = window_open && !hold &&
                        (last_moment || (!zq_recent && (!top_pending || ref_first_q)));
   assign due_start = ref_en && !hold && owed && !pending;
-  assign join_start = ref_en && !hold && owed && partner_ref && !top_pending;
+  assign join_start = ref_en && !hold && owed && partner_ref && !top_pending && !join_skip_q;
   assign pullin_start = ref_en && !hold && (debt_q > -pullin_s) && !pending &&
                         (idle_q >= IDLE_W'(PULLIN_IDLE));
   assign sr_want      = sr_en && !hold && !offline && !pending && (debt_q <= 0) && !last_moment &&
@@ -322,20 +323,19 @@ module tdmc_refresh_rank
   // ==========================================================================
   // Refresh that gives way to a top-class request
   // ==========================================================================
-  // A REF started before the last moment, with no top-class request waiting,
-  // is given up if one arrives before its grant while the rank is either
-  // still open or was already closed at the start. Otherwise a second owed
-  // REF queued behind the first one's tRFC, or a REF that joined the other
-  // rank's window, costs a read that arrived in between a tRFC it need not
-  // pay. Once its own PREA has closed the rank the REF is kept, because the
-  // rows it closed are already lost.
+  // A REF started before the last moment with no top-class request waiting
+  // is given up if one arrives before its grant, when the rank was closed at
+  // the start, or when the REF is due or joined the other rank's window and
+  // its own PREA has not yet closed the rank. Otherwise the read pays a tRFC
+  // it need not pay. A forced REF on an open rank is kept, because it starts
+  // at every gap of a top-class stream and would block the rank at each one.
   always_ff @(posedge clk) begin
     if (!rst_n || !enable) begin
       ref_yield_q <= 1'b0;
       ref_open_q  <= 1'b0;
     end else if ((state_q == ST_IDLE) && !mstr_active &&
                  (force_start || due_start || join_start)) begin
-      ref_yield_q <= !last_moment && !ref_first_q;
+      ref_yield_q <= !last_moment && !ref_first_q && (closed || !force_start);
       ref_open_q  <= !closed;
     end else if (last_moment || gnt || (ref_open_q && closed)) begin
       ref_yield_q <= 1'b0;
@@ -366,6 +366,16 @@ module tdmc_refresh_rank
   assign sre_drop = (op_q == MNT_SRE) && ref_en && !hold && owed;
   assign top_drop = ref_yield_q && (op_q == MNT_REF) && top_pending && !last_moment;
   assign give_up = (hold && (op_q == MNT_REF)) || pullin_drop || pd_drop || sre_drop || top_drop;
+
+  // A joined REF that gave way on an open rank does not join the same window
+  // again, so that the rank is not blocked at every gap of a top-class stream
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable || !partner_ref) begin
+      join_skip_q <= 1'b0;
+    end else if (top_drop && ref_open_q) begin
+      join_skip_q <= 1'b1;
+    end
+  end
 
   // A change of PD_CLK_STOP takes effect by leaving and entering again
   assign wake = pending || ref_wake || zq_start || sr_want || !pd_en || mstr_prep ||
