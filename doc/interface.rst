@@ -1239,7 +1239,8 @@ The owner groups are listed below, highest first.
 The owner holds the bank from the ACT of its row until its CAS issues or it
 is cancelled. An urgent or class-3 RMW holds it from its read CAS through its
 write CAS, because the merge read returns within a fixed time and the write
-needs the same row. A held bank passes to the bank's first entry only in the
+needs the same row. It takes that hold at its read CAS also when it found its
+row already open and issued no ACT. A held bank passes to the bank's first entry only in the
 cases listed below.
 
 .. list-table::
