@@ -143,8 +143,8 @@ covered.
      - ``test_rc5_refresh_latency_bound`` at 8 Gb and
        ``test_rc5_refresh_latency_bound_16gb`` pass with one postponed
        refresh and no ZQCS. With eight postponed refreshes and ZQCS due,
-       ``test_rc5_refresh_zq_limit_16gb`` passes and
-       ``test_rc5_refresh_zq_limit`` fails (see the known issues)
+       ``test_rc5_refresh_zq_limit`` and
+       ``test_rc5_refresh_zq_limit_16gb`` pass
    * - R11
      - Port 0's row-miss partial writes hold six of eight shared RMW slots
        through a whole write batch, and the other ports' partial writes

@@ -182,27 +182,34 @@ measured it.
        and for a port that streams 2 KB reads at a guarantee of 0.2 lines a
        cycle under the flood, 63.7% and 68.8%, ``test_dr31_stream_share``.
    * - Latency-class bound
-     - Missed with eight postponed refreshes and ZQCS due at 8 Gb, 212
-       against 202.1 (``test_rc5_refresh_zq_limit``, see above), and at
-       seed 2 of ``test_owner_stress``, 96 against 95.2, which CI does not
-       run (``make -s -f dv/tb.mk sim``, seeds 1, 3 and 4 give 85, 90 and
-       81 against 94, and CI's seed 57 gives 82 against 94). A limit found by
-       reasoning is listed under features (two class-3 reads of one bank).
-       Met in the other tests (``make test COVERAGE=1``): worst 181 cycles
-       against 204 (8 Gb) and 257 against 284 (16 Gb) under the flood, 173
-       and 244 for a read of a line just written on rank 0,
+     - Missed at seed 3 of ``test_owner_stress``, which CI does not run, 101
+       cycles against 94.0. A forced REF of rank 0 started on an open rank
+       with no top-class request waiting, the top-class read reached the
+       queue two cycles later behind a class-3 partial write of its line,
+       and it paid the block (18 cycles to the REF), tRFC, the merge read of
+       the partial write and the write-to-read turnaround. A forced REF that
+       found a row open does not give way to such a read, because a build in
+       which it did blocked the rank at every gap of the top-class stream of
+       ``test_zq_top_class`` and took that test to 97 against 90. Seeds 1, 2,
+       4 and 57 give 86, 84, 85 and 85 against 94.0, 95.2, 94.0 and 94.0. A
+       limit found by reasoning is listed under features (two class-3 reads
+       of one bank). Met in the other tests (top-level testbench without
+       coverage, seeds of ``dv/tests/top.list``): with eight postponed
+       refreshes and ZQCS due, 185 against 202.1 (8 Gb) and 250 against
+       283.1 (16 Gb), ``test_rc5_refresh_zq_limit`` and its 16 Gb run. Worst
+       181 cycles against 204 (8 Gb) and 257 against 284 (16 Gb) under the
+       flood, 173 and 244 for a read of a line just written on rank 0,
        ``test_perf_latency`` (seed 33). With a row conflict on the read's
-       bank timed against a forced refresh, 189 against 204 and 270 against
-       284, ``test_refresh_row_conflict``. With the latency port's reads on
-       a rank and direction that are neither current nor next, 170 against
-       204 and 259 against 284, ``test_dr25_top_class_other_batch``. With
-       forced ZQCS under a constant top-class read stream in the short
-       timing set, 82 against 90, ``test_zq_top_class``. With eight
-       postponed refreshes and ZQCS due at 16 Gb, 261 against 283.1,
-       ``test_rc5_refresh_zq_limit_16gb``. A top-class read holding a bank
-       against an inheriting write of another row across forced refreshes
-       ends within 206 (8 Gb) and 285 (16 Gb) cycles against the bounds of
-       237 and 317 that ``test_dr29_press_hand_over`` derives.
+       bank timed against a forced refresh, 189 against 204 and
+       270 against 284, ``test_refresh_row_conflict``. With the
+       latency port's reads on a rank and direction that are neither current
+       nor next, 170 against 204 and 253 against 284,
+       ``test_dr25_top_class_other_batch``. With forced ZQCS under a constant
+       top-class read stream in the short timing set, 81 against 90,
+       ``test_zq_top_class``. A top-class read holding a bank against an
+       inheriting write of another row across forced refreshes ends within
+       206 (8 Gb) and 285 (16 Gb) cycles against the bounds of 237 and
+       317 that ``test_dr29_press_hand_over`` derives.
    * - Coverage: 90% of lines and branches, every cover point
      - Met, ``make coverage`` (figures in the README). Eight cover point bins
        are reached by no passing test and are listed with their reasons in
@@ -249,7 +256,11 @@ requirements ask.
        (``age_small_bmc`` trace at step 57). An urgent or class-3 RMW keeps
        the bank it holds from its read CAS to its write CAS, because its
        write lost the row to a class-0 read in that gap
-       (``test_owner_stress`` trace). Among bank owners a write that blocks
+       (``test_owner_stress`` trace). It takes that hold at its read CAS also
+       when its row was already open, because such an RMW, which had issued
+       no ACT and so held nothing, lost its row in the same way at seeds 1
+       and 2 of ``test_owner_stress`` and its chained top-class read took 99
+       and 101 cycles against 94.0 and 95.2. Among bank owners a write that blocks
        a waiting read ranks by the class and urgency it inherits from that
        read, so a write blocking a class-0 read ranks with its own batch.
    * - Row-run and page-policy checks
@@ -329,11 +340,18 @@ requirements ask.
        the banks of the latency port, passes at seeds 59 and 60, but no test
        places a read against this case.
    * - Proofs after the refresh and block rules
-     - The REF that gives way to a top-class request, the age and class held
-       while a rank is blocked, and the read that may issue on a closing rank
-       were checked in simulation only. ``make formal`` and ``make
-       formal-prove``, whose scheduler harness contains the refresh unit,
-       were not run on them.
+     - With the REF withdrawal rules and the request gate after tRFC of this
+       build, the ``make formal`` tasks ``maint_kind``, ``maint_rank_kind``
+       and ``maint_unit_kind`` and the harness simulation ``maint-unit-sim``
+       pass. After the bank hold of a pressing RMW at its read CAS,
+       ``timing_kind``, ``age_inv`` and ``timing_bmc`` pass. The other
+       ``make formal`` tasks and ``make formal-prove`` were not run on these
+       rules.
+   * - REF withdrawn at its PREA
+     - The queue state reaches the refresh unit a cycle late, so a due or
+       joined REF can be withdrawn in the cycle of its PREA or the next. The
+       rank then loses its open rows without being refreshed. This was found
+       by reasoning, and no test checks how often it happens.
    * - Pulled-in refresh
      - A read to an idle rank can wait up to one tRFC behind a refresh the rank
        pulled in.
@@ -426,16 +444,16 @@ requirements ask.
    * - Review rows without a full top-level run
      - ``test_rc5_refresh_latency_bound``, the test of rows R10 and S5, runs
        at 8 Gb and at 16 Gb (``test_rc5_refresh_latency_bound_16gb``), worst
-       178 cycles against 202.0 and 257 against 282.0 (seeds 24 and 58,
-       ``make -f dv/tb.mk sim``). It programs
+       180 cycles against 202.0 and 256 against 282.0 (seeds 24 and 58,
+       top-level testbench without coverage). It programs
        POSTPONE_MAX 1 and the reset ZQ interval, so rank 0 owes at most one
        refresh and no ZQCS is issued in the run. Its reads arrive at random
        times and are not placed against the start of the forced-refresh
        block, so the S5 case (the read's ACT due one cycle after the block
        starts, behind a write of its row) is reached only by chance. The
        R10 conditions, eight postponed refreshes and a due ZQCS, are run by
-       ``test_rc5_refresh_zq_limit`` and its 16 Gb run, which pass with 184
-       against 202.1 and 261 against 283.1 (seeds 59 and 60).
+       ``test_rc5_refresh_zq_limit`` and its 16 Gb run, which pass with 185
+       against 202.1 and 250 against 283.1 (seeds 59 and 60).
        ``test_same_line_storm`` at seeds 35, 37 and 39 keeps the
        reset map, and the scrubber, which walks 428 to 479 lines in those
        runs, passes only the row-0 storm lines. ``test_same_line_storm_low_map``
