@@ -195,18 +195,31 @@ PNR_TOP_maint    := tdmc_pnr_maint
 PNR_PARAMS_sched := ENTRIES 16
 
 # The die must also hold the wrapper pins (about 41 a micron of edge), so
-# units with wide line interfaces get a lower utilization than the config's
-PNR_UTIL_profiler := 35
+# units with wide line interfaces get a lower utilization than the config's.
+# The profiler's 5,570 pins need 26% or less, and at 24% the hold buffers of
+# its 1,706 registered outputs crowded the edge rows until detailed placement
+# failed in clock tree synthesis.
+PNR_UTIL_profiler := 15
 PNR_UTIL_regs     := 25
 PNR_UTIL_wpath    := 4
 PNR_UTIL_admit    := 30
 PNR_UTIL_maint    := 10
 
+# Output paths of the runs with thousands of ports lost up to 38 ps of hold
+# slack between global and detailed routing (the maintenance run ended at
+# -18.4 ps at the fast corner with 20 ps), so they repair with more margin.
+# At 50 ps the maintenance run stopped at the resizer's buffer limit after
+# 3,095 hold buffers in clock tree synthesis, and the profiler run failed
+# detailed placement after 2,299.
+PNR_HOLD_maint    := 30
+PNR_HOLD_wpath    := 50
+
 PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK) \
                DESIGN_NAME=$(PNR_TOP_$*) NUM_CORES=$(PNR_CORES) \
                $(if $(PNR_PARAMS_$*),VERILOG_TOP_PARAMS="$(PNR_PARAMS_$*)") \
-               $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*))
+               $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*)) \
+               $(if $(PNR_HOLD_$*),HOLD_SLACK_MARGIN=$(PNR_HOLD_$*))
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
