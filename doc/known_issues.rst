@@ -129,22 +129,6 @@ failure and does not fail CI. The reason given is what the failing run showed.
        the same figures, so the stream is not held back by its own issue
        limit. A quarter of the stream's lines fall in bank group 0, as in
        review row R31, but where they wait has not been traced.
-   * - ``test_rc5_refresh_zq_limit``
-     - Top-class reads miss the latency-class bound when rank 0 may postpone
-       eight refreshes and ZQCS falls due every 1,024 cycles (POSTPONE_MAX 8,
-       ZQ_INTERVAL 1, 8 Gb, seed 59, ``make test``). Port 0 keeps 32 requests
-       on rank 0, 80% of them writes, port 1 loads rank 1, port 2 streams
-       top-class reads of rank 0 at one line in eight cycles, and port 3
-       (class 3) issues 400 single reads of rank 0, 40 to 160 cycles apart.
-       Each port 3 read must end within twice its unloaded mean plus one
-       tRFC, 202.1 cycles. The worst takes 212 cycles. It took 266 before a
-       REF requested on a closed rank gave way to a top-class request, an
-       entry's age and class were held while its rank is blocked, and a
-       pressing read on a held row could issue while its rank closes. With
-       those rules and the direction phases of the architecture the worst
-       was 184, so the rest of the miss comes from the rank batches of this
-       build, and it has not been traced. The 16 Gb run
-       (``test_rc5_refresh_zq_limit_16gb``) passes.
 
 Missed targets
 ==============
@@ -196,7 +180,9 @@ measured it.
        of one bank). Met in the other tests (top-level testbench without
        coverage, seeds of ``dv/tests/top.list``): with eight postponed
        refreshes and ZQCS due, 185 against 202.1 (8 Gb) and 250 against
-       283.1 (16 Gb), ``test_rc5_refresh_zq_limit`` and its 16 Gb run. Worst
+       283.1 (16 Gb), ``test_rc5_refresh_zq_limit`` and its 16 Gb run, and
+       185 for the 8 Gb run in the coverage build (``make -s -f dv/tb.mk sim
+       COVERAGE=1``). Worst
        181 cycles against 204 (8 Gb) and 257 against 284 (16 Gb) under the
        flood, 173 and 244 for a read of a line just written on rank 0,
        ``test_perf_latency`` (seed 33). With a row conflict on the read's
