@@ -326,13 +326,15 @@ requirements ask.
        the banks of the latency port, passes at seeds 59 and 60, but no test
        places a read against this case.
    * - Proofs after the refresh and block rules
-     - With the REF withdrawal rules and the request gate after tRFC of this
-       build, the ``make formal`` tasks ``maint_kind``, ``maint_rank_kind``
-       and ``maint_unit_kind`` and the harness simulation ``maint-unit-sim``
-       pass. After the bank hold of a pressing RMW at its read CAS,
-       ``timing_kind``, ``age_inv`` and ``timing_bmc`` pass. The other
-       ``make formal`` tasks and ``make formal-prove`` were not run on these
-       rules.
+     - With the REF withdrawal rules, the request gate after tRFC and the
+       bank hold of a pressing RMW at its read CAS, the ``make formal`` tasks
+       ``maint_kind``, ``maint_unit_kind``, ``timing_kind``,
+       ``timing_bg_kind``, ``timing_rank_kind``, ``timing_short_kind``,
+       ``age_inv`` and ``timing_bmc`` pass. ``maint_rank_kind`` and
+       ``maint-unit-sim`` pass with the refresh rules but ran before the RMW
+       hold change. ``timing_bg_bmc``, ``timing_rank_bmc``, ``sched-sim``,
+       ``maint-sim``, ``age-short-sim`` and ``make formal-prove`` were not
+       run on these rules.
    * - REF withdrawn at its PREA
      - The queue state reaches the refresh unit a cycle late, so a due or
        joined REF can be withdrawn in the cycle of its PREA or the next. The
