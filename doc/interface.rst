@@ -778,9 +778,12 @@ ESCAL_TIME cycles the request waits, up to 3. An entry becomes urgent once it
 has waited AGE_THRESH cycles. Neither count includes the cycles in which the
 entry's rank is blocked for maintenance, so the entries that wait through a
 refresh or ZQCS keep their class and urgency, and the rank's top-class
-requests are served first after it. Urgent entries go first, oldest first.
-The age cap, the longest time an entry may wait in the queue, is AGE_THRESH
-plus the margin given in section 10.5, not counting those cycles either.
+requests are served first after it. A top-class request that reaches the
+queue while a REF of its rank waits for its grant can make that REF give way
+(section 10.3), so that it does not pay a tRFC the rank does not yet need.
+Urgent entries go first, oldest first. The age cap, the longest time an
+entry may wait in the queue, is AGE_THRESH plus the margin given in section
+10.5, not counting those cycles either.
 
 Each cycle admission also gives the scheduler, for each port, the complete
 full-line writes waiting in its write stream (head included), capped at
@@ -927,14 +930,31 @@ closed.
   ``LEAD = floor((C + tRP + tXP + tZQCS + 2 x tRFC) / 4) + 16`` and
   ``C = max(tRAS, AL + CWL + 4 + tWR, AL + tRTP)``.
 
-A REF requested before the last moment while no top-class request waited
-for the rank and every bank of the rank was closed (by the first moment above,
-by joining the other rank's window, or as a due refresh) is withdrawn when a
-top-class request for the rank enters the queue before the REF is granted,
-and is requested again by the same rules. Otherwise a second owed REF,
-requested during the first one's tRFC, would cost a read queued in that tRFC
-a second tRFC. A REF that has precharged the rank is not withdrawn, because
-the rows it closed are lost either way.
+A REF started before the last moment while no top-class request waited for
+the rank (by the first moment above, by joining the other rank's window, or
+as a due refresh) is withdrawn when a top-class request for the rank enters
+the queue before the REF is granted, in the cases below. The REF is then
+requested again by the same rules.
+
+* Every bank of the rank was closed when the REF started. Otherwise a second
+  owed REF, requested during the first one's tRFC, would cost a read queued
+  in that tRFC a second tRFC.
+* The REF is due or joined the other rank's window, and its own PREA has not
+  yet closed the rank. Otherwise a read that arrives just after the join
+  pays a tRFC that the rank did not yet need. A rank whose joined REF was
+  withdrawn this way does not join the same window again, so that a
+  top-class stream does not find the rank blocked at each of its gaps.
+
+A forced REF that found a row open is not withdrawn, because the first moment
+above starts it at every gap of a top-class stream. A REF whose own PREA has
+closed the rank is not withdrawn either, because the rows it closed are lost.
+The queue state reaches the refresh unit a cycle late, so a REF can still be
+withdrawn in the cycle of its PREA or the next.
+
+A rank does not request a REF, ZQCS or SRE until tRFC less two cycles has
+passed since its last REF. Such a request could not be granted earlier, and
+while it waited it would hold the maintenance request slot against a REF of
+the other rank that is ready to go.
 
 The block lasts until the precharge is legal, which is the longest of tRAS
 after the last ACT, AL + CWL + 4 + tWR after the last write and AL + tRTP after
@@ -1309,7 +1329,8 @@ The owner groups are listed below, highest first.
 The owner holds the bank from the ACT of its row until its CAS issues or it
 is cancelled. An urgent or class-3 RMW holds it from its read CAS through its
 write CAS, because the merge read returns within a fixed time and the write
-needs the same row. A held bank passes to the bank's first entry only in the
+needs the same row. It takes that hold at its read CAS also when it found its
+row already open and issued no ACT. A held bank passes to the bank's first entry only in the
 cases listed below.
 
 .. list-table::

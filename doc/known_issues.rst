@@ -309,7 +309,11 @@ requirements ask.
        (``age_small_bmc`` trace at step 57). An urgent or class-3 RMW keeps
        the bank it holds from its read CAS to its write CAS, because its
        write lost the row to a class-0 read in that gap
-       (``test_owner_stress`` trace). Among bank owners a write that blocks
+       (``test_owner_stress`` trace). It takes that hold at its read CAS also
+       when its row was already open, because such an RMW, which had issued
+       no ACT and so held nothing, lost its row in the same way at seeds 1
+       and 2 of ``test_owner_stress`` and its chained top-class read took 99
+       and 101 cycles against 94.0 and 95.2. Among bank owners a write that blocks
        a waiting read ranks by the class and urgency it inherits from that
        read, so a write blocking a class-0 read ranks with its own batch.
    * - Row-run and page-policy checks
@@ -404,11 +408,20 @@ requirements ask.
        the banks of the latency port, passes at seeds 59 and 60, but no test
        places a read against this case.
    * - Proofs after the refresh and block rules
-     - The REF that gives way to a top-class request, the age and class held
-       while a rank is blocked, and the read that may issue on a closing rank
-       were checked in simulation only. ``make formal`` and ``make
-       formal-prove``, whose scheduler harness contains the refresh unit,
-       were not run on them.
+     - With the REF withdrawal rules, the request gate after tRFC and the
+       bank hold of a pressing RMW at its read CAS, the ``make formal`` tasks
+       ``maint_kind``, ``maint_unit_kind``, ``timing_kind``,
+       ``timing_bg_kind``, ``timing_rank_kind``, ``timing_short_kind``,
+       ``age_inv`` and ``timing_bmc`` pass. ``maint_rank_kind`` and
+       ``maint-unit-sim`` pass with the refresh rules but ran before the RMW
+       hold change. ``timing_bg_bmc``, ``timing_rank_bmc``, ``sched-sim``,
+       ``maint-sim``, ``age-short-sim`` and ``make formal-prove`` were not
+       run on these rules.
+   * - REF withdrawn at its PREA
+     - The queue state reaches the refresh unit a cycle late, so a due or
+       joined REF can be withdrawn in the cycle of its PREA or the next. The
+       rank then loses its open rows without being refreshed. This was found
+       by reasoning, and no test checks how often it happens.
    * - Pulled-in refresh
      - A read to an idle rank can wait up to one tRFC behind a refresh the rank
        pulled in.
@@ -543,16 +556,16 @@ requirements ask.
    * - Review rows without a full top-level run
      - ``test_rc5_refresh_latency_bound``, the test of rows R10 and S5, runs
        at 8 Gb and at 16 Gb (``test_rc5_refresh_latency_bound_16gb``), worst
-       178 cycles against 202.0 and 257 against 282.0 (seeds 24 and 58,
-       ``make -f dv/tb.mk sim``). It programs
+       180 cycles against 202.0 and 256 against 282.0 (seeds 24 and 58,
+       top-level testbench without coverage). It programs
        POSTPONE_MAX 1 and the reset ZQ interval, so rank 0 owes at most one
        refresh and no ZQCS is issued in the run. Its reads arrive at random
        times and are not placed against the start of the forced-refresh
        block, so the S5 case (the read's ACT due one cycle after the block
        starts, behind a write of its row) is reached only by chance. The
        R10 conditions, eight postponed refreshes and a due ZQCS, are run by
-       ``test_rc5_refresh_zq_limit`` and its 16 Gb run, which pass with 184
-       against 202.1 and 261 against 283.1 (seeds 59 and 60).
+       ``test_rc5_refresh_zq_limit`` and its 16 Gb run, which pass with 185
+       against 202.1 and 250 against 283.1 (seeds 59 and 60).
        ``test_same_line_storm`` at seeds 35, 37 and 39 keeps the
        reset map, and the scrubber, which walks 428 to 479 lines in those
        runs, passes only the row-0 storm lines. ``test_same_line_storm_low_map``

@@ -7,7 +7,8 @@ module tdmc_refresh_rank
     parameter int unsigned REFI_W = 14,
     parameter int unsigned LEAD_W = 12,
     parameter int unsigned IDLE_W = 24,
-    parameter int unsigned DEBT_W = 6
+    parameter int unsigned DEBT_W = 6,
+    parameter int unsigned RFC_W  = 9
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,6 +29,7 @@ module tdmc_refresh_rank
     input logic              pd_clk_stop,
     input logic [      15:0] zq_limit,
     input logic [      11:0] zq_guard,
+    input logic [ RFC_W-1:0] rfc_wait,
     input logic              kilo_tick,
 
     // Rank status
@@ -102,7 +104,10 @@ module tdmc_refresh_rank
   logic                     mstr_entry_d;
   logic                     ref_first_q;
   logic                     ref_yield_q;
+  logic                     ref_open_q;
+  logic                     join_skip_q;
   logic                     withdraw_last_q;
+  logic        [ RFC_W-1:0] rfc_count_q;
 
   // ==========================================================================
   // Refresh interval and owed count
@@ -177,6 +182,26 @@ module tdmc_refresh_rank
       idle_q <= idle_q + IDLE_W'(1);
     end
   end
+
+  // ==========================================================================
+  // tRFC after a REF
+  // ==========================================================================
+  // A REF, ZQCS or SRE is not requested while the rank's last REF still runs,
+  // so that it never holds the arbiter against the other rank's REF
+  logic rfc_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      rfc_count_q <= '0;
+    end else if (ref_grant) begin
+      rfc_count_q <= rfc_wait;
+    end else if (rfc_count_q != '0) begin
+      rfc_count_q <= rfc_count_q - RFC_W'(1);
+    end
+  end
+
+  assign rfc_busy = (rfc_count_q != '0) &&
+                    ((op_q == MNT_REF) || (op_q == MNT_ZQCS) || (op_q == MNT_SRE));
 
   // ==========================================================================
   // ZQ calibration
@@ -269,7 +294,7 @@ module tdmc_refresh_rank
   assign force_start = window_open && !hold &&
                        (last_moment || (!zq_recent && (!top_pending || ref_first_q)));
   assign due_start = ref_en && !hold && owed && !pending;
-  assign join_start = ref_en && !hold && owed && partner_ref && !top_pending;
+  assign join_start = ref_en && !hold && owed && partner_ref && !top_pending && !join_skip_q;
   assign pullin_start = ref_en && !hold && (debt_q > -pullin_s) && !pending &&
                         (idle_q >= IDLE_W'(PULLIN_IDLE));
   assign sr_want      = sr_en && !hold && !offline && !pending && (debt_q <= 0) && !last_moment &&
@@ -298,18 +323,21 @@ module tdmc_refresh_rank
   // ==========================================================================
   // Refresh that gives way to a top-class request
   // ==========================================================================
-  // A REF started on a closed rank before the last moment, with no top-class
-  // request waiting, is given up if one arrives before its grant. Otherwise
-  // a second owed REF queued behind the first one's tRFC costs a read that
-  // arrived in between another tRFC. A REF that had to precharge the rank
-  // is kept, because the rows it closed are already lost.
+  // A REF started before the last moment with no top-class request waiting
+  // is given up if one arrives before its grant, when the rank was closed at
+  // the start, or when the REF is due or joined the other rank's window and
+  // its own PREA has not yet closed the rank. Otherwise the read pays a tRFC
+  // it need not pay. A forced REF on an open rank is kept, because it starts
+  // at every gap of a top-class stream and would block the rank at each one.
   always_ff @(posedge clk) begin
     if (!rst_n || !enable) begin
       ref_yield_q <= 1'b0;
+      ref_open_q  <= 1'b0;
     end else if ((state_q == ST_IDLE) && !mstr_active &&
                  (force_start || due_start || join_start)) begin
-      ref_yield_q <= closed && !last_moment && !ref_first_q;
-    end else if (last_moment || gnt) begin
+      ref_yield_q <= !last_moment && !ref_first_q && (closed || !force_start);
+      ref_open_q  <= !closed;
+    end else if (last_moment || gnt || (ref_open_q && closed)) begin
       ref_yield_q <= 1'b0;
     end
   end
@@ -338,6 +366,16 @@ module tdmc_refresh_rank
   assign sre_drop = (op_q == MNT_SRE) && ref_en && !hold && owed;
   assign top_drop = ref_yield_q && (op_q == MNT_REF) && top_pending && !last_moment;
   assign give_up = (hold && (op_q == MNT_REF)) || pullin_drop || pd_drop || sre_drop || top_drop;
+
+  // A joined REF that gave way on an open rank does not join the same window
+  // again, so that the rank is not blocked at every gap of a top-class stream
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable || !partner_ref) begin
+      join_skip_q <= 1'b0;
+    end else if (top_drop && ref_open_q) begin
+      join_skip_q <= 1'b1;
+    end
+  end
 
   // A change of PD_CLK_STOP takes effect by leaving and entering again
   assign wake = pending || ref_wake || zq_start || sr_want || !pd_en || mstr_prep ||
@@ -486,7 +524,8 @@ module tdmc_refresh_rank
 
   always_comb begin : outputs
     // SRX and PDX wait until the clock has run for tCKSRX
-    issue_req = (state_q == ST_ISSUE) && (clk_ready || ((op_q != MNT_SRX) && (op_q != MNT_PDX)));
+    issue_req = (state_q == ST_ISSUE) && !rfc_busy &&
+                (clk_ready || ((op_q != MNT_SRX) && (op_q != MNT_PDX)));
     issue_op = op_q;
     block = (state_q != ST_IDLE);
     close = closing && ((op_q == MNT_REF) || (op_q == MNT_ZQCS) || (op_q == MNT_SRE) ||

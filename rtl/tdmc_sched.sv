@@ -334,6 +334,7 @@ module tdmc_sched
       .bank_run_over  (bank_run_over),
       .bank_run_ending(bank_run_ending),
       .act_picked     (act_picked),
+      .rmw_picked     (cas_picked & rmw_read & pressing),
       .owns           (owns),
       .lose           (lose),
       .act_elig       (act_elig),
