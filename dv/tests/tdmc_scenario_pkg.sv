@@ -47,6 +47,92 @@ package tdmc_scenario_pkg;
   endclass
 
   // ==========================================================================
+  // Row commands of one rank
+  // ==========================================================================
+  typedef struct {
+    longint         cycle;
+    longint         seen;
+    tdmc_dram_cmd_e kind;
+    int             bg;
+    int             ba;
+    int             row;
+    int             col;
+  } tdmc_bank_event_t;
+
+  class tdmc_bank_trace extends tdmc_dram_observer;
+
+    tdmc_tb_env       env;
+    int               rank;
+    tdmc_bank_event_t events[$];
+    int               open_row[4][4];
+
+    function new(tdmc_tb_env env, int watched_rank = 0);
+      super.new();
+      this.env = env;
+      rank     = watched_rank;
+      foreach (open_row[bg, ba]) open_row[bg][ba] = -1;
+      env.dram.observers.push_back(this);
+    endfunction
+
+    // The cycle is the controller cycle on the DFI (nCK / 4), and seen is the
+    // testbench cycle of the callback, which compares with AXI times
+    virtual function void command(tdmc_dram_cmd cmd);
+      tdmc_bank_event_t event_record;
+      if (cmd.rank != rank) return;
+      if (!(cmd.kind inside {DRAM_ACT, DRAM_PRE, DRAM_PREA, DRAM_RD, DRAM_RDA, DRAM_WR, DRAM_WRA})) return;
+      event_record.cycle = longint'(cmd.nck) / 4;
+      event_record.seen  = env.cycle();
+      event_record.kind  = cmd.kind;
+      event_record.bg    = cmd.bg;
+      event_record.ba    = cmd.ba;
+      event_record.row   = cmd.row;
+      event_record.col   = cmd.col;
+      events.push_back(event_record);
+      case (cmd.kind)
+        DRAM_ACT:                     open_row[cmd.bg][cmd.ba] = cmd.row;
+        DRAM_PRE, DRAM_RDA, DRAM_WRA: open_row[cmd.bg][cmd.ba] = -1;
+        DRAM_PREA:                    foreach (open_row[bg, ba]) open_row[bg][ba] = -1;
+        default: ;
+      endcase
+    endfunction
+
+    function bit bank_open(int bg, int ba);
+      foreach (open_row[b, a]) if (b == bg && a == ba) return open_row[b][a] >= 0;
+      return 1'b0;
+    endfunction
+
+    function bit all_closed();
+      foreach (open_row[bg, ba]) if (open_row[bg][ba] >= 0) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // Events of one bank from index first on, PREA included
+    function void bank_events(int bg, int ba, int first, ref tdmc_bank_event_t found[$]);
+      found.delete();
+      for (int n = first; n < events.size(); n++)
+        if (events[n].kind == DRAM_PREA || (events[n].bg == bg && events[n].ba == ba))
+          found.push_back(events[n]);
+    endfunction
+
+    function int cas_count(int bg, int ba, int first);
+      tdmc_bank_event_t found[$];
+      int               count = 0;
+      bank_events(bg, ba, first, found);
+      foreach (found[n]) if (is_cas(found[n].kind)) count++;
+      return count;
+    endfunction
+
+    static function bit is_cas(tdmc_dram_cmd_e kind);
+      return kind inside {DRAM_RD, DRAM_RDA, DRAM_WR, DRAM_WRA};
+    endfunction
+
+    static function bit closes(tdmc_dram_cmd_e kind);
+      return kind inside {DRAM_PRE, DRAM_PREA, DRAM_RDA, DRAM_WRA};
+    endfunction
+
+  endclass
+
+  // ==========================================================================
   // Lines seen at the AXI ports
   // ==========================================================================
   class tdmc_line_counter extends tdmc_axi_callback;
