@@ -758,10 +758,24 @@ package tdmc_scenario_pkg;
 
     virtual task run();
       configure();
+      apply_plusargs();
       bring_up();
       if (init_ok) body();
       finish_checks();
     endtask
+
+    // Configuration changes of a run, on top of the test's own
+    function void apply_plusargs();
+      int value;
+      if ($value$plusargs("RANKS=%d", value)) cfg.two_ranks = value == 2;
+      if ($value$plusargs("BANK_HASH=%d", value)) cfg.bank_hash = value != 0;
+      if ($value$plusargs("PAGE_POLICY=%d", value)) cfg.page_policy = value;
+      if ($value$plusargs("SCRUB=%d", value)) begin
+        cfg.scrub_en       = value != 0;
+        cfg.scrub_interval = value;
+      end
+      if ($test$plusargs("RECOMMENDED")) cfg.set_recommended_qos();
+    endfunction
 
     function void fail(string reason);
       failures.push_back(reason);
