@@ -106,7 +106,8 @@ class tdmc_test_row_run_hand_over extends tdmc_scenario;
   // Ports 0 and 1 stream rows A and B of one bank. A run is the CAS of one
   // row from its ACT to its close. The runs judged start after both streams
   // have issued their first read and close before either has issued its
-  // last, so the other row always has entries queued.
+  // last, so the other row always has entries queued. A run fails as soon as
+  // it serves ROW_RUN + 3 CAS in that time, whether or not it ever closes.
   task streams();
     int               bg;
     int               ba;
@@ -144,15 +145,15 @@ class tdmc_test_row_run_hand_over extends tdmc_scenario;
       end else if (tdmc_bank_trace::is_cas(item.kind)) begin
         count++;
         last_cas = item.cycle;
+        if (count == cfg.row_run + RUN_EXTRA + 1 && act_cycle > start + 20 && item.seen < finish)
+          fail($sformatf("ROW_RUN %0d: row 0x%0h of bank %0d.%0d served more than %0d CAS while the other row waited",
+                         cfg.row_run, row, bg, ba, cfg.row_run + RUN_EXTRA));
       end
       if (tdmc_bank_trace::closes(item.kind) && row >= 0) begin
         runs++;
         if (count > longest) longest = count;
         if (act_cycle > start + 20 && item.seen < finish) begin
           judged++;
-          check(count <= cfg.row_run + RUN_EXTRA,
-                $sformatf("ROW_RUN %0d: row 0x%0h of bank %0d.%0d served %0d CAS while the other row waited",
-                          cfg.row_run, row, bg, ba, count));
           check(count >= cfg.row_run || count < 2 || item.cycle >= last_cas + longint'(cfg.row_idle) + 2,
                 $sformatf("ROW_RUN %0d: row 0x%0h of bank %0d.%0d closed after %0d CAS, %0d cycles after its last CAS, inside its protected run",
                           cfg.row_run, row, bg, ba, count, item.cycle - last_cas));
