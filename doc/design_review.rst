@@ -628,7 +628,10 @@ covered.
        one rank configured) require the bank to change hands within two CAS
        after ROW_RUN and every entry to issue before AGE_THRESH. They pass at
        product size (51 hand-overs, longest wait 123 cycles) and fail at the
-       proof size by one CAS, see the known issues.
+       proof size by one CAS, see the known issues. At the top level
+       ``test_row_run_hand_over`` (ports 0 and 1 stream reads of two rows of
+       one bank, one rank, seed 65) passes with runs of at most 33 CAS at
+       ROW_RUN 32 and 10 CAS at ROW_RUN 8, against ROW_RUN + 2.
    * - F1
      - A REF, a ZQCS or the PREA ahead of them reaches the DFI while
        ``dfi_ctrlupd_req`` waits for ``dfi_ctrlupd_ack`` to fall, because the

@@ -106,8 +106,9 @@ class tdmc_test_row_run_hand_over extends tdmc_scenario;
   // Ports 0 and 1 stream rows A and B of one bank. A run is the CAS of one
   // row from its ACT to its close. The runs judged start after both streams
   // have issued their first read and close before either has issued its
-  // last, so the other row always has entries queued. A run fails as soon as
-  // it serves ROW_RUN + 3 CAS in that time, whether or not it ever closes.
+  // last, so the other row always has entries queued. Any run fails as soon
+  // as it serves its CAS number ROW_RUN + 3 in that time, whether or not it
+  // ever closes.
   task streams();
     int               bg;
     int               ba;
@@ -145,7 +146,7 @@ class tdmc_test_row_run_hand_over extends tdmc_scenario;
       end else if (tdmc_bank_trace::is_cas(item.kind)) begin
         count++;
         last_cas = item.cycle;
-        if (count == cfg.row_run + RUN_EXTRA + 1 && act_cycle > start + 20 && item.seen < finish)
+        if (count == cfg.row_run + RUN_EXTRA + 1 && item.seen > start + 20 && item.seen < finish)
           fail($sformatf("ROW_RUN %0d: row 0x%0h of bank %0d.%0d served more than %0d CAS while the other row waited",
                          cfg.row_run, row, bg, ba, cfg.row_run + RUN_EXTRA));
       end
