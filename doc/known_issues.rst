@@ -146,6 +146,62 @@ failure and does not fail CI. The reason given is what the failing run showed.
        build, and it has not been traced. The 16 Gb run
        (``test_rc5_refresh_zq_limit_16gb``) passes.
 
+Failures at other seeds
+=======================
+
+The randomized top-level tests were run at seeds 300 to 330 on the RTL of
+this build (``build/tb/obj/tdmc_tb`` of ``make -s -f dv/tb.mk tb``, run with
+the plusargs of the ``sim`` target). ``test_random``, ``test_partial``,
+``test_exclusive``, ``test_random_modes`` and ``test_same_line_storm`` ran
+every seed in their own configuration and again with one of six plusarg sets
+of the testbench README (one rank, bank hash, open policy, closed policy, the
+recommended settings with SCRUB_INTERVAL 64, and one rank with bank hash and
+the closed policy) chosen in turn by seed. ``test_same_line_storm`` also ran
+every seed with ``+LOW_ROW_MAP=1``, and ``test_owner_stress`` and
+``test_batch_stress`` ran every seed in their own configuration. No run showed
+a scoreboard mismatch, a model violation or a watchdog. The runs that failed
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Run
+     - Failure
+   * - ``random`` seed 324
+     - ``a_ww_b_resp`` of the port witness checker, port 0, at 13,476 ns
+       (clk cycle 5,390): B of the write witness was OKAY where the checker
+       expected SLVERR.
+   * - ``random`` seeds 311 and 329, ``+RANKS=1 +BANK_HASH=1
+       +PAGE_POLICY=1``
+     - ``a_ww_b_resp``, port 1, at clk cycles 5,508 and 6,039: B OKAY,
+       SLVERR expected.
+   * - ``same_line_storm`` seed 306
+     - ``a_ww_b_resp``, port 3, at clk cycle 9,708: B OKAY, SLVERR expected.
+   * - ``same_line_storm`` seed 317, ``+LOW_ROW_MAP=1``, and seed 324,
+       ``+RECOMMENDED +SCRUB=64``
+     - ``a_ww_b_ready``, port 2 at clk cycle 19,990 and port 0 at clk cycle
+       5,945: B of the write witness left before its data or its lines had
+       settled.
+   * - ``batch_stress`` seeds 301 and 302
+     - ``a_ww_b_resp``, port 3, at clk cycles 69,966 and 36,565: B OKAY,
+       SLVERR expected.
+   * - ``owner_stress``, 15 of 31 seeds
+     - A top-class read of port 3 with one write ahead on its line exceeded
+       the latency-class bound of the test (94.0 to 94.8 cycles) by 1 to 14
+       cycles (seeds 302, 306, 309, 310, 313, 314, 315, 317, 321, 322, 323,
+       324, 325, 328 and 330, worst 108 cycles at seed 330, clk cycle
+       49,721). The data were correct in every run.
+
+The witness checker (``rtl/chk/tdmc_port_witness_chk.sv``) follows one read
+and one write of each port. The six runs of ``test_random`` and
+``test_same_line_storm`` above passed, with no scoreboard mismatch and every
+stored line equal, when the same seed and plusargs were run in a build without
+the bound checkers. The scoreboard accepts OKAY or SLVERR for a partial write
+whose merge read may be uncorrectable, so these runs do not show whether the
+controller answers a failed merge with OKAY or the checker expects SLVERR
+wrongly. Neither has been traced.
+
 Missed targets
 ==============
 
@@ -186,7 +242,9 @@ measured it.
        against 202.1 (``test_rc5_refresh_zq_limit``, see above), and at
        seed 2 of ``test_owner_stress``, 96 against 95.2, which CI does not
        run (``make -s -f dv/tb.mk sim``, seeds 1, 3 and 4 give 85, 90 and
-       81 against 94, and CI's seed 57 gives 82 against 94). A limit found by
+       81 against 94, and CI's seed 57 gives 82 against 94). It was missed
+       at 15 of seeds 300 to 330 of ``test_owner_stress`` too, worst 108
+       against 94.2 (see failures at other seeds). A limit found by
        reasoning is listed under features (two class-3 reads of one bank).
        Met in the other tests (``make test COVERAGE=1``): worst 181 cycles
        against 204 (8 Gb) and 257 against 284 (16 Gb) under the flood, 173
