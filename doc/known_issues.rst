@@ -157,10 +157,11 @@ every seed in their own configuration and again with one of six plusarg sets
 of the testbench README (one rank, bank hash, open policy, closed policy, the
 recommended settings with SCRUB_INTERVAL 64, and one rank with bank hash and
 the closed policy) chosen in turn by seed. ``test_same_line_storm`` also ran
-every seed with ``+LOW_ROW_MAP=1``, and ``test_owner_stress`` and
-``test_batch_stress`` ran every seed in their own configuration. No run showed
-a scoreboard mismatch, a model violation or a watchdog. The runs that failed
-are listed below.
+every seed with ``+LOW_ROW_MAP=1``, ``test_owner_stress`` every seed in its
+own configuration, and ``test_batch_stress`` every seed at 8 Gb and with
+``+DENSITY=16``. No run that reached its end showed a scoreboard mismatch, and
+no run showed a model violation or a watchdog. Of the 434 runs, 32 failed, and
+they are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -183,9 +184,15 @@ are listed below.
      - ``a_ww_b_ready``, port 2 at clk cycle 19,990 and port 0 at clk cycle
        5,945: B of the write witness left before its data or its lines had
        settled.
-   * - ``batch_stress`` seeds 301 and 302
-     - ``a_ww_b_resp``, port 3, at clk cycles 69,966 and 36,565: B OKAY,
-       SLVERR expected.
+   * - ``batch_stress`` seeds 301, 302, 315, 324 and 330
+     - ``a_ww_b_resp`` at clk cycles 69,966 (port 3), 36,565 (port 3),
+       7,401 (port 3), 34,682 (port 0) and 33,207 (port 0): B OKAY, SLVERR
+       expected.
+   * - ``batch_stress`` seeds 310, 317, 318, 323, 324 and 329,
+       ``+DENSITY=16``
+     - ``a_ww_b_resp`` at clk cycles 39,772 (port 1), 8,140 (port 2), 6,729
+       (port 2), 40,352 (port 2), 29,259 (port 0) and 29,348 (port 0): B
+       OKAY, SLVERR expected.
    * - ``owner_stress``, 15 of 31 seeds
      - A top-class read of port 3 with one write ahead on its line exceeded
        the latency-class bound of the test (94.0 to 94.8 cycles) by 1 to 14
@@ -195,9 +202,10 @@ are listed below.
 
 The witness checker (``rtl/chk/tdmc_port_witness_chk.sv``) follows one read
 and one write of each port. The six runs of ``test_random`` and
-``test_same_line_storm`` above passed, with no scoreboard mismatch and every
-stored line equal, when the same seed and plusargs were run in a build without
-the bound checkers. The scoreboard accepts OKAY or SLVERR for a partial write
+``test_same_line_storm`` above and ``batch_stress`` seed 318 at 16 Gb passed,
+with no scoreboard mismatch and every stored line equal, when the same seed
+and plusargs were run in a build without the bound checkers. The other runs
+of ``test_batch_stress`` were not repeated that way. The scoreboard accepts OKAY or SLVERR for a partial write
 whose merge read may be uncorrectable, so these runs do not show whether the
 controller answers a failed merge with OKAY or the checker expects SLVERR
 wrongly. Neither has been traced.
