@@ -633,6 +633,10 @@ covered.
        after ROW_RUN and every entry to issue before AGE_THRESH. They pass at
        product size (52 hand-overs, longest wait 121 cycles) and at the proof
        size (71 hand-overs, longest wait 93 cycles), seeds 1 and 2.
+       At the top level ``test_row_run_hand_over`` (ports 0 and 1 stream
+       reads of two rows of one bank, one rank, seed 65) passes with runs of
+       at most 33 CAS at ROW_RUN 32 and 10 CAS at ROW_RUN 8, against
+       ROW_RUN + 2.
    * - F1
      - A REF, a ZQCS or the PREA ahead of them reaches the DFI while
        ``dfi_ctrlupd_req`` waits for ``dfi_ctrlupd_ack`` to fall, because the
