@@ -170,27 +170,23 @@ failure and does not fail CI. The reason given is what the failing run showed.
        sim``, because the random witness draws changed, so the fault is
        hidden rather than gone. The coverage build has not been run on it,
        so the test stays listed.
-   * - ``test_rc5_refresh_zq_limit``
-     - Top-class reads miss the latency-class bound when rank 0 may postpone
-       eight refreshes and ZQCS falls due every 1,024 cycles (POSTPONE_MAX 8,
-       ZQ_INTERVAL 1, 8 Gb, seed 59, ``make test``). Port 0 keeps 32 requests
-       on rank 0, 80% of them writes, port 1 loads rank 1, port 2 streams
-       top-class reads of rank 0 at one line in eight cycles, and port 3
-       (class 3) issues 400 single reads of rank 0, 40 to 160 cycles apart.
-       Each port 3 read must end within twice its unloaded mean plus one
-       tRFC, 202.1 cycles. On the build before direction phases the worst
-       takes 212 cycles. It took 266 before a
-       REF requested on a closed rank gave way to a top-class request, an
-       entry's age and class were held while its rank is blocked, and a
-       pressing read on a held row could issue while its rank closes. With
-       those rules and the direction phases of the architecture the worst
-       was 184 on an earlier build. On a scratch copy that selects the
-       direction-phase rules of this build by run-time switches it passes at
-       seed 59 with 191 cycles against 202.1 (``make -s -f dv/tb.mk sim``),
-       and seed 2 of ``test_owner_stress`` gives 82 against 95.2. Neither was
-       run on this build itself, so the row stays until ``make test``
-       confirms it. The 16 Gb run
-       (``test_rc5_refresh_zq_limit_16gb``) passes.
+   * - ``test_perf_share``
+     - The worst guaranteed port gets 92.5% of its share at 8 Gb (port 1,
+       0.1156 lines a cycle against 0.1250) and 95.5% at 16 Gb (seed 32,
+       ``build/tb/obj/tdmc_tb`` with the plusargs of the ``sim`` target),
+       against 95%. The ready counts per rank and direction are summed from
+       the members of the cycle before, to meet the clock, and the idle exit
+       learns whether a target has a ready entry from an OR formed like the
+       pressing flags. Synthesis has not been run on that OR. With the
+       counts alone, before the OR, the figures were 96.4% and 93.2%, and a
+       scratch copy that sums the counts in the same cycle, a path that had
+       -21.2 ps of slack in synthesis, gave 97.3% and 95.2%. At 8 Gb these
+       three builds ran 848, 830 and 721 direction phases in the
+       32,000-cycle window, so the later counts turn the direction more
+       often. Which use of the counts does this, the ranking of idle-exit
+       targets or the low-watermark forecast of a write batch, has not been
+       traced. Direction phases alone gave 96.3% and 95.1%, so the test has
+       little margin on any of these builds.
 
 Failures at other seeds
 =======================

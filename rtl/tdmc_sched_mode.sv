@@ -121,6 +121,7 @@ module tdmc_sched_mode
   logic [    PAIRS-1:0]                has_work;
   logic [    PAIRS-1:0][    CNT_W-1:0] ready_count;
   logic [    PAIRS-1:0][  ENTRIES-1:0] ready_member;
+  logic [    PAIRS-1:0]                ready_any;
   logic [    PAIRS-1:0]                lead_ready;
   logic [    PAIRS-1:0]                urgent_ready;
   logic [    PAIRS-1:0]                lead_work;
@@ -136,6 +137,7 @@ module tdmc_sched_mode
       has_work        <= '0;
       ready_count     <= '0;
       ready_member    <= '0;
+      ready_any       <= '0;
       lead_ready      <= '0;
       urgent_ready    <= '0;
       lead_work       <= '0;
@@ -159,15 +161,19 @@ module tdmc_sched_mode
 
       // The ready counts are summed from the members of the cycle before,
       // because the legality that makes an entry ready arrives too late for
-      // a 48-input count in the same cycle
+      // a 48-input count in the same cycle. Whether a pair has a ready entry
+      // at all is an OR, which fits, and the idle exit takes its targets
+      // from that flag so that they are not a cycle late.
       for (int p = 0; p < PAIRS; p++) begin
         logic [CNT_W-1:0] sum;
         logic             any;
+        logic             ready_hit;
         logic             lead_hit;
         logic             lead_any;
         logic             urgent_hit;
         sum        = '0;
         any        = 1'b0;
+        ready_hit  = 1'b0;
         lead_hit   = 1'b0;
         lead_any   = 1'b0;
         urgent_hit = 1'b0;
@@ -180,13 +186,15 @@ module tdmc_sched_mode
           any = any || member;
           sum = sum + CNT_W'(ready_member[p][i]);
           ready_member[p][i] <= member && hit_ready[i];
-          lead_hit = lead_hit || (member && hit_ready[i] && lead);
+          ready_hit  = ready_hit || (member && hit_ready[i]);
+          lead_hit   = lead_hit || (member && hit_ready[i] && lead);
           urgent_hit = urgent_hit || (member && hit_ready[i] && urgent[i]);
-          lead_any = lead_any || (member && lead);
+          lead_any   = lead_any || (member && lead);
         end
         has_work[p]     <= any;
         urgent_ready[p] <= urgent_hit;
         ready_count[p]  <= sum;
+        ready_any[p]    <= ready_hit;
         lead_ready[p]   <= lead_hit;
         lead_work[p]    <= lead_any;
       end
@@ -524,6 +532,22 @@ module tdmc_sched_mode
     end
   end
 
+  logic [PAIRS-1:0][CNT_W-1:0] ready_weight;
+
+  // A pair without a ready entry now weighs nothing, and one that has
+  // entries the count has not seen yet weighs one
+  always_comb begin
+    for (int p = 0; p < PAIRS; p++) begin
+      if (!ready_any[p]) begin
+        ready_weight[p] = '0;
+      end else if (ready_count[p] == '0) begin
+        ready_weight[p] = CNT_W'(1);
+      end else begin
+        ready_weight[p] = ready_count[p];
+      end
+    end
+  end
+
   // Idle exit target, registered because the exit needs two quiet cycles of
   // the same batch before it uses it: the announced batch, then the other
   // rank of the phase, then the pair with the most ready entries, reads
@@ -551,18 +575,18 @@ module tdmc_sched_mode
       pick_valid = 1'b0;
       for (int k = 0; k < PAIRS; k++) begin
         if ((order[k] != cur_pair) && (turn_ok || (order[k][0] == mode_write)) &&
-            (ready_count[order[k]] > best)) begin
-          best       = ready_count[order[k]];
+            (ready_weight[order[k]] > best)) begin
+          best       = ready_weight[order[k]];
           pick       = order[k];
           pick_valid = 1'b1;
         end
       end
-      if (two_ranks && (ready_count[sibling] != '0)) begin
+      if (two_ranks && ready_any[sibling]) begin
         pick       = sibling;
         pick_valid = 1'b1;
       end
       if ((next_pair != cur_pair) && (turn_ok || (next_write == mode_write)) &&
-          (ready_count[next_pair] != '0)) begin
+          ready_any[next_pair]) begin
         pick       = next_pair;
         pick_valid = 1'b1;
       end
