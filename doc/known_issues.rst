@@ -348,13 +348,12 @@ requirements ask.
      - Limit
    * - Stale bank owners at one rank
      - The two stale-owner phases of ``unit_sched_owner`` run at two ranks
-       only. With one rank configured the scheduler announced the other
-       direction as the next batch in every cycle of the owner trace at the
-       proof size, so every ready entry is in the current or the next batch
-       and a holder that is not pressing never loses both. An entry that
-       waits on a predecessor or on its read result is in neither batch,
-       but no stimulus was found that makes such an entry hold a bank, so
-       neither phase runs at one rank.
+       only. They were written when a scheduler with one rank configured
+       announced the other direction as the next batch in every cycle, so
+       that every ready entry was in the current or the next batch. With
+       direction phases a read phase at one rank announces its own reads,
+       and a write waiting in it is in neither batch, but the two phases
+       have not been extended to one rank.
    * - Pressing entries and held rows
      - Four rules differ from the architecture. A pressing entry turns the
        direction only through the pressing exit, once its row is open, and

@@ -2106,10 +2106,10 @@ module tdmc_sched_tb
   task automatic held_write_under_reads(int fb, int row, int col, output int unsigned w,
                                         output longint held_at);
     longint start;
-    cfg_bus.cfg.sched.wm_high = 6'd1;
-    cfg_bus.cfg.sched.wm_low  = 6'd0;
+    cfg_bus.cfg.sched.wm_low = 6'd0;
     start = cycle;
     if (cfg_bus.cfg.geom.two_ranks) begin
+      cfg_bus.cfg.sched.wm_high = 6'd1;
       for (int i = 0; i < 12; i++) begin
         void'(push_req(stream_mixed(i)));
       end
@@ -2118,10 +2118,13 @@ module tdmc_sched_tb
         void'(push_req(stream_mixed(i)));
       end
     end else begin
-      // At one rank the write batch is always the announced one, and a read
-      // batch left from the last phase is past its length, so it would turn
-      // to W at once. A write of another bank first ends that batch, and W
-      // goes in after the fresh read batch has issued four CAS.
+      // At one rank a read phase announces its own reads, and a watermark
+      // turn would end the batch at once, so W's port is made to fall below
+      // its guaranteed rate, which announces the write batch while the
+      // reads go on. The rate is cleared once the port is below it, so that
+      // W's CAS repays the deficit. A read batch left from the last phase
+      // may be past its length, so a write of another bank first ends it,
+      // and W goes in after the fresh read batch has issued four CAS.
       void'(push_req(make_req(OP_WRITE, 0, 0, 0, 5, 126, 0, 0)));
       wait_until_idle(2000);
       for (int i = 0; i < 600; i++) begin
@@ -2137,11 +2140,15 @@ module tdmc_sched_tb
       end
       check(held_at >= 0, $sformatf("start state: no read batch within 200 cycles (%s)",
                                     batches_now()));
+      cfg_bus.cfg.port_qos[1].rate_guar = 9'd64;
       w = push_now(make_req(OP_WRITE, 0, owner_bg(), owner_ba(), row, col, 0, 1));
     end
     held_at = -1;
     for (int n = 0; n < 400; n++) begin
       step();
+      if (!cfg_bus.cfg.geom.two_ranks && u_sched.below_rate[1]) begin
+        cfg_bus.cfg.port_qos[1].rate_guar = '0;
+      end
       if (holds(fb, w) && !u_sched.mode_write) begin
         held_at = cycle;
         break;
@@ -2337,7 +2344,9 @@ module tdmc_sched_tb
   // W of the owner bank then owns the bank as an entry of a port below its
   // rate, in neither batch, and opens its row. A class-0 read X of the owner
   // bank must take the bank once it is in the current batch. GUAR_FLOOR 255
-  // keeps the guaranteed-rate exit out of the short batches.
+  // keeps the guaranteed-rate turn away for the first 255 cycles of the read
+  // phase, and a write of the stream bank first ends the read phase left
+  // from the last test, whose age may already be past the floor.
   task automatic test_owner_stale_guar();
     int          fb;
     int unsigned w;
@@ -2351,9 +2360,11 @@ module tdmc_sched_tb
     fb = int'(owner_bg() * 4 + owner_ba());
     owner_phase("owner: stale owner below its guaranteed rate gives way to the current batch", fb);
     if (!cfg_bus.cfg.geom.two_ranks) begin
-      $display("[tb]   not run: at one rank the other direction is always announced, so every entry is in the current or next batch");
+      $display("[tb]   not run: the phase is written for two ranks");
       return;
     end
+    void'(push_req(make_req(OP_WRITE, 0, 0, 0, 5, 126, 0, 0)));
+    wait_until_idle(2000);
     cfg_bus.cfg.sched.rank_batch         = 8'd16;
     cfg_bus.cfg.sched.guar_floor         = 8'd255;
     cfg_bus.cfg.port_qos[1].rate_guar    = 9'd256;
@@ -2783,7 +2794,8 @@ module tdmc_sched_tb
   // Class-0 writes of the announced write batch of rank 0 own and hold every
   // bank of rank 0 (all but the stream's bank at one rank) while the current
   // batch reads, which at two ranks is a read batch of rank 1. At one rank
-  // reads of row 82 in the held banks then join the current batch. A
+  // the writes are announced by the guaranteed-rate rule, and reads of row
+  // 82 in the held banks then join the current batch. A
   // current-batch entry may not take a bank held for the next batch, so they
   // wait for the write batch, and every entry must drain before any entry
   // turns urgent.
@@ -2849,19 +2861,34 @@ module tdmc_sched_tb
         void'(push_req(make_req(OP_READ, 0, 0, 0, 5, i % 128, 0, 0)));
       end
       n = 0;
-      while (!((live_count() >= live_goal) && (cas_at.size() >= 4) && !u_sched.mode_write &&
-               u_sched.next_write) && (n < 400)) begin
+      while (!((live_count() >= live_goal) && (cas_at.size() >= 4) && !u_sched.mode_write) &&
+             (n < 400)) begin
         step();
         n++;
       end
-      check(n < 400, $sformatf(
-            "start state: no read batch with writes announced within 400 cycles (%s)",
-            batches_now()));
+      check(n < 400, $sformatf("start state: the read stream never filled the queue (%s)",
+                               batches_now()));
+
+      // With one rank a read phase announces its own rank's reads until a
+      // rule turns it. Port 1 below its guaranteed rate turns the
+      // announcement to writes while the batch keeps reading, and its rate
+      // is cleared once that is done so that the writes' CAS repay the
+      // deficit.
+      cfg_bus.cfg.port_qos[1].rate_guar = 9'd128;
       foreach (bank_fb[k]) begin
         write_of[bank_fb[k]] = push_now(make_req(OP_WRITE, 0, bank_fb[k] / 4, bank_fb[k] % 4, 72,
                                                  bank_fb[k], 0, 1));
         step();
       end
+      n = 0;
+      while (!(!u_sched.mode_write && u_sched.next_write) && (n < 400)) begin
+        step();
+        n++;
+      end
+      cfg_bus.cfg.port_qos[1].rate_guar = '0;
+      check(n < 400, $sformatf(
+            "start state: no read batch with writes announced within 400 cycles (%s)",
+            batches_now()));
     end
 
     held_at = -1;
