@@ -540,16 +540,15 @@ covered.
        counts the cycles in which it has an issuable entry in the other
        direction that does not wait behind an entry of its own port for the
        same bank.
-     - ``test_dr26_write_only_share`` (port 2 writes at a guarantee of 0.2
-       lines a cycle against three 2 KB read streams, at 8 Gb and 16 Gb)
-       fails with 62.1% and 59.9% of the share (42.1% and 46.1% before
-       direction phases, see the known issues). The phase-cap phase of
+     - Not built: the direction phases are not in this build (see the known
+       issues). ``test_dr26_write_only_share`` (port 2 writes at a guarantee
+       of 0.2 lines a cycle against three 2 KB read streams, at 8 Gb and
+       16 Gb) fails with 42.1% and 46.1% of the share. The phase-cap phase of
        ``unit_sched_rules`` (port 2's writes in the banks of port 0's read
        stream, the first write CAS due within PRE, ACT and CAS of the last
-       read, with no read between) passes at product size, with 42 of 42
-       phase caps turned to writes and the first write CAS at most 25
-       cycles after the last read against a bound of 27. It fails at the
-       proof size, where urgent reads end the write batch first.
+       read, with no read between) fails at both sizes. With the phases
+       built and not kept it gave 74.2% and 75.8%, and the unit phase passed
+       at product size.
    * - R29
      - A class-3 read T holds bank k after its ACT. Port 3 then reads a line
        queued behind port 1's write A, which is for another row of bank k,
@@ -566,14 +565,14 @@ covered.
      - ``test_dr29_press_hand_over`` (this sequence in three orders, timed
        across forced refreshes of the rank, with the testbench watchdog and
        a bound on the read of port 3 and the write CAS of port 1, at 8 Gb
-       and 16 Gb) passes at seed 61 with direction phases, with the read of
-       port 3 at most 225 cycles at 8 Gb and 311 at 16 Gb against the test's
-       bound of 237 and 317, which adds the row change and turnaround behind
-       A to the latency-class bound (204 and 284). The review state (a write
-       batch of rank 0 current while T held the bank and the read waited
-       behind A) was reached in 4 of 24 samples at 8 Gb and 1 of 24 at
-       16 Gb, and no sample hung. Before direction phases the read took at
-       most 206 and 285 cycles.
+       and 16 Gb) passes at seed 61, with the read of port 3 at most 206
+       cycles at 8 Gb and 285 at 16 Gb against the test's bound of 237 and
+       317, which adds the row change and turnaround behind A to the
+       latency-class bound (204 and 284). The review state (a write batch
+       of rank 0 current while T held the bank and the read waited behind A)
+       was reached in 6 of 24 samples at 8 Gb and 3 of 24 at 16 Gb, and no
+       sample hung. The rule of the fix belongs to the direction phases,
+       which are not built.
    * - R30
      - Row protection (ROW_IDLE) applied between batches keeps a rank's last
        row for 16 cycles after its last CAS, so every row change between
