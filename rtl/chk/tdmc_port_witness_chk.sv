@@ -276,6 +276,7 @@ module tdmc_port_witness_chk
   logic [   LINES-1:0]            ww_line;
   logic [   LINES-1:0]            ww_full;
   logic [   LINES-1:0]            ww_settled;
+  logic [   LINES-1:0]            ww_merged;
   logic [   LINES-1:0][      3:0] ww_window;
   logic                           ww_b;
   logic [        31:0]            ww_age;
@@ -327,6 +328,7 @@ module tdmc_port_witness_chk
       ww_resp    <= RESP_OKAY;
       ww_line    <= '0;
       ww_settled <= '0;
+      ww_merged  <= '0;
     end else if (ww_live) begin
       if (w_fire) begin
         if (ww_w_ahead != '0) ww_w_ahead <= ww_w_ahead - CNT_W'(1);
@@ -334,12 +336,20 @@ module tdmc_port_witness_chk
       end
       if (b_fire && (bid == ww_id) && (ww_b_ahead != '0)) ww_b_ahead <= ww_b_ahead - CNT_W'(1);
 
+      // A buffer line is reused once its write has gone, so a merge or a
+      // cancel counts only for a partial witness line not yet merged
       for (int l = 0; l < LINES; l++) begin
         if (ww_window[l] == 4'd1) ww_settled[l] <= 1'b1;
-        if (ww_line[l] && merge_en && (merge_line == LINE_IDX_W'(l))) ww_settled[l] <= 1'b1;
+        if (ww_line[l] && !ww_full[l] && !ww_merged[l] && merge_en &&
+            (merge_line == LINE_IDX_W'(l))) begin
+          ww_settled[l] <= 1'b1;
+          ww_merged[l]  <= 1'b1;
+        end
       end
-      if (ww_line[cancel_line] && cancel_en) begin
+      if (ww_line[cancel_line] && !ww_full[cancel_line] && !ww_merged[cancel_line] && cancel_en)
+      begin
         ww_settled[cancel_line] <= 1'b1;
+        ww_merged[cancel_line]  <= 1'b1;
         ww_resp                 <= ww_resp | RESP_SLVERR;
       end
       if (ww_line[wr_drop_line] && wr_drop && !ww_settled[wr_drop_line]) begin
@@ -351,6 +361,7 @@ module tdmc_port_witness_chk
         ww_line[line_close_idx]    <= 1'b1;
         ww_full[line_close_idx]    <= line_close_full;
         ww_settled[line_close_idx] <= 1'b0;
+        ww_merged[line_close_idx]  <= 1'b0;
       end
     end
   end
