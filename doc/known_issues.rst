@@ -159,43 +159,14 @@ failure and does not fail CI. The reason given is what the failing run showed.
        3 then fell to 75.7% and 78.8%), and 62.2% without the order and with
        rows that a port below its rate still hits kept from a PRE. No rule
        was found that gives port 2 its share.
-   * - ``test_same_line_storm``
-     - At seed 35 the port witness checker stops the run at 35,566 ns with
-       ``a_ww_b_ready`` on port 3 (B of the write witness before its data
-       or lines settled), in ``make -s -f dv/tb.mk sim``. It passed with
-       the owner order by guaranteed rate. A copy of the RTL with that order
-       passes, and the same copy with the order masked by a plusarg fails
-       in the same cycle, so the changed command timing exposes it. The
-       witness is a port write picked at random, and neither the port nor
-       its checker was changed. Which of the two is wrong has not been
-       traced. Seeds 37, 39 and 44 (low map) pass. With the port live
-       checker merged the seed-35 run passes in ``make -s -f dv/tb.mk
-       sim``, because the random witness draws changed, so the fault is
-       hidden rather than gone. The coverage build has not been run on it,
-       so the test stays listed.
-   * - ``test_rc5_refresh_zq_limit``
-     - Top-class reads miss the latency-class bound when rank 0 may postpone
-       eight refreshes and ZQCS falls due every 1,024 cycles (POSTPONE_MAX 8,
-       ZQ_INTERVAL 1, 8 Gb, seed 59, ``make test``). Port 0 keeps 32 requests
-       on rank 0, 80% of them writes, port 1 loads rank 1, port 2 streams
-       top-class reads of rank 0 at one line in eight cycles, and port 3
-       (class 3) issues 400 single reads of rank 0, 40 to 160 cycles apart.
-       Each port 3 read must end within twice its unloaded mean plus one
-       tRFC, 202.1 cycles. The worst takes 212 cycles. It took 266 before a
-       REF requested on a closed rank gave way to a top-class request, an
-       entry's age and class were held while its rank is blocked, and a
-       pressing read on a held row could issue while its rank closes. With
-       those rules and the direction phases of the architecture the worst
-       was 184, so the rest of the miss comes from the rank batches of this
-       build, and it has not been traced. The 16 Gb run
-       (``test_rc5_refresh_zq_limit_16gb``) passes.
 
 Failures at other seeds
 =======================
 
-The randomized top-level tests were run at seeds 300 to 330 on the RTL of
-this build (``build/tb/obj/tdmc_tb`` of ``make -s -f dv/tb.mk tb``, run with
-the plusargs of the ``sim`` target). ``test_random``, ``test_partial``,
+The randomized top-level tests were run at seeds 300 to 330 on the RTL
+before the row-run hand-over, the admission readies from a register and the
+refresh and RMW hold rules of this build (``build/tb/obj/tdmc_tb`` of ``make
+-s -f dv/tb.mk tb``, run with the plusargs of the ``sim`` target). ``test_random``, ``test_partial``,
 ``test_exclusive``, ``test_random_modes`` and ``test_same_line_storm`` ran
 every seed in their own configuration and again with one of six plusarg sets
 of the testbench README (one rank, bank hash, open policy, closed policy, the
@@ -250,9 +221,26 @@ and one write of each port. The six runs of ``test_random`` and
 with no scoreboard mismatch and every stored line equal, when the same seed
 and plusargs were run in a build without the bound checkers. The other runs
 of ``test_batch_stress`` were not repeated that way. The scoreboard accepts OKAY or SLVERR for a partial write
-whose merge read may be uncorrectable, so these runs do not show whether the
-controller answers a failed merge with OKAY or the checker expects SLVERR
-wrongly. Neither has been traced.
+whose merge read may be uncorrectable, so these runs do not show by
+themselves whether the controller answers a failed merge with OKAY or the
+checker expects SLVERR wrongly. Reading the checker showed that it took a
+merge or a cancel on any buffer line that had once held a line of the
+witness, although a full line's buffer is reused once its write has gone,
+so the cancel of another write's partial line in that buffer was counted
+as a failed merge of the witness. The checker now counts a merge or a cancel
+only for a partial witness line not yet merged. On the RTL of this build,
+with that checker, ``test_random`` seeds 324 and 311 (one rank, bank hash,
+closed policy), ``test_same_line_storm`` seeds 306 and 317 (low map) and
+``test_batch_stress`` seeds 301 and 310 (16 Gb) pass (``make -s -f dv/tb.mk
+sim``). The other runs above were not repeated, no trace has tied a failing
+run to a reused buffer line, and the ``a_ww_b_ready`` runs are not explained
+by this change, so the sweep is not repeated and the rows stay.
+
+``test_same_line_storm`` at seed 35 stopped on ``a_ww_b_ready`` of port 3 at
+35,566 ns on an intermediate build of the row-run changes, and passes on this
+build because the added port checker changed the witness draws. It has not
+been traced, so a write B that leaves before its lines settle is not ruled
+out.
 
 Missed targets
 ==============
@@ -321,7 +309,14 @@ measured it.
        ``test_zq_top_class``. A top-class read holding a bank against an
        inheriting write of another row across forced refreshes ends within
        206 (8 Gb) and 285 (16 Gb) cycles against the bounds of 237 and
-       317 that ``test_dr29_press_hand_over`` derives.
+       317 that ``test_dr29_press_hand_over`` derives. These figures come
+       from the build of the refresh and RMW hold rules alone. With the
+       admission readies from a register, which lengthen the unloaded
+       latency and so the bounds by one cycle, ``test_rc5_refresh_zq_limit``
+       gives 191 against 204.0 and its 16 Gb run passes (``make -s -f
+       dv/tb.mk sim``). At 15 of seeds 300
+       to 330 of ``test_owner_stress`` an earlier build missed the bound by
+       up to 14 cycles (see failures at other seeds).
    * - Coverage: 90% of lines and branches, every cover point
      - Met, ``make coverage`` (figures in the README). Eight cover point bins
        are reached by no passing test and are listed with their reasons in
@@ -589,13 +584,15 @@ requirements ask.
        initialization units, but without a second initialization or the
        clock stop rules of the DFI unit.
    * - Clock target
-     - Met before placement, with ideal clocks and no wire load: ``make
-       synth`` of the full design gives +130.4 ps at 2,500 ps, the worst path
-       running from the profiler into the owner hold. The run took the RTL
-       before the row runs, the idle-timed page close, the owner order by
-       guaranteed rate, the held age and class of a blocked rank, the
-       pressing read on a held row and the registered exclusive-monitor
-       snoop, which are therefore not timed.
+     - Missed before placement by 21.2 ps: ``make synth`` of the full design,
+       on the RTL before the row-run hand-over, the admission readies from a
+       register and the refresh and RMW hold rules, fails nine endpoints of
+       the mode unit's ready counts (``ready_count`` -21.2 ps and
+       ``port_wr_ready`` -18.6 ps), reached from the timing engine's legality
+       state through an entry's ready flag. The fix (the sums taken from
+       members registered a cycle earlier) is made in the mode unit of the
+       direction phases, which is not in this build. The later RTL of this
+       build has not been synthesized.
    * - Admission ready outputs
      - Met before placement. ``make synth SYNTH_TOP=tdmc_pnr_admit`` times
        the ten ready outputs of the admission wrapper (``port_rd_ready``,
