@@ -175,8 +175,9 @@ the closed policy) chosen in turn by seed. ``test_same_line_storm`` also ran
 every seed with ``+LOW_ROW_MAP=1``, ``test_owner_stress`` every seed in its
 own configuration, and ``test_batch_stress`` every seed at 8 Gb and with
 ``+DENSITY=16``. No run that reached its end showed a scoreboard mismatch, and
-no run showed a model violation or a watchdog. Of the 434 runs, 32 failed, and
-they are listed below.
+no run showed a model violation or a watchdog. Of the 434 runs, 32 failed.
+Seventeen of them stopped on ``a_ww_b_resp`` or ``a_ww_b_ready`` of the port
+witness checker, and the other 15 are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -184,30 +185,6 @@ they are listed below.
 
    * - Run
      - Failure
-   * - ``random`` seed 324
-     - ``a_ww_b_resp`` of the port witness checker, port 0, at 13,476 ns
-       (clk cycle 5,390): B of the write witness was OKAY where the checker
-       expected SLVERR.
-   * - ``random`` seeds 311 and 329, ``+RANKS=1 +BANK_HASH=1
-       +PAGE_POLICY=1``
-     - ``a_ww_b_resp``, port 1, at clk cycles 5,508 and 6,039: B OKAY,
-       SLVERR expected.
-   * - ``same_line_storm`` seed 306
-     - ``a_ww_b_resp``, port 3, at clk cycle 9,708: B OKAY, SLVERR expected.
-   * - ``same_line_storm`` seed 317, ``+LOW_ROW_MAP=1``, and seed 324,
-       ``+RECOMMENDED +SCRUB=64``
-     - ``a_ww_b_ready``, port 2 at clk cycle 19,990 and port 0 at clk cycle
-       5,945: B of the write witness left before its data or its lines had
-       settled.
-   * - ``batch_stress`` seeds 301, 302, 315, 324 and 330
-     - ``a_ww_b_resp`` at clk cycles 69,966 (port 3), 36,565 (port 3),
-       7,401 (port 3), 34,682 (port 0) and 33,207 (port 0): B OKAY, SLVERR
-       expected.
-   * - ``batch_stress`` seeds 310, 317, 318, 323, 324 and 329,
-       ``+DENSITY=16``
-     - ``a_ww_b_resp`` at clk cycles 39,772 (port 1), 8,140 (port 2), 6,729
-       (port 2), 40,352 (port 2), 29,259 (port 0) and 29,348 (port 0): B
-       OKAY, SLVERR expected.
    * - ``owner_stress``, 15 of 31 seeds
      - A top-class read of port 3 with one write ahead on its line exceeded
        the latency-class bound of the test (94.0 to 94.8 cycles) by 1 to 14
@@ -215,32 +192,23 @@ they are listed below.
        324, 325, 328 and 330, worst 108 cycles at seed 330, clk cycle
        49,721). The data were correct in every run.
 
-The witness checker (``rtl/chk/tdmc_port_witness_chk.sv``) follows one read
-and one write of each port. The six runs of ``test_random`` and
-``test_same_line_storm`` above and ``batch_stress`` seed 318 at 16 Gb passed,
-with no scoreboard mismatch and every stored line equal, when the same seed
-and plusargs were run in a build without the bound checkers. The other runs
-of ``test_batch_stress`` were not repeated that way. The scoreboard accepts OKAY or SLVERR for a partial write
-whose merge read may be uncorrectable, so these runs do not show by
-themselves whether the controller answers a failed merge with OKAY or the
-checker expects SLVERR wrongly. Reading the checker showed that it took a
-merge or a cancel on any buffer line that had once held a line of the
-witness, although a full line's buffer is reused once its write has gone,
-so the cancel of another write's partial line in that buffer was counted
-as a failed merge of the witness. The checker now counts a merge or a cancel
-only for a partial witness line not yet merged. On the RTL of this build,
-with that checker, ``test_random`` seeds 324 and 311 (one rank, bank hash,
-closed policy), ``test_same_line_storm`` seeds 306 and 317 (low map) and
-``test_batch_stress`` seeds 301 and 310 (16 Gb) pass (``make -s -f dv/tb.mk
-sim``). The other runs above were not repeated, no trace has tied a failing
-run to a reused buffer line, and the ``a_ww_b_ready`` runs are not explained
-by this change, so the sweep is not repeated and the rows stay.
+The seventeen witness failures were faults of the checker
+(``rtl/chk/tdmc_port_witness_chk.sv``). It took the write witness's lines
+from the line closes of its transaction slot, but the port frees that slot
+when it loads the witness's B into the B register, and a new AW can take
+the slot while BREADY holds that B. The new write's lines were then counted
+as the witness's. In ``test_same_line_storm`` at seed 35 on an earlier build
+the witness's B left with its own line settled while the new write's line was
+still open, which stopped the run on ``a_ww_b_ready``. The checker also
+counted a cancel on a line index that the witness had settled and another
+write had taken. Either fault gives the ``a_ww_b_resp`` signature (OKAY where
+SLVERR was expected), and those runs were not traced one by one. The checker
+now takes the witness's lines by its own W beats and counts a cancel only on
+an unsettled witness line. On the RTL of that sweep all seventeen runs fail
+as listed with the old checker and pass with the new one (the testbench
+binary run with the plusargs of the ``sim`` target). They were not run on
+this build with the new checker.
 
-``test_same_line_storm`` at seed 35 stopped on ``a_ww_b_ready`` of port 3 at
-35,566 ns on an intermediate build of the row-run changes, and passes on this
-build because the added port checker changed the witness draws. It has not
-been traced, so a write B that leaves before its lines settle is not ruled
-out.
 
 Missed targets
 ==============
@@ -604,13 +572,13 @@ requirements ask.
        The pick adds a cycle to the admission of a line offered to an idle
        admission and accepts a stream at most every other cycle outside an
        exclusive write (interface, section Quality of service). After
-       global routing (``make pnr RUN=admit``, not yet routed in detail) the
-       wrapper has +8.3 ps, the worst path running from
+       global routing the wrapper had +8.3 ps, the worst path running from
        ``queue_retire_idx`` through the address map to
-       ``queue_insert_entry``. Admission's worst path there has +20.8 ps and
-       runs from the quota counts through the quota sums and the arbitration
-       into the turn pointers, because the quota sums now feed the pick
-       directly.
+       ``queue_insert_entry``, and admission's worst path +20.8 ps, from the
+       quota counts through the quota sums and the arbitration into the turn
+       pointers, because the quota sums now feed the pick directly. The
+       routed wrapper meets timing with +16.0 ps at the slow corner (``make
+       pnr RUN=admit``), so these paths hold little margin.
    * - Review rows without a full top-level run
      - ``test_rc5_refresh_latency_bound``, the test of rows R10 and S5, runs
        at 8 Gb and at 16 Gb (``test_rc5_refresh_latency_bound_16gb``), worst
@@ -633,7 +601,10 @@ requirements ask.
        register narrows the walk, SCRUB_POS is read only and the smallest
        capacity is 2^25 lines, so no run scrubs a storm line twice.
    * - Layout
-     - Two ``make pnr`` runs of nine have finished. The timing engine routes
+     - Three ``make pnr`` runs of nine have finished. The admission run
+       routes with no DRC violation and meets 2,500 ps at both corners
+       (+16.0 ps setup and +102.6 ps hold at the slow corner, ``make pnr
+       RUN=admit``). The timing engine routes
        with no DRC violation and meets 2,500 ps at the slow and fast corners
        (+86.6 ps setup and +58.2 ps hold at the slow corner, ``make pnr
        RUN=timing``, with port delays counted from the ideal clock edge). The
@@ -652,7 +623,7 @@ requirements ask.
        read path reached global routing (+590.0 ps setup at the slow corner,
        no hold violation) and its detailed routing was stopped in the first
        iteration, and the register, port and scheduler runs were not
-       started, so seven units are not shown to route and meet timing after
+       started, so six units are not shown to route and meet timing after
        layout. The scheduler run is at 16 of 48 entries, and its cell count
        at that size has not been measured.
    * - Gate-level simulation

@@ -286,11 +286,11 @@ the maintenance run set its utilization to 10%.
 | `regs` | `tdmc_csr`, `tdmc_errmgr`, `tdmc_scrub` | full | not finished | | | | | | | |
 | `wpath` | `tdmc_wpath` | full | stopped in detailed routing at 19.4 GB, +7.7 ps setup after global routing | | | | | | | |
 | `port` | `tdmc_port` | one of four | not finished | | | | | | | |
-| `admit` | `tdmc_admit`, `tdmc_addr_map` | full | stopped after clock tree synthesis, -504.7 ps setup | | | | | | | |
+| `admit` | `tdmc_admit`, `tdmc_addr_map` | full | 26,314 | 3,462.3 | +16.0 / +102.6 | +557.5 / +37.7 | 0 | 27,885 of 27,885 | 1.2 | 8.9 |
 | `maint` | `tdmc_refresh`, `tdmc_init`, `tdmc_dfi` | full | 19,506 | 2,118.3 | +232.6 / +75.3 | +646.2 / -18.4 | 0 | 21,655 of 21,655 | 1.5 | 9.1 |
 | `sched` | `tdmc_sched` | 16 entries | not finished | | | | | | | |
 
-The timing engine run is the only one finished. It was made in two parts
+The timing engine and admission runs are the only ones finished. It was made in two parts
 on one copy of the tree: synthesis to global routing, then, in a later
 sitting, detailed routing to the end from the saved global route (the flow
 resumes from its stage results), 2 h 50 min of wall time for the second
@@ -315,15 +315,16 @@ until detailed placement failed in clock tree synthesis, so it now runs at
 15%. One layout run of about 30,000 cells needs the machine to itself for
 several hours.
 
-The admission run placed 27,883 cells and was stopped after clock tree
-synthesis, where its worst setup slack at the slow corner was -504.7 ps on 258
-endpoints, every one an output of the exclusive-monitor snoop. The snoop was
-the arbitration's combinational result. It is now registered, and the
-exclusive check takes the registered snoop of the cycle before into account,
-so `make synth SYNTH_TOP=tdmc_pnr_admit` shows no failing snoop path. The
-wrapper's ten ready outputs still miss the 30% port budget before placement
-by up to 255.8 ps (see `doc/known_issues.rst`), so the run was not started
-again. The maintenance run first stopped in clock tree synthesis, because
+The admission run routes every net with no DRC violation and meets 2,500 ps
+at both corners, with +16.0 ps setup at the slow corner, and its reset is
+timed with +502.2 ps recovery and +180.7 ps removal slack at the slow corner.
+A first run had stopped after clock tree synthesis at -504.7 ps on the
+outputs of the exclusive-monitor snoop, which is now registered, and the ten
+ready outputs had missed the port budget before placement by up to 255.8 ps.
+Admission now picks the requester of the next cycle, so every ready leaves a
+register. The run took this build's admission RTL, and it was paused for a
+few minutes during global routing to leave memory to another run, which the
+hours include. The maintenance run first stopped in clock tree synthesis, because
 counting the port delays from the ideal clock edge made about 3,000
 input-to-register paths fail hold by the tree's insertion delay and the hold
 repair reached its buffer limit. With the delays counted from the clock at a
