@@ -156,20 +156,6 @@ failure and does not fail CI. The reason given is what the failing run showed.
        3 then fell to 75.7% and 78.8%), and 62.2% without the order and with
        rows that a port below its rate still hits kept from a PRE. No rule
        was found that gives port 2 its share.
-   * - ``test_same_line_storm``
-     - At seed 35 the port witness checker stops the run at 35,566 ns with
-       ``a_ww_b_ready`` on port 3 (B of the write witness before its data
-       or lines settled), in ``make -s -f dv/tb.mk sim``. It passed with
-       the owner order by guaranteed rate. A copy of the RTL with that order
-       passes, and the same copy with the order masked by a plusarg fails
-       in the same cycle, so the changed command timing exposes it. The
-       witness is a port write picked at random, and neither the port nor
-       its checker was changed. Which of the two is wrong has not been
-       traced. Seeds 37, 39 and 44 (low map) pass. With the port live
-       checker merged the seed-35 run passes in ``make -s -f dv/tb.mk
-       sim``, because the random witness draws changed, so the fault is
-       hidden rather than gone. The coverage build has not been run on it,
-       so the test stays listed.
    * - ``test_perf_share``
      - The worst guaranteed port gets 92.5% of its share at 8 Gb (port 1,
        0.1156 lines a cycle against 0.1250) and 95.5% at 16 Gb (seed 32,
@@ -191,9 +177,10 @@ failure and does not fail CI. The reason given is what the failing run showed.
 Failures at other seeds
 =======================
 
-The randomized top-level tests were run at seeds 300 to 330 on the RTL of
-this build (``build/tb/obj/tdmc_tb`` of ``make -s -f dv/tb.mk tb``, run with
-the plusargs of the ``sim`` target). ``test_random``, ``test_partial``,
+The randomized top-level tests were run at seeds 300 to 330 on the RTL
+before the row-run hand-over, the admission readies from a register and the
+refresh and RMW hold rules of this build (``build/tb/obj/tdmc_tb`` of ``make
+-s -f dv/tb.mk tb``, run with the plusargs of the ``sim`` target). ``test_random``, ``test_partial``,
 ``test_exclusive``, ``test_random_modes`` and ``test_same_line_storm`` ran
 every seed in their own configuration and again with one of six plusarg sets
 of the testbench README (one rank, bank hash, open policy, closed policy, the
@@ -202,8 +189,9 @@ the closed policy) chosen in turn by seed. ``test_same_line_storm`` also ran
 every seed with ``+LOW_ROW_MAP=1``, ``test_owner_stress`` every seed in its
 own configuration, and ``test_batch_stress`` every seed at 8 Gb and with
 ``+DENSITY=16``. No run that reached its end showed a scoreboard mismatch, and
-no run showed a model violation or a watchdog. Of the 434 runs, 32 failed, and
-they are listed below.
+no run showed a model violation or a watchdog. Of the 434 runs, 32 failed.
+Seventeen of them stopped on ``a_ww_b_resp`` or ``a_ww_b_ready`` of the port
+witness checker, and the other 15 are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -211,30 +199,6 @@ they are listed below.
 
    * - Run
      - Failure
-   * - ``random`` seed 324
-     - ``a_ww_b_resp`` of the port witness checker, port 0, at 13,476 ns
-       (clk cycle 5,390): B of the write witness was OKAY where the checker
-       expected SLVERR.
-   * - ``random`` seeds 311 and 329, ``+RANKS=1 +BANK_HASH=1
-       +PAGE_POLICY=1``
-     - ``a_ww_b_resp``, port 1, at clk cycles 5,508 and 6,039: B OKAY,
-       SLVERR expected.
-   * - ``same_line_storm`` seed 306
-     - ``a_ww_b_resp``, port 3, at clk cycle 9,708: B OKAY, SLVERR expected.
-   * - ``same_line_storm`` seed 317, ``+LOW_ROW_MAP=1``, and seed 324,
-       ``+RECOMMENDED +SCRUB=64``
-     - ``a_ww_b_ready``, port 2 at clk cycle 19,990 and port 0 at clk cycle
-       5,945: B of the write witness left before its data or its lines had
-       settled.
-   * - ``batch_stress`` seeds 301, 302, 315, 324 and 330
-     - ``a_ww_b_resp`` at clk cycles 69,966 (port 3), 36,565 (port 3),
-       7,401 (port 3), 34,682 (port 0) and 33,207 (port 0): B OKAY, SLVERR
-       expected.
-   * - ``batch_stress`` seeds 310, 317, 318, 323, 324 and 329,
-       ``+DENSITY=16``
-     - ``a_ww_b_resp`` at clk cycles 39,772 (port 1), 8,140 (port 2), 6,729
-       (port 2), 40,352 (port 2), 29,259 (port 0) and 29,348 (port 0): B
-       OKAY, SLVERR expected.
    * - ``owner_stress``, 15 of 31 seeds
      - A top-class read of port 3 with one write ahead on its line exceeded
        the latency-class bound of the test (94.0 to 94.8 cycles) by 1 to 14
@@ -242,15 +206,23 @@ they are listed below.
        324, 325, 328 and 330, worst 108 cycles at seed 330, clk cycle
        49,721). The data were correct in every run.
 
-The witness checker (``rtl/chk/tdmc_port_witness_chk.sv``) follows one read
-and one write of each port. The six runs of ``test_random`` and
-``test_same_line_storm`` above and ``batch_stress`` seed 318 at 16 Gb passed,
-with no scoreboard mismatch and every stored line equal, when the same seed
-and plusargs were run in a build without the bound checkers. The other runs
-of ``test_batch_stress`` were not repeated that way. The scoreboard accepts OKAY or SLVERR for a partial write
-whose merge read may be uncorrectable, so these runs do not show whether the
-controller answers a failed merge with OKAY or the checker expects SLVERR
-wrongly. Neither has been traced.
+The seventeen witness failures were faults of the checker
+(``rtl/chk/tdmc_port_witness_chk.sv``). It took the write witness's lines
+from the line closes of its transaction slot, but the port frees that slot
+when it loads the witness's B into the B register, and a new AW can take
+the slot while BREADY holds that B. The new write's lines were then counted
+as the witness's. In ``test_same_line_storm`` at seed 35 on an earlier build
+the witness's B left with its own line settled while the new write's line was
+still open, which stopped the run on ``a_ww_b_ready``. The checker also
+counted a cancel on a line index that the witness had settled and another
+write had taken. Either fault gives the ``a_ww_b_resp`` signature (OKAY where
+SLVERR was expected), and those runs were not traced one by one. The checker
+now takes the witness's lines by its own W beats and counts a cancel only on
+an unsettled witness line. On the RTL of that sweep all seventeen runs fail
+as listed with the old checker and pass with the new one (the testbench
+binary run with the plusargs of the ``sim`` target). They were not run on
+this build with the new checker.
+
 
 Missed targets
 ==============
@@ -297,32 +269,43 @@ measured it.
        reads at a guarantee of 0.2 lines a cycle under the flood, 63.7% and
        68.8% before direction phases, ``test_dr31_stream_share``.
    * - Latency-class bound
-     - Missed with eight postponed refreshes and ZQCS due at 8 Gb, 212
-       against 202.1 on the build before direction phases
-       (``test_rc5_refresh_zq_limit``, see above), and at seed 2 of
-       ``test_owner_stress``, 96 against 95.2 on that build, which CI does
-       not run. Neither was run on the build with direction phases. A limit
-       found by reasoning is listed under features (two class-3 reads of one
-       bank). Met in the tests below, run with direction phases at the seeds
-       of ``dv/tests/top.list`` (``make -s -f dv/tb.mk sim``). Under the
-       flood, worst 164 cycles against 204 (8 Gb) and 254 against 284
-       (16 Gb), and 163 and 249 for a read of a line just written on rank 0,
-       ``test_perf_latency`` (181, 257, 173 and 244 before direction
-       phases). With a row conflict on the read's bank timed against a
-       forced refresh, 189 against 204 and 268 against 284,
-       ``test_refresh_row_conflict``. With the latency port's reads on a rank
-       and direction that are neither current nor next, 188 against 204 and
-       252 against 284, ``test_dr25_top_class_other_batch``. With forced ZQCS
-       under a constant top-class read stream in the short timing set, 85
-       against 90, ``test_zq_top_class``. In ``test_owner_stress``, 82
-       against 94 at seed 57, and 87, 88 and 88 at seeds 1, 3 and 4 on a
-       scratch copy of the same rules. A top-class read holding a bank
-       against an inheriting write of another row across forced refreshes
-       ends within 225 (8 Gb) and 311 (16 Gb) cycles against the bounds of
-       237 and 317 that ``test_dr29_press_hand_over`` derives (206 and 285
-       before direction phases). With eight postponed refreshes and ZQCS due
-       at 16 Gb, 261 against 283.1 before direction phases,
-       ``test_rc5_refresh_zq_limit_16gb``, not run since.
+     - Missed at seed 3 of ``test_owner_stress``, which CI does not run, 101
+       cycles against 94.0. A forced REF of rank 0 started on an open rank
+       with no top-class request waiting, the top-class read reached the
+       queue two cycles later behind a class-3 partial write of its line,
+       and it paid the block (18 cycles to the REF), tRFC, the merge read of
+       the partial write and the write-to-read turnaround. A forced REF that
+       found a row open does not give way to such a read, because a build in
+       which it did blocked the rank at every gap of the top-class stream of
+       ``test_zq_top_class`` and took that test to 97 against 90. Seeds 1, 2,
+       4 and 57 give 86, 84, 85 and 85 against 94.0, 95.2, 94.0 and 94.0. A
+       limit found by reasoning is listed under features (two class-3 reads
+       of one bank). Met in the other tests (top-level testbench without
+       coverage, seeds of ``dv/tests/top.list``): with eight postponed
+       refreshes and ZQCS due, 185 against 202.1 (8 Gb) and 250 against
+       283.1 (16 Gb), ``test_rc5_refresh_zq_limit`` and its 16 Gb run, and
+       185 for the 8 Gb run in the coverage build (``make -s -f dv/tb.mk sim
+       COVERAGE=1``). Worst
+       181 cycles against 204 (8 Gb) and 257 against 284 (16 Gb) under the
+       flood, 173 and 244 for a read of a line just written on rank 0,
+       ``test_perf_latency`` (seed 33). With a row conflict on the read's
+       bank timed against a forced refresh, 189 against 204 and
+       270 against 284, ``test_refresh_row_conflict``. With the
+       latency port's reads on a rank and direction that are neither current
+       nor next, 170 against 204 and 253 against 284,
+       ``test_dr25_top_class_other_batch``. With forced ZQCS under a constant
+       top-class read stream in the short timing set, 81 against 90,
+       ``test_zq_top_class``. A top-class read holding a bank against an
+       inheriting write of another row across forced refreshes ends within
+       206 (8 Gb) and 285 (16 Gb) cycles against the bounds of 237 and
+       317 that ``test_dr29_press_hand_over`` derives. These figures come
+       from the build of the refresh and RMW hold rules alone. With the
+       admission readies from a register, which lengthen the unloaded
+       latency and so the bounds by one cycle, ``test_rc5_refresh_zq_limit``
+       gives 191 against 204.0 and its 16 Gb run passes (``make -s -f
+       dv/tb.mk sim``). At 15 of seeds 300
+       to 330 of ``test_owner_stress`` an earlier build missed the bound by
+       up to 14 cycles (see failures at other seeds).
    * - Coverage: 90% of lines and branches, every cover point
      - Met, ``make coverage`` (figures in the README). Eight cover point bins
        are reached by no passing test and are listed with their reasons in
@@ -587,13 +570,15 @@ requirements ask.
        initialization units, but without a second initialization or the
        clock stop rules of the DFI unit.
    * - Clock target
-     - Met before placement, with ideal clocks and no wire load: ``make
-       synth`` of the full design gives +130.4 ps at 2,500 ps, the worst path
-       running from the profiler into the owner hold. The run took the RTL
-       before the row runs, the idle-timed page close, the owner order by
-       guaranteed rate, the held age and class of a blocked rank, the
-       pressing read on a held row and the registered exclusive-monitor
-       snoop, which are therefore not timed.
+     - Missed before placement by 21.2 ps: ``make synth`` of the full design,
+       on the RTL before the row-run hand-over, the admission readies from a
+       register and the refresh and RMW hold rules, fails nine endpoints of
+       the mode unit's ready counts (``ready_count`` -21.2 ps and
+       ``port_wr_ready`` -18.6 ps), reached from the timing engine's legality
+       state through an entry's ready flag. The fix (the sums taken from
+       members registered a cycle earlier) is made in the mode unit of the
+       direction phases, which is not in this build. The later RTL of this
+       build has not been synthesized.
    * - Admission ready outputs
      - Met before placement. ``make synth SYNTH_TOP=tdmc_pnr_admit`` times
        the ten ready outputs of the admission wrapper (``port_rd_ready``,
@@ -605,13 +590,13 @@ requirements ask.
        The pick adds a cycle to the admission of a line offered to an idle
        admission and accepts a stream at most every other cycle outside an
        exclusive write (interface, section Quality of service). After
-       global routing (``make pnr RUN=admit``, not yet routed in detail) the
-       wrapper has +8.3 ps, the worst path running from
+       global routing the wrapper had +8.3 ps, the worst path running from
        ``queue_retire_idx`` through the address map to
-       ``queue_insert_entry``. Admission's worst path there has +20.8 ps and
-       runs from the quota counts through the quota sums and the arbitration
-       into the turn pointers, because the quota sums now feed the pick
-       directly.
+       ``queue_insert_entry``, and admission's worst path +20.8 ps, from the
+       quota counts through the quota sums and the arbitration into the turn
+       pointers, because the quota sums now feed the pick directly. The
+       routed wrapper meets timing with +16.0 ps at the slow corner (``make
+       pnr RUN=admit``), so these paths hold little margin.
    * - Review rows without a full top-level run
      - ``test_rc5_refresh_latency_bound``, the test of rows R10 and S5, runs
        at 8 Gb and at 16 Gb (``test_rc5_refresh_latency_bound_16gb``), worst
@@ -634,26 +619,31 @@ requirements ask.
        register narrows the walk, SCRUB_POS is read only and the smallest
        capacity is 2^25 lines, so no run scrubs a storm line twice.
    * - Layout
-     - Two ``make pnr`` runs of nine have finished. The timing engine routes
+     - Three ``make pnr`` runs of nine have finished. The admission run
+       routes with no DRC violation and meets 2,500 ps at both corners
+       (+16.0 ps setup and +102.6 ps hold at the slow corner, ``make pnr
+       RUN=admit``). The timing engine routes
        with no DRC violation and meets 2,500 ps at the slow and fast corners
        (+86.6 ps setup and +58.2 ps hold at the slow corner, ``make pnr
        RUN=timing``, with port delays counted from the ideal clock edge). The
        maintenance run routes every net with no DRC violation and meets setup
        at both corners and hold at the slow corner, but fails hold at the fast
-       corner by 18.4 ps on register-to-output paths such as
-       ``phymstr_late`` (``make pnr RUN=maint``), because the flow repairs hold
-       at the slow corner only. The admission run was stopped after clock
-       tree synthesis at -504.7 ps setup on the exclusive-monitor snoop
-       outputs, which are now registered, and the admission wrapper's ready
-       outputs still miss the port budget before placement (see Admission
-       ready outputs). The
+       corner by 18.4 ps on the register-to-output path ``phymstr_late``
+       (``make pnr RUN=maint``), which lost about 38 ps of hold slack between
+       global and detailed routing. A second attempt with a 50 ps hold margin
+       stopped in clock tree synthesis at the resizer's buffer limit, and a
+       run at 30 ps has not been made. The write path reached global routing
+       (+7.7 ps setup at the slow corner, no hold violation), and its
+       detailed routing was killed for lack of memory at 19.4 GB. The
+       profiler run failed detailed placement in clock tree synthesis with
+       the hold buffers of its registered outputs at 24% utilization and now
+       runs at 15%, not yet made. The
        read path reached global routing (+590.0 ps setup at the slow corner,
        no hold violation) and its detailed routing was stopped in the first
-       iteration, the write path run stopped after detailed placement, and
-       the profiler, register, port and scheduler runs were not started, so
-       seven units are not shown to route and meet timing after layout. The
-       scheduler run is at 16 of 48 entries, and its cell count at that size
-       has not been measured.
+       iteration, and the register, port and scheduler runs were not
+       started, so six units are not shown to route and meet timing after
+       layout. The scheduler run is at 16 of 48 entries, and its cell count
+       at that size has not been measured.
    * - Gate-level simulation
      - ``make gate`` runs at ENTRIES=16, not 48. There ``test_smoke`` and the
        reset check from X in all three reset orders pass. The full-size
