@@ -1201,10 +1201,10 @@ announced is reported as GUAR while a port is still below its rate.
      - the announced batch, otherwise the batch's direction on the other
        rank, otherwise the rank and direction with the most ready entries,
        reads first from the rank written least recently. A held phase
-       (section 10.5.1) takes only targets of its own direction. Whether a
-       target has a ready entry follows its legal CAS flags with the same
-       delay as the other batch flags, but the count that ranks targets with
-       ready entries is one cycle later.
+       (section 10.5.1) takes only targets of its own direction. Whether the
+       announced batch or the other rank has a ready entry follows the legal
+       CAS flags with the delay of the other batch flags, and the counts
+       that rank the remaining targets are one cycle later.
    * - WM_HIGH, NO_READ
      - a read batch meets a watermark rule, and the batch may fall back
        (below)

@@ -162,8 +162,8 @@ module tdmc_sched_mode
       // The ready counts are summed from the members of the cycle before,
       // because the legality that makes an entry ready arrives too late for
       // a 48-input count in the same cycle. Whether a pair has a ready entry
-      // at all is an OR, which fits, and the idle exit takes its targets
-      // from that flag so that they are not a cycle late.
+      // at all is an OR, which fits, so the idle exit checks its announced
+      // and sibling targets on that flag and ranks the others by the count.
       for (int p = 0; p < PAIRS; p++) begin
         logic [CNT_W-1:0] sum;
         logic             any;
@@ -532,22 +532,6 @@ module tdmc_sched_mode
     end
   end
 
-  logic [PAIRS-1:0][CNT_W-1:0] ready_weight;
-
-  // A pair without a ready entry now weighs nothing, and one that has
-  // entries the count has not seen yet weighs one
-  always_comb begin
-    for (int p = 0; p < PAIRS; p++) begin
-      if (!ready_any[p]) begin
-        ready_weight[p] = '0;
-      end else if (ready_count[p] == '0) begin
-        ready_weight[p] = CNT_W'(1);
-      end else begin
-        ready_weight[p] = ready_count[p];
-      end
-    end
-  end
-
   // Idle exit target, registered because the exit needs two quiet cycles of
   // the same batch before it uses it: the announced batch, then the other
   // rank of the phase, then the pair with the most ready entries, reads
@@ -575,8 +559,8 @@ module tdmc_sched_mode
       pick_valid = 1'b0;
       for (int k = 0; k < PAIRS; k++) begin
         if ((order[k] != cur_pair) && (turn_ok || (order[k][0] == mode_write)) &&
-            (ready_weight[order[k]] > best)) begin
-          best       = ready_weight[order[k]];
+            (ready_count[order[k]] > best)) begin
+          best       = ready_count[order[k]];
           pick       = order[k];
           pick_valid = 1'b1;
         end
