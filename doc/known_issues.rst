@@ -31,6 +31,10 @@ failure and does not fail CI. The reason given is what the failing run showed.
        gave 67.8% and 68.2% at 8 Gb on an earlier build, but 32 took the
        16 Gb top-class read under the flood in ``test_perf_latency`` to 410
        cycles against 284, so the rates stay as the test sets them.
+       On the build that merges direction phases with the row-run,
+       admission and refresh changes it is 67.7% and 66.5% with 3.75 and
+       3.64 CAS per ACT (``build/tb/obj/tdmc_tb`` with the plusargs of the
+       ``sim`` target).
    * - ``test_perf_stream_split``
      - The traffic of ``test_perf_stream`` with the two ports of each rank
        32 KB apart, so that they stream in different banks. Utilization is
@@ -43,7 +47,10 @@ failure and does not fail CI. The reason given is what the failing run showed.
        close 80.2% and 78.5% with 3.63 and 3.69 CAS per ACT. Single runs of
        the build before direction phases with ROW_IDLE 0, ROW_RUN 0,
        PAGE_IDLE 0, 8, 128 or 255, or the open policy, gave between 67.6%
-       and 73.8% at 8 Gb, so no one field accounts for the drop.
+       and 73.8% at 8 Gb, so no one field accounts for the drop. On the
+       build that merges direction phases with the row-run, admission and
+       refresh changes it is 71.3% and 70.7% with 4.82 and 4.88 CAS per ACT
+       (``build/tb/obj/tdmc_tb`` with the plusargs of the ``sim`` target).
    * - ``unit_sched_prep``
      - In the class-0 random mix 8.5% of the ACTs are closed by a PRE before
        any CAS to their row (183 of 2,159 at seed 1, ``make test
@@ -125,7 +132,10 @@ failure and does not fail CI. The reason given is what the failing run showed.
        rate, gave 74.2% and 75.8% before row runs were merged and 66.0% and
        65.5% after, with ``test_perf_random`` and ``test_perf_share``
        failing. No derivation shows 95% to be out of reach, so the test is
-       listed as failing.
+       listed as failing. On the build that merges direction phases with
+       the row-run, admission and refresh changes port 2 completes 0.120
+       lines a cycle at 8 Gb and 0.116 at 16 Gb (60.4% and 58.3%, seed 56,
+       ``build/tb/obj/tdmc_tb`` with the plusargs of the ``sim`` target).
    * - ``test_dr31_stream_share``
      - Port 2, guaranteed 0.199 lines a cycle (RATE_GUAR 51) and streaming
        2 KB reads over rank 0, completes 0.149 lines a cycle at 8 Gb and
@@ -156,23 +166,10 @@ failure and does not fail CI. The reason given is what the failing run showed.
        3 then fell to 75.7% and 78.8%), and 62.2% without the order and with
        rows that a port below its rate still hits kept from a PRE. No rule
        was found that gives port 2 its share.
-   * - ``test_perf_share``
-     - The worst guaranteed port gets 92.5% of its share at 8 Gb (port 1,
-       0.1156 lines a cycle against 0.1250) and 95.5% at 16 Gb (seed 32,
-       ``build/tb/obj/tdmc_tb`` with the plusargs of the ``sim`` target),
-       against 95%. The ready counts per rank and direction are summed from
-       the members of the cycle before, to meet the clock, and the idle exit
-       learns whether a target has a ready entry from an OR formed like the
-       pressing flags. Synthesis has not been run on that OR. With the
-       counts alone, before the OR, the figures were 96.4% and 93.2%, and a
-       scratch copy that sums the counts in the same cycle, a path that had
-       -21.2 ps of slack in synthesis, gave 97.3% and 95.2%. At 8 Gb these
-       three builds ran 848, 830 and 721 direction phases in the
-       32,000-cycle window, so the later counts turn the direction more
-       often. Which use of the counts does this, the ranking of idle-exit
-       targets or the low-watermark forecast of a write batch, has not been
-       traced. Direction phases alone gave 96.3% and 95.1%, so the test has
-       little margin on any of these builds.
+       On the build that merges direction phases with the row-run,
+       admission and refresh changes port 2 gets 0.138 and 0.136 lines a
+       cycle (69.3% and 68.3%, ``build/tb/obj/tdmc_tb`` with the plusargs of
+       the ``sim`` target).
 
 Failures at other seeds
 =======================
@@ -246,66 +243,74 @@ measured it.
        and 67.8%, and 80.2% and 78.5%. The best figures of any scheduler are
        these and 73.5% (an earlier attempt not kept).
    * - Random utilization 55%
-     - Met: 58.2% (8 Gb) and 57.2% (16 Gb), ``test_perf_random`` (seed 26,
-       ``make -s -f dv/tb.mk sim``), with direction phases, with 10.9% and
-       11.0% of the ACTs closed before any CAS (see ``unit_sched_prep``).
-       Before direction phases it was 62.4% and 61.5% with 11.2% and 11.0%
+     - Met: 58.0% (8 Gb) and 57.0% (16 Gb), ``test_perf_random`` (seed 26,
+       ``build/tb/obj/tdmc_tb`` with the plusargs of the ``sim`` target),
+       with direction phases, the row-run hand-over, the admission readies
+       from a register and the refresh rules. Direction phases alone gave
+       58.2% and 57.2%, with 10.9% and 11.0% of the ACTs closed before any
+       CAS (see ``unit_sched_prep``). Before direction phases it was 62.4% and 61.5% with 11.2% and 11.0%
        (``make test COVERAGE=1``), and before row runs and the idle-timed
        close 63.2% and 62.6%. Direction phases lengthen the runs of one
        direction to about 37 CAS, and the write batches that follow a turn
        start with fewer rows open (2.2 row hits against 4.2 before).
    * - 95% of the guaranteed share under a port-0 flood
-     - Met for ports that issue random full lines: 96.3% (8 Gb) and 95.1%
-       (16 Gb), ``test_perf_share``, 103.5% and 99.5% while port 0 floods
-       write row misses, ``test_perf_share_write`` (on the scratch copy of
-       ``test_dr26_write_only_share``), and 0.207 lines a cycle
-       against 0.119 for partial writes, ``test_dr11_partial_share``, with
-       direction phases (``make -s -f dv/tb.mk sim``). Before direction
-       phases they were 97.8% and 100.0%, 110.5% and 109.1%, and 0.213
-       (``make test COVERAGE=1``). ``test_perf_share`` has little margin at
-       16 Gb. Missed for a port that only writes, 62.1% (8 Gb) and 59.9%
+     - Met for ports that issue random full lines: 97.4% (8 Gb) and 95.7%
+       (16 Gb), ``test_perf_share``, 103.4% and 102.0% while port 0 floods
+       write row misses, ``test_perf_share_write``, and 0.190 lines a cycle
+       against 0.119 for partial writes, ``test_dr11_partial_share``, on the
+       build that merges direction phases with the row-run, admission and
+       refresh changes (``build/tb/obj/tdmc_tb`` with the plusargs of the
+       ``sim`` target). Direction phases alone gave 96.3% and 95.1%, 103.5%
+       and 99.5%, and 0.207. Before direction phases they were 97.8% and
+       100.0%, 110.5% and 109.1%, and 0.213 (``make test COVERAGE=1``).
+       ``test_perf_share`` has little margin at 16 Gb. While the idle exit
+       checked every target on the ready counts summed from the members of
+       the cycle before, it gave 96.4% and 93.2%. Missed for a port that only writes, 62.1% (8 Gb) and 59.9%
        (16 Gb) of its share against three read streams,
        ``test_dr26_write_only_share``, and for a port that streams 2 KB
        reads at a guarantee of 0.2 lines a cycle under the flood, 63.7% and
        68.8% before direction phases, ``test_dr31_stream_share``.
    * - Latency-class bound
-     - Missed at seed 3 of ``test_owner_stress``, which CI does not run, 101
-       cycles against 94.0. A forced REF of rank 0 started on an open rank
+     - Missed at seeds 1 and 3 of ``test_owner_stress``, which CI does not
+       run, 111 and 103 cycles against 96.0, on the build that merges
+       direction phases with the row-run, admission and refresh changes. In
+       both the read had one write of its line ahead and a REF of its rank
+       in between. On the build of the refresh rules alone seed 3 gave 101
+       against 94.0, and seeds 1, 2, 4 and 57 gave 86, 84, 85 and 85. There
+       a forced REF of rank 0 started on an open rank
        with no top-class request waiting, the top-class read reached the
        queue two cycles later behind a class-3 partial write of its line,
        and it paid the block (18 cycles to the REF), tRFC, the merge read of
        the partial write and the write-to-read turnaround. A forced REF that
        found a row open does not give way to such a read, because a build in
        which it did blocked the rank at every gap of the top-class stream of
-       ``test_zq_top_class`` and took that test to 97 against 90. Seeds 1, 2,
-       4 and 57 give 86, 84, 85 and 85 against 94.0, 95.2, 94.0 and 94.0. A
-       limit found by reasoning is listed under features (two class-3 reads
-       of one bank). Met in the other tests (top-level testbench without
-       coverage, seeds of ``dv/tests/top.list``): with eight postponed
-       refreshes and ZQCS due, 185 against 202.1 (8 Gb) and 250 against
-       283.1 (16 Gb), ``test_rc5_refresh_zq_limit`` and its 16 Gb run, and
-       185 for the 8 Gb run in the coverage build (``make -s -f dv/tb.mk sim
-       COVERAGE=1``). Worst
-       181 cycles against 204 (8 Gb) and 257 against 284 (16 Gb) under the
-       flood, 173 and 244 for a read of a line just written on rank 0,
-       ``test_perf_latency`` (seed 33). With a row conflict on the read's
-       bank timed against a forced refresh, 189 against 204 and
-       270 against 284, ``test_refresh_row_conflict``. With the
-       latency port's reads on a rank and direction that are neither current
-       nor next, 170 against 204 and 253 against 284,
-       ``test_dr25_top_class_other_batch``. With forced ZQCS under a constant
-       top-class read stream in the short timing set, 81 against 90,
-       ``test_zq_top_class``. A top-class read holding a bank against an
-       inheriting write of another row across forced refreshes ends within
-       206 (8 Gb) and 285 (16 Gb) cycles against the bounds of 237 and
-       317 that ``test_dr29_press_hand_over`` derives. These figures come
-       from the build of the refresh and RMW hold rules alone. With the
-       admission readies from a register, which lengthen the unloaded
-       latency and so the bounds by one cycle, ``test_rc5_refresh_zq_limit``
-       gives 191 against 204.0 and its 16 Gb run passes (``make -s -f
-       dv/tb.mk sim``). At 15 of seeds 300
-       to 330 of ``test_owner_stress`` an earlier build missed the bound by
-       up to 14 cycles (see failures at other seeds).
+       ``test_zq_top_class`` and took that test to 97 against 90. On the
+       merged build seeds 2, 4 and 57 give 91, 87 and 92 against 96.5, 96.0
+       and 96.0. Before the idle exit checked its announced and sibling
+       targets on the ready flag, seed 1 gave 81 and seed 3 gave 104, so
+       that change moved the miss at seed 1 onto a read that the same
+       mechanism can reach. Seed 1 was not traced further.
+       A limit found by reasoning is listed under features (two class-3
+       reads of one bank). Met in the other tests, on that build
+       (``build/tb/obj/tdmc_tb`` with the plusargs of the ``sim`` target,
+       seeds of ``dv/tests/top.list``): with eight postponed refreshes and
+       ZQCS due, 168 against 204.0 (8 Gb) and 273 against 285.0 (16 Gb),
+       ``test_rc5_refresh_zq_limit`` and its 16 Gb run, and with one, 167
+       against 204.0 and 256 against 284.0,
+       ``test_rc5_refresh_latency_bound`` and its 16 Gb run. Under the
+       flood, 189 against 206.0 (8 Gb) and 278 against 286.0 (16 Gb), and
+       155 and 248 for a read of a line just written on rank 0,
+       ``test_perf_latency``. With a row conflict on the read's bank timed
+       against a forced refresh, 189 against 206.0 and 269 against 286.0,
+       ``test_refresh_row_conflict``. With the latency port's reads on a
+       rank and direction that are neither current nor next, 175 against
+       206.0 and 267 against 286.0, ``test_dr25_top_class_other_batch``.
+       With forced ZQCS under a constant top-class read stream in the short
+       timing set, 84 against 92, ``test_zq_top_class``. A top-class read
+       holding a bank against an inheriting write of another row across
+       forced refreshes ends within 207 (8 Gb) and 283 (16 Gb) cycles
+       against the bounds of 239.0 and 319.0 that
+       ``test_dr29_press_hand_over`` derives.
    * - Coverage: 90% of lines and branches, every cover point
      - Met, ``make coverage`` (figures in the README). Eight cover point bins
        are reached by no passing test and are listed with their reasons in
@@ -600,16 +605,17 @@ requirements ask.
    * - Review rows without a full top-level run
      - ``test_rc5_refresh_latency_bound``, the test of rows R10 and S5, runs
        at 8 Gb and at 16 Gb (``test_rc5_refresh_latency_bound_16gb``), worst
-       180 cycles against 202.0 and 256 against 282.0 (seeds 24 and 58,
-       top-level testbench without coverage). It programs
+       167 cycles against 204.0 and 256 against 284.0 (seeds 24 and 58,
+       top-level testbench without coverage, on the build that merges
+       direction phases with the row-run, admission and refresh changes). It programs
        POSTPONE_MAX 1 and the reset ZQ interval, so rank 0 owes at most one
        refresh and no ZQCS is issued in the run. Its reads arrive at random
        times and are not placed against the start of the forced-refresh
        block, so the S5 case (the read's ACT due one cycle after the block
        starts, behind a write of its row) is reached only by chance. The
        R10 conditions, eight postponed refreshes and a due ZQCS, are run by
-       ``test_rc5_refresh_zq_limit`` and its 16 Gb run, which pass with 185
-       against 202.1 and 250 against 283.1 (seeds 59 and 60).
+       ``test_rc5_refresh_zq_limit`` and its 16 Gb run, which pass with 168
+       against 204.0 and 273 against 285.0 (seeds 59 and 60).
        ``test_same_line_storm`` at seeds 35, 37 and 39 keeps the
        reset map, and the scrubber, which walks 428 to 479 lines in those
        runs, passes only the row-0 storm lines. ``test_same_line_storm_low_map``
