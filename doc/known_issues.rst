@@ -286,10 +286,9 @@ measured it.
        which it did blocked the rank at every gap of the top-class stream of
        ``test_zq_top_class`` and took that test to 97 against 90. On the
        merged build seeds 2, 4 and 57 give 91, 87 and 92 against 96.5, 96.0
-       and 96.0. Before the idle exit checked its announced and sibling
-       targets on the ready flag, seed 1 gave 81 and seed 3 gave 104, so
-       that change moved the miss at seed 1 onto a read that the same
-       mechanism can reach. Seed 1 was not traced further.
+       and 96.0. A scratch copy that selects the ready flag by a run-time
+       switch gave 81 at seed 1 and 104 at seed 3 with the flag off, as
+       before it. Seed 1 was not traced.
        A limit found by reasoning is listed under features (two class-3
        reads of one bank). Met in the other tests, on that build
        (``build/tb/obj/tdmc_tb`` with the plusargs of the ``sim`` target,
