@@ -259,9 +259,9 @@ module tdmc_port_witness_chk
   // Write witness
   // ==========================================================================
   // W beats come in AW order, so the witness's beats are counted behind the
-  // beats owed by earlier writes. Its lines are those the port closes for
-  // its transaction, each settled when a full line leaves the drop window, a
-  // partial line is merged or cancelled, or the line is dropped.
+  // beats owed by earlier writes. Its lines are those the port closes on its
+  // beats, each settled when a full line leaves the drop window, a partial
+  // line is merged or cancelled, or the line is dropped.
   logic [   CNT_W-1:0]            w_owed;
   logic [     IDS-1:0][CNT_W-1:0] open_writes;
   logic                           ww_live;
@@ -277,6 +277,7 @@ module tdmc_port_witness_chk
   logic [   LINES-1:0]            ww_full;
   logic [   LINES-1:0]            ww_settled;
   logic [   LINES-1:0][      3:0] ww_window;
+  logic                           ww_beat;
   logic                           ww_b;
   logic [        31:0]            ww_age;
   logic [        12:0]            aw_end;
@@ -286,6 +287,7 @@ module tdmc_port_witness_chk
                   + ((13'(awlen) + 13'd1) << awsize) - 13'd1;
   assign aw_legal = (awsize <= 3'd5) && !aw_end[12] && (awburst == BURST_INCR);
   assign ww_pick = aw_fire && pick_write && !ww_live && aw_legal && !awlock;
+  assign ww_beat = ww_live && w_fire && (ww_w_ahead == '0) && (ww_w_left != '0);
   assign ww_b = ww_live && b_fire && (bid == ww_id) && (ww_b_ahead == '0);
 
   always_ff @(posedge clk) pick_write <= ($urandom_range(3) == 0);
@@ -338,7 +340,10 @@ module tdmc_port_witness_chk
         if (ww_window[l] == 4'd1) ww_settled[l] <= 1'b1;
         if (ww_line[l] && merge_en && (merge_line == LINE_IDX_W'(l))) ww_settled[l] <= 1'b1;
       end
-      if (ww_line[cancel_line] && cancel_en) begin
+
+      // A settled line can be freed and taken by another write before the
+      // witness B, so only an unsettled line takes a cancel or a drop
+      if (ww_line[cancel_line] && cancel_en && !ww_settled[cancel_line]) begin
         ww_settled[cancel_line] <= 1'b1;
         ww_resp                 <= ww_resp | RESP_SLVERR;
       end
@@ -346,8 +351,13 @@ module tdmc_port_witness_chk
         ww_settled[wr_drop_line] <= 1'b1;
         ww_resp                  <= ww_resp | wr_drop_code;
       end
-      if (line_close && line_close_req && (line_close_txn == ww_txn) && !ww_line[line_close_idx])
-      begin
+
+      // The port frees the witness's transaction slot when it loads the B,
+      // and a new AW can take the slot while BREADY holds that B. Lines are
+      // therefore taken by beat, and an index whose witness line has settled
+      // can hold a later line of the witness.
+      if (ww_beat && line_close && line_close_req &&
+          (!ww_line[line_close_idx] || ww_settled[line_close_idx])) begin
         ww_line[line_close_idx]    <= 1'b1;
         ww_full[line_close_idx]    <= line_close_full;
         ww_settled[line_close_idx] <= 1'b0;
@@ -416,6 +426,10 @@ module tdmc_port_witness_chk
   a_rw_bound :
   assert property (rw_live |-> rw_age <= RESPONSE_LIMIT)
   else $error("read witness not answered within %0d cycles", RESPONSE_LIMIT);
+
+  a_ww_line_txn :
+  assert property (ww_beat && line_close |-> line_close_txn == ww_txn)
+  else $error("write witness line closed for transaction %0d, not %0d", line_close_txn, ww_txn);
 
   a_ww_b_ready :
   assert property (ww_b |-> (ww_w_left == '0) && ((ww_line & ~ww_settled) == '0))
