@@ -551,20 +551,22 @@ requirements ask.
        RUN=timing``, with port delays counted from the ideal clock edge). The
        maintenance run routes every net with no DRC violation and meets setup
        at both corners and hold at the slow corner, but fails hold at the fast
-       corner by 18.4 ps on register-to-output paths such as
-       ``phymstr_late`` (``make pnr RUN=maint``), because the flow repairs hold
-       at the slow corner only. The admission run was stopped after clock
-       tree synthesis at -504.7 ps setup on the exclusive-monitor snoop
-       outputs, which are now registered, and the admission wrapper's ready
-       outputs still miss the port budget before placement (see Admission
-       ready outputs). The
+       corner by 18.4 ps on the register-to-output path ``phymstr_late``
+       (``make pnr RUN=maint``), which lost about 38 ps of hold slack between
+       global and detailed routing. A second attempt with a 50 ps hold margin
+       stopped in clock tree synthesis at the resizer's buffer limit, and a
+       run at 30 ps has not been made. The write path reached global routing
+       (+7.7 ps setup at the slow corner, no hold violation), and its
+       detailed routing was killed for lack of memory at 19.4 GB. The
+       profiler run failed detailed placement in clock tree synthesis with
+       the hold buffers of its registered outputs at 24% utilization and now
+       runs at 15%, not yet made. The
        read path reached global routing (+590.0 ps setup at the slow corner,
        no hold violation) and its detailed routing was stopped in the first
-       iteration, the write path run stopped after detailed placement, and
-       the profiler, register, port and scheduler runs were not started, so
-       seven units are not shown to route and meet timing after layout. The
-       scheduler run is at 16 of 48 entries, and its cell count at that size
-       has not been measured.
+       iteration, and the register, port and scheduler runs were not
+       started, so seven units are not shown to route and meet timing after
+       layout. The scheduler run is at 16 of 48 entries, and its cell count
+       at that size has not been measured.
    * - Gate-level simulation
      - ``make gate`` runs at ENTRIES=16, not 48. There ``test_smoke`` and the
        reset check from X in all three reset orders pass. The full-size

@@ -279,9 +279,9 @@ the maintenance run set its utilization to 10%.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `timing` | `tdmc_timing` | full | 36,458 | 4,230.8 | +86.6 / +58.2 | +547.3 / +34.5 | 0 | 36,610 of 36,610 | 5.0 | 10.4 |
 | `rpath` | `tdmc_rpath` | full | not finished | | | | | | | |
-| `profiler` | `tdmc_profiler` | full | not finished | | | | | | | |
+| `profiler` | `tdmc_profiler` | full | stopped in clock tree synthesis, detailed placement failed after 2,116 hold buffers | | | | | | | |
 | `regs` | `tdmc_csr`, `tdmc_errmgr`, `tdmc_scrub` | full | not finished | | | | | | | |
-| `wpath` | `tdmc_wpath` | full | not finished | | | | | | | |
+| `wpath` | `tdmc_wpath` | full | stopped in detailed routing at 19.4 GB, +7.7 ps setup after global routing | | | | | | | |
 | `port` | `tdmc_port` | one of four | not finished | | | | | | | |
 | `admit` | `tdmc_admit`, `tdmc_addr_map` | full | stopped after clock tree synthesis, -504.7 ps setup | | | | | | | |
 | `maint` | `tdmc_refresh`, `tdmc_init`, `tdmc_dfi` | full | 19,506 | 2,118.3 | +232.6 / +75.3 | +646.2 / -18.4 | 0 | 21,655 of 21,655 | 1.5 | 9.1 |
@@ -301,8 +301,16 @@ corner. Hours and peak memory are summed and taken over all of its steps.
 The read path reached global routing with +590.0 ps of setup slack at the
 slow corner and no hold violation, and its detailed routing, which needs
 about 11 GB, was stopped in its first iteration to free the machine. The
-write path run stopped after detailed placement. One layout run of about
-30,000 cells needs the machine to itself for several hours.
+write path reached global routing with +7.7 ps of setup slack at the slow
+corner and no hold violation, after 7,983 hold buffers at its 50 ps margin.
+Its detailed routing was killed for lack of memory twice, the second time at
+19.4 GB in the first 10% of its first iteration, because the 4% utilization
+that its pins need makes a die of about 25 times its cell area. The
+profiler run did not fit its 5,570 pins at 35% utilization, and at 24% the
+2,116 hold buffers of its 1,706 registered outputs crowded the edge rows
+until detailed placement failed in clock tree synthesis, so it now runs at
+15%. One layout run of about 30,000 cells needs the machine to itself for
+several hours.
 
 The admission run placed 27,883 cells and was stopped after clock tree
 synthesis, where its worst setup slack at the slow corner was -504.7 ps on 258
@@ -318,12 +326,17 @@ input-to-register paths fail hold by the tree's insertion delay and the hold
 repair reached its buffer limit. With the delays counted from the clock at a
 register of the block, 828 endpoints needed 1,132 hold buffers, and the run
 routed every net with no DRC violation and met setup at both corners and hold
-at the slow corner. It fails hold at the fast corner by 18.4 ps, on outputs
-such as `phymstr_late` that leave a register directly: the flow repairs hold
-at the slow corner only, where these paths have +75 ps or more. Its reset is
-timed with +1,068.7 ps recovery and +189.2 ps removal slack at the slow
-corner. The hours in its row count only the final run from synthesis, not
-the two stopped before it.
+at the slow corner. It fails hold at the fast corner by 18.4 ps on
+`phymstr_late`, an output that leaves a register through a hold buffer and
+an output buffer. The hold repair is driven by the fast corner, where the
+other register-to-output paths end 1.0 to 7.0 ps above zero while the slow
+corner keeps +75.3 ps, so this path lost about 38 ps of its 20 ps margin
+between the global-route estimate and the extracted parasitics. Its reset is timed with +1,068.7 ps recovery and
++189.2 ps removal slack at the slow corner. The hours in its row count only
+the final run from synthesis, not the two stopped before it. A second
+attempt with a 50 ps hold margin stopped in clock tree synthesis at the
+resizer's buffer limit (3,095 hold buffers), and the run now repairs to
+30 ps, which has not been run.
 
 ### Gate-level simulation
 
