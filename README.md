@@ -203,7 +203,7 @@ gives each harness, its abstractions and every task.
 | Completion and order of AXI transactions with their data | Proved in part, by parts. The same-line chain (with region attributes), a tagged scheduler entry from insert to retire and the write buffer are proved by k-induction, the data path behind a one-line memory model in four latency sets, and admission (a grant only with a free entry, each request granted once). The port front end is proved by k-induction at 4 transactions and 8 lines: read lines in AR order with their addresses, R beats in per-ID AR order with RLAST on the last and no beat beyond those owed (`port_rd_small_kind`), each beat with the data and response of its line (`port_rd_data_small_kind`), W beats into the buffer and write lines once and in order (`port_wr_small_kind`), and B in AW order per ID after every line of its write is settled, with its response (`port_b_chain_small_kind`, `port_b_small_kind`). At the product size (16 transactions, 32 lines) the port's write lines are proved, its B properties are undecided (`port_b_kind`) and its read side is checked to depth 10. At 2 transactions and 4 lines, with RREADY, BREADY, WVALID and admission's ready never low twice in a row and line answers within 3 and 6 cycles, every accepted AR ends with its last R beat within 555 cycles (`port_rd_live_kind`) and every accepted AW gets its B within 348 cycles (`port_wr_live_kind`), both by k-induction of depth 2 on a count of the work left ahead of the witness. At 4 transactions and 8 lines both are undecided after 3,000 s (`port_rd_live4_kind`, `port_wr_live4_kind`). Behind the port, that every transaction is answered rests on the age cap, which is not proved | `make formal` (chain, entry, buffer, port at 4 transactions and 8 lines, port bounded response at 2 transactions and 4 lines), `make formal-prove` (data path, port read data, product size and bounded response at 4 transactions, admission) |
 | Decode of encode is the identity | Proved for every mode, polarity and read DBI setting | `make formal` |
 | No stored byte holds a majority of weak values in the inversion modes | Proved | `make formal` |
-| No entry waits past the age cap | Not proved. At two and eight entries with the shortest timings (caps 306 and 1,174 cycles) k-induction of depth 8 with the queue invariants fails its induction step on the cap (`age_small_kind`, `age_kind`), and `abc pdr` is undecided after 3,238 s and 2,400 s (`age_small_pdr`, `age_pdr`, stopped before their 3,600 s limit). `age-short-sim` holds the cap at eight entries, seeds 1 to 30 waiting at most 66 to 100 cycles with direction phases and row runs. The queue invariants are proved (`age_inv`) | `make formal-prove`, `age-short-sim` in `make formal` |
+| No entry waits past the age cap | Not proved, after two attempts. The wait is split at the retirement of each entry ahead, with a bound on the time an entry spends as the oldest queued entry (`a_head_cap`). At two entries with the shortest timings (cap 306 cycles) `age_small_kind` (HEAD_CAP 40, depth 50) fails its base case at step 46 on a reachable trace in which a scrub is the oldest entry for 41 cycles, a wait of 41 against the cap, and its induction step fails on `a_head_cap`. A bounded run at HEAD_CAP 48 found no failure to step 55 and was stopped in step 56 after 37 min. `age_kind` (eight entries, cap 1,174) was not run with the head invariants, and `abc pdr` was undecided after 3,238 s and 2,400 s in earlier runs. `age-short-sim` holds the cap at eight entries. The queue invariants are proved (`age_inv`) | `make formal-prove`, `age-short-sim` and `age_inv` in `make formal` |
 
 ### Synthesis
 
@@ -216,25 +216,23 @@ ports are left out because resets are not yet buffered.
 
 | Figure | Value | Command |
 | --- | --- | --- |
-| Worst setup slack, `clk` at 2,500 ps | +130.4 ps | `make synth` |
-| Worst setup slack, `pclk` at 10,000 ps | +6,767.7 ps | `make synth` |
-| Cells | 671,579 | `make synth` |
-| Area | 91,587.7 um2 | `make synth` |
-| Run time, peak memory | 1 h 55 min of synthesis, 2.6 GB | `make synth` |
+| Worst setup slack, `clk` at 2,500 ps | -21.2 ps | `make synth` |
+| Worst setup slack, `pclk` at 10,000 ps | +6,817.6 ps | `make synth` |
+| Cells | 698,190 | `make synth` |
+| Area | 94,600.3 um2 | `make synth` |
+| Run time, peak memory | 58 min of synthesis, 2.9 GB | `make synth` |
 
-No path fails. The worst paths run from the profiler into the scheduler's bank
-owner hold (+130.4 ps), from the read path into the ports' response order
-(+163.7 ps) and from a port's write request into the profiler's outstanding
-count (+187.8 ps). The largest units are the 48 scheduler entries (90,048
-cells), the ports' read reorder logic and write buffers (63,348 and 63,036
-over four ports), the scheduler's pick stage (61,056) and its owner choice
-(54,458). The run took the RTL of the commit before the scheduler fields of
-SCHED_BATCH and SCHED_ROW were added. The row runs, the idle-timed page close,
-the owner order by guaranteed rate, the held age and class of a blocked rank,
-the pressing read on a held row and the registered exclusive-monitor snoop
-came later and have not been synthesized. The row state adds per-bank counters
-ahead of the owner registers, and the owner compare one bit beside the group
-rank.
+The run took the RTL of this build. One group of paths fails: from the
+timing engine's legality state through an entry's ready flag into the mode
+unit's per-rank and direction counts of ready row hits (`ready_count`,
+-21.2 ps, 50 cells) and of ready writes per port (`port_wr_ready`,
+-18.6 ps). Nine endpoints are below zero. Counting these sums from members
+registered a cycle earlier removes the path. A build with that change, the
+direction phases and other scheduler changes, none of them in this build,
+gave +76.8 ps (710,562 cells). The largest units are the 48 scheduler
+entries (86,304 cells), the owner choice (67,594), the ports' write buffers
+and read reorder logic (63,036 and 61,853 over four ports) and the pick
+stage (61,265).
 
 The design is far above the 40,000 cells that one layout run can take on the
 build machines, so `make pnr` lays it out unit by unit (see Layout below).
@@ -320,7 +318,11 @@ exclusive check takes the registered snoop of the cycle before into account,
 so `make synth SYNTH_TOP=tdmc_pnr_admit` shows no failing snoop path. The
 wrapper's ten ready outputs still miss the 30% port budget before placement
 by up to 255.8 ps (see `doc/known_issues.rst`), so the run was not started
-again. The maintenance run first stopped in clock tree synthesis, because
+again. A build of admission that picks its requester a cycle ahead, so that
+every ready leaves a register, routes with no DRC violation and meets both
+corners (26,314 cells, +16.0 / +102.6 ps at the slow corner, +557.5 /
++37.7 ps at the fast corner, `make pnr RUN=admit`), but it is not in this
+build. The maintenance run first stopped in clock tree synthesis, because
 counting the port delays from the ideal clock edge made about 3,000
 input-to-register paths fail hold by the tree's insertion delay and the hold
 repair reached its buffer limit. With the delays counted from the clock at a
