@@ -362,6 +362,18 @@ requirements ask.
        and 101 cycles against 94.0 and 95.2. Among bank owners a write that blocks
        a waiting read ranks by the class and urgency it inherits from that
        read, so a write blocking a class-0 read ranks with its own batch.
+   * - Row-run and idle-close bounds
+     - Three rules of the specification give no bound that a test of the
+       DFI commands can check exactly. Rows are served in runs of about
+       ROW_RUN lines with no upper bound, so ``test_row_run_hand_over``
+       allows ROW_RUN + 2 CAS from the two-cycle decision delay. The idle
+       close is given no earlier than PAGE_IDLE + 2 cycles after the last
+       CAS but with no latest cycle, and neither is the owner's PRE after the
+       row-run protection lapses, so ``test_page_idle_close`` allows four
+       cycles beyond the earliest. With one rank, "its rank has the current
+       batch" and "the protection lapses when the rank's batch ends" disagree
+       when the direction changes on the same rank, so after a partial
+       write's write CAS the test checks only the earliest close.
    * - Row-run and page-policy checks
      - The scheduler checker counts CAS since ACT per bank from the command
        interface and judges each PRE and auto-precharge against the state
@@ -574,15 +586,15 @@ requirements ask.
        initialization units, but without a second initialization or the
        clock stop rules of the DFI unit.
    * - Clock target
-     - Missed before placement by 21.2 ps: ``make synth`` of the full design,
-       on the RTL before the row-run hand-over, the admission readies from a
-       register and the refresh and RMW hold rules, fails nine endpoints of
+     - Missed before placement by 21.2 ps on an earlier RTL: ``make synth`` of
+       the full design without the direction phases failed nine endpoints of
        the mode unit's ready counts (``ready_count`` -21.2 ps and
        ``port_wr_ready`` -18.6 ps), reached from the timing engine's legality
-       state through an entry's ready flag. The fix (the sums taken from
-       members registered a cycle earlier) is made in the mode unit of the
-       direction phases, which is not in this build. The later RTL of this
-       build has not been synthesized.
+       state through an entry's ready flag. This build takes those sums from
+       members registered a cycle earlier, and a build with that change and
+       the direction phases gave +76.8 ps (710,562 cells). The final RTL of
+       this build, with the later owner-stress and idle-exit changes, has not
+       been synthesized, so the clock target is not shown for it.
    * - Admission ready outputs
      - Met before placement. ``make synth SYNTH_TOP=tdmc_pnr_admit`` times
        the ten ready outputs of the admission wrapper (``port_rd_ready``,

@@ -236,15 +236,14 @@ ports are left out because resets are not yet buffered.
 | Area | 94,600.3 um2 | `make synth` |
 | Run time, peak memory | 58 min of synthesis, 2.9 GB | `make synth` |
 
-The run took the RTL of this build before the row-run hand-over, the owner
-order by group and age, the admission readies from a register and the
-refresh and RMW hold rules, which have not been synthesized. One group of
-paths fails: from the timing engine's legality state through an entry's
-ready flag into the mode unit's per-rank and direction counts of ready row
-hits (`ready_count`, -21.2 ps, 50 cells) and of ready writes per port
-(`port_wr_ready`, -18.6 ps). Nine endpoints are below zero. Counting these
-sums from members registered a cycle earlier removes the path, and that
-change is carried with the direction phases, which are not in this build.
+The table gives a run on an earlier RTL, without the direction phases. One
+group of paths failed there: from the timing engine's legality state through
+an entry's ready flag into the mode unit's per-rank and direction counts of
+ready row hits (`ready_count`, -21.2 ps, 50 cells) and of ready writes per port
+(`port_wr_ready`, -18.6 ps). This build counts these sums from members
+registered a cycle earlier, and a run with that change and the direction
+phases gave +76.8 ps (710,562 cells, 96,614.2 um2, 44 min). The final RTL of
+this build has not been synthesized.
 The largest units are the 48 scheduler entries (86,304 cells), the owner
 choice (67,594), the ports' write buffers and read reorder logic (63,036 and
 61,853 over four ports) and the pick stage (61,265).
