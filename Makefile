@@ -200,7 +200,7 @@ PNR_PARAMS_sched := ENTRIES 16
 # its 1,706 registered outputs crowded the edge rows until detailed placement
 # failed in clock tree synthesis.
 PNR_UTIL_profiler := 15
-PNR_UTIL_regs     := 25
+PNR_UTIL_regs     := 22
 PNR_UTIL_wpath    := 4
 PNR_UTIL_admit    := 30
 PNR_UTIL_maint    := 10

@@ -636,31 +636,26 @@ requirements ask.
        register narrows the walk, SCRUB_POS is read only and the smallest
        capacity is 2^25 lines, so no run scrubs a storm line twice.
    * - Layout
-     - Three ``make pnr`` runs of nine have finished. The admission run
-       routes with no DRC violation and meets 2,500 ps at both corners
+     - Three ``make pnr`` runs of nine have finished, and each routes with
+       no DRC violation and meets 2,500 ps at both corners: admission
        (+16.0 ps setup and +102.6 ps hold at the slow corner, ``make pnr
-       RUN=admit``). The timing engine routes
-       with no DRC violation and meets 2,500 ps at the slow and fast corners
-       (+86.6 ps setup and +58.2 ps hold at the slow corner, ``make pnr
-       RUN=timing``, with port delays counted from the ideal clock edge). The
-       maintenance run routes every net with no DRC violation and meets setup
-       at both corners and hold at the slow corner, but fails hold at the fast
-       corner by 18.4 ps on the register-to-output path ``phymstr_late``
-       (``make pnr RUN=maint``), which lost about 38 ps of hold slack between
-       global and detailed routing. A second attempt with a 50 ps hold margin
-       stopped in clock tree synthesis at the resizer's buffer limit, and a
-       run at 30 ps has not been made. The write path reached global routing
-       (+7.7 ps setup at the slow corner, no hold violation), and its
-       detailed routing was killed for lack of memory at 19.4 GB. The
-       profiler run failed detailed placement in clock tree synthesis with
-       the hold buffers of its registered outputs at 24% utilization and now
-       runs at 15%, not yet made. The
-       read path reached global routing (+590.0 ps setup at the slow corner,
-       no hold violation) and its detailed routing was stopped in the first
-       iteration, and the register, port and scheduler runs were not
-       started, so six units are not shown to route and meet timing after
-       layout. The scheduler run is at 16 of 48 entries, and its cell count
-       at that size has not been measured.
+       RUN=admit``), the timing engine (+86.6 ps and +58.2 ps, ``make pnr
+       RUN=timing``, with port delays counted from the ideal clock edge) and
+       maintenance (+188.6 ps and +93.8 ps, +3.9 ps hold at the fast corner,
+       ``make pnr RUN=maint`` with a 30 ps hold margin). The write path
+       reached global routing (+7.7 ps setup at the slow corner, no hold
+       violation), and its detailed routing was killed for lack of memory at
+       19.4 GB. The profiler run failed detailed placement in clock tree
+       synthesis with the hold buffers of its registered outputs at 24%
+       utilization and now runs at 15%, not yet made. The register run
+       stopped in pin placement at 25% utilization (5,680 pins for 5,584
+       places) and runs at 22%, not yet finished. The read path reached
+       global routing (+590.0 ps setup at the slow corner, no hold
+       violation) and its detailed routing was stopped in the first
+       iteration, and the port and scheduler runs were not started, so six
+       units are not shown to route and meet timing after layout. The
+       scheduler run is at 16 of 48 entries, and its cell count at that size
+       has not been measured.
    * - Gate-level simulation
      - ``make gate`` runs at ENTRIES=16, not 48. There ``test_smoke`` and the
        reset check from X in all three reset orders pass. The full-size

@@ -296,10 +296,10 @@ the maintenance run set its utilization to 10%.
 | `wpath` | `tdmc_wpath` | full | stopped in detailed routing at 19.4 GB, +7.7 ps setup after global routing | | | | | | | |
 | `port` | `tdmc_port` | one of four | not finished | | | | | | | |
 | `admit` | `tdmc_admit`, `tdmc_addr_map` | full | 26,314 | 3,462.3 | +16.0 / +102.6 | +557.5 / +37.7 | 0 | 27,885 of 27,885 | 1.2 | 8.9 |
-| `maint` | `tdmc_refresh`, `tdmc_init`, `tdmc_dfi` | full | 19,506 | 2,118.3 | +232.6 / +75.3 | +646.2 / -18.4 | 0 | 21,655 of 21,655 | 1.5 | 9.1 |
+| `maint` | `tdmc_refresh`, `tdmc_init`, `tdmc_dfi` | full | 20,463 | 2,191.8 | +188.6 / +93.8 | +624.2 / +3.9 | 0 | 22,607 of 22,607 | 0.65 | 8.9 |
 | `sched` | `tdmc_sched` | 16 entries | not finished | | | | | | | |
 
-The timing engine and admission runs are the only ones finished. It was made in two parts
+The timing engine, admission and maintenance runs are the only ones finished. It was made in two parts
 on one copy of the tree: synthesis to global routing, then, in a later
 sitting, detailed routing to the end from the saved global route (the flow
 resumes from its stage results), 2 h 50 min of wall time for the second
@@ -339,7 +339,7 @@ input-to-register paths fail hold by the tree's insertion delay and the hold
 repair reached its buffer limit. With the delays counted from the clock at a
 register of the block, 828 endpoints needed 1,132 hold buffers, and the run
 routed every net with no DRC violation and met setup at both corners and hold
-at the slow corner. It fails hold at the fast corner by 18.4 ps on
+at the slow corner. It failed hold at the fast corner by 18.4 ps on
 `phymstr_late`, an output that leaves a register through a hold buffer and
 an output buffer. The hold repair is driven by the fast corner, where the
 other register-to-output paths end 1.0 to 7.0 ps above zero while the slow
@@ -348,8 +348,11 @@ between the global-route estimate and the extracted parasitics. Its reset is tim
 +189.2 ps removal slack at the slow corner. The hours in its row count only
 the final run from synthesis, not the two stopped before it. A second
 attempt with a 50 ps hold margin stopped in clock tree synthesis at the
-resizer's buffer limit (3,095 hold buffers), and the run now repairs to
-30 ps, which has not been run.
+resizer's buffer limit (3,095 hold buffers). With a 30 ps margin the run
+routes every net with no DRC violation and meets setup and hold at both
+corners (+3.9 ps hold at the fast corner), which is the row above. Its reset
+is timed with +913.9 ps recovery and +223.7 ps removal slack at the slow
+corner. Its RTL is that of this build; only its checker has changed since.
 
 ### Gate-level simulation
 
