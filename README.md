@@ -344,7 +344,7 @@ at the slow corner. It failed hold at the fast corner by 18.4 ps on
 an output buffer. The hold repair is driven by the fast corner, where the
 other register-to-output paths end 1.0 to 7.0 ps above zero while the slow
 corner keeps +75.3 ps, so this path lost about 38 ps of its 20 ps margin
-between the global-route estimate and the extracted parasitics. Its reset is timed with +1,068.7 ps recovery and
+between the global-route estimate and the extracted parasitics. Its reset was timed with +1,068.7 ps recovery and
 +189.2 ps removal slack at the slow corner. The hours in its row count only
 the final run from synthesis, not the two stopped before it. A second
 attempt with a 50 ps hold margin stopped in clock tree synthesis at the
