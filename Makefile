@@ -198,7 +198,8 @@ PNR_PARAMS_sched := ENTRIES 16
 # units with wide line interfaces get a lower utilization than the config's.
 # The profiler's 5,570 pins need 26% or less, and at 24% the hold buffers of
 # its 1,706 registered outputs crowded the edge rows until detailed placement
-# failed in clock tree synthesis.
+# failed in clock tree synthesis. The register run's 5,680 pins did not fit
+# the perimeter at 25%.
 PNR_UTIL_profiler := 15
 PNR_UTIL_regs     := 22
 PNR_UTIL_wpath    := 4

@@ -299,8 +299,8 @@ the maintenance run set its utilization to 10%.
 | `maint` | `tdmc_refresh`, `tdmc_init`, `tdmc_dfi` | full | 20,463 | 2,191.8 | +188.6 / +93.8 | +624.2 / +3.9 | 0 | 22,607 of 22,607 | 0.65 | 8.9 |
 | `sched` | `tdmc_sched` | 16 entries | not finished | | | | | | | |
 
-The timing engine, admission and maintenance runs are the only ones finished. It was made in two parts
-on one copy of the tree: synthesis to global routing, then, in a later
+The timing engine, admission and maintenance runs are the only ones finished.
+The timing engine run was made in two parts on one copy of the tree: synthesis to global routing, then, in a later
 sitting, detailed routing to the end from the saved global route (the flow
 resumes from its stage results), 2 h 50 min of wall time for the second
 part. Its logic is unchanged since that copy was taken, and the configuration
