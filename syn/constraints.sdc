@@ -21,6 +21,34 @@ if {[llength $pclk_ports]} {
   create_clock -name pclk -period $pclk_period $pclk_ports
 }
 
+# Setup uncertainty covers the period jitter of the PLL and the on-chip
+# variation that the corner libraries leave out (2% of the core period, 1% of
+# the APB period). Hold uncertainty is a margin for on-chip variation between
+# the launching and capturing branches of the clock tree.
+set clk_setup_uncertainty   50
+set clk_hold_uncertainty    20
+set pclk_setup_uncertainty  100
+set pclk_hold_uncertainty   20
+
+foreach domain {clk pclk} {
+  if {[llength [get_clocks -quiet $domain]]} {
+    set_clock_uncertainty -setup [set ${domain}_setup_uncertainty] [get_clocks $domain]
+    set_clock_uncertainty -hold  [set ${domain}_hold_uncertainty]  [get_clocks $domain]
+  }
+}
+
+# ----------------------------------------------------------------------------
+# Port drive and load
+# ----------------------------------------------------------------------------
+# Every input, clocks included, is driven by a BUFx2 of the outside logic.
+# Every output drives 4 fF, about four BUFx2 inputs (0.51 fF each) and the wire
+# to them, which is also the load the flow assumes in synthesis.
+set port_driver  BUFx2_ASAP7_75t_R
+set port_load    4.0
+
+set_driving_cell -lib_cell $port_driver -pin Y [all_inputs]
+set_load $port_load [all_outputs]
+
 # ----------------------------------------------------------------------------
 # Port budget
 # ----------------------------------------------------------------------------
