@@ -21,6 +21,8 @@ NETS_RE = re.compile(r"^nets (\d+) routed (\d+)$")
 SLACK_RE = re.compile(r"^slack (\S+) (\S+) (setup|hold) (-?[0-9.]+|none)$")
 RESET_RE = re.compile(r"^reset (\S+) (\S+) (setup|hold) (-?[0-9.]+|none)$")
 PORTS_RE = re.compile(r"^ports (\d+) delays (\d+)$")
+DRIVE_RE = re.compile(r"^inputs (\d+) driven (\d+) outputs (\d+) loaded (\d+)$")
+UNCERTAINTY_RE = re.compile(r"^uncertainty (\S+) setup ([0-9.]+|none) hold ([0-9.]+|none)$")
 CHECK_RE = re.compile(r"^Warning: There (?:is|are) (\d+) (.+)\.$")
 DRC_RE = re.compile(r"Number of violations = (\d+)")
 STEP_RE = re.compile(r"^Elapsed time: ([0-9:.]+)\[h:\]min:sec\. .* Peak memory: (\d+)KB\.$")
@@ -57,7 +59,7 @@ def one(folder, pattern):
 # Reports of one run
 # ----------------------------------------------------------------------------
 def parse_summary(path):
-    result = {"slack": {}, "reset": {}}
+    result = {"slack": {}, "reset": {}, "uncertainty": {}}
     ended = False
     for number, line in enumerate(read(path), 1):
         if not line.strip():
@@ -94,10 +96,21 @@ def parse_summary(path):
             result["ports"] = int(match.group(1))
             result["port_delays"] = int(match.group(2))
             continue
+        match = DRIVE_RE.match(line)
+        if match:
+            result["inputs"], result["driven"], result["outputs"], result["loaded"] = \
+                (int(group) for group in match.groups())
+            continue
+        match = UNCERTAINTY_RE.match(line)
+        if match:
+            clock, setup, hold = match.groups()
+            result["uncertainty"][clock] = tuple(None if value == "none" else float(value)
+                                                 for value in (setup, hold))
+            continue
         raise ReportError(f"{path.name} line {number} does not parse: {line}")
     if not ended:
         raise ReportError(f"{path} is cut short")
-    for key in ("design", "cells", "nets", "ports"):
+    for key in ("design", "cells", "nets", "ports", "inputs"):
         if key not in result:
             raise ReportError(f"{path} has no {key} line")
 
@@ -111,6 +124,9 @@ def parse_summary(path):
     unknown = clocks - set(CLOCKS)
     if unknown:
         raise ReportError(f"{path} names unknown clocks {sorted(unknown)}")
+    if set(result["uncertainty"]) != clocks:
+        raise ReportError(f"{path} gives uncertainty for {sorted(result['uncertainty'])}, "
+                          f"not for the clocks {sorted(clocks)}")
     for corner in CORNERS:
         for check in CHECKS:
             for clock in clocks:
@@ -195,6 +211,14 @@ def failures(result):
             found.append(f"{check} {slack:.1f} ps from {port} at {corner}")
     if result["port_delays"] != result["ports"]:
         found.append(f"{result['ports'] - result['port_delays']} ports without both delays")
+    if result["driven"] != result["inputs"]:
+        found.append(f"{result['inputs'] - result['driven']} inputs without a driving cell")
+    if result["loaded"] != result["outputs"]:
+        found.append(f"{result['outputs'] - result['loaded']} outputs without a load")
+    for clock, values in sorted(result["uncertainty"].items()):
+        for check, value in zip(CHECKS, values):
+            if not value:
+                found.append(f"no {check} uncertainty on {clock}")
     for count, kind, _ in result["checks"]:
         found.append(f"{count} {kind}")
     return found
@@ -241,7 +265,13 @@ def main():
                   + "/".join(reset_text(result, port, "WC", check) for check in CHECKS)
                   + " BC " + "/".join(reset_text(result, port, "BC", check) for check in CHECKS))
         print(f"{'':<10} ports with minimum and maximum delays: "
-              f"{result['port_delays']} of {result['ports']}")
+              f"{result['port_delays']} of {result['ports']}, inputs with a driving cell: "
+              f"{result['driven']} of {result['inputs']}, outputs with a load: "
+              f"{result['loaded']} of {result['outputs']}")
+        print(f"{'':<10} clock uncertainty setup/hold: "
+              + ", ".join(f"{clock} " + "/".join("none" if value is None else f"{value:.0f}"
+                                                 for value in values)
+                          for clock, values in sorted(result["uncertainty"].items())))
         for text in failures(result):
             print(f"{'':<10} fails: {text}")
             failed += 1

@@ -121,6 +121,22 @@ set written $::env(REPORTS_DIR)/tdmc_pnr_written.sdc
 write_sdc -no_timestamp $written
 set sdc [open $written r]
 while {[gets $sdc line] >= 0} {
+  if {[regexp {^set_clock_uncertainty -(setup|hold) (\S+) (\S+)$} $line -> check value clock]} {
+    set uncertainty($clock,$check) $value
+    continue
+  }
+  if {[regexp {^set_driving_cell .*\[get_ports (.*)\]$} $line -> names]} {
+    foreach name [join $names] {
+      set port_drive($name) 1
+    }
+    continue
+  }
+  if {[regexp {^set_load .*\[get_ports (.*)\]$} $line -> names]} {
+    foreach name [join $names] {
+      set port_load($name) 1
+    }
+    continue
+  }
   if {![regexp {^set_(input|output)_delay \S+ (.*)\[get_ports (.*)\]$} $line -> kind options names]} {
     continue
   }
@@ -154,6 +170,10 @@ foreach clock [all_clocks] {
 }
 set ports   0
 set missing {}
+set inputs  0
+set driven  0
+set outputs 0
+set loaded  0
 foreach port [get_ports *] {
   set name  [get_full_name $port]
   set bterm [$block findBTerm $name]
@@ -163,6 +183,13 @@ foreach port [get_ports *] {
   }
   incr ports
   set kind [expr {[get_property $port direction] == "input" ? "input" : "output"}]
+  if {$kind == "input"} {
+    incr inputs
+    incr driven [info exists port_drive($name)]
+  } else {
+    incr outputs
+    incr loaded [info exists port_load($name)]
+  }
   foreach key [list $kind,$name,rise,min $kind,$name,rise,max $kind,$name,fall,min $kind,$name,fall,max] {
     if {![info exists port_delay($key)]} {
       lappend missing $name
@@ -171,6 +198,15 @@ foreach port [get_ports *] {
   }
 }
 puts $file "ports $ports delays [expr {$ports - [llength $missing]}]"
+puts $file "inputs $inputs driven $driven outputs $outputs loaded $loaded"
+foreach clock [all_clocks] {
+  set name [get_name $clock]
+  set values {}
+  foreach check {setup hold} {
+    lappend values [expr {[info exists uncertainty($name,$check)] ? $uncertainty($name,$check) : "none"}]
+  }
+  puts $file "uncertainty $name setup [lindex $values 0] hold [lindex $values 1]"
+}
 puts $file "end"
 close $file
 
