@@ -133,7 +133,9 @@ width ``W``.
    * - ``dfi_wrdata_mask``
      - out
      - 4 x 18
-     - Write DBI_n pin value of each beat and lane
+     - Write DBI_n pin value of each beat and lane. Bits 8 to 0 of a phase
+       carry lanes 8 to 0 of the even beat and bits 17 to 9 those of the odd
+       beat, as for the data.
    * - ``dfi_wrdata_cs_n``, ``dfi_rddata_cs_n``
      - out
      - 4 x 2
@@ -153,7 +155,8 @@ width ``W``.
    * - ``dfi_rddata_dbi``
      - in
      - 4 x 18
-     - Read DBI_n pin value of each beat and lane
+     - Read DBI_n pin value of each beat and lane, in the bit order of
+       ``dfi_wrdata_mask``
    * - ``dfi_init_start``, ``dfi_init_complete``
      - out, in
      - 1
@@ -198,9 +201,9 @@ value (``dfi_reset_n`` low, CKE low), drops every AXI transaction in flight
 without a response, and holds every AXI ready low until initialization
 completes again. While the core domain is in reset, an APB access completes with
 PSLVERR and no effect. A core reset of any length, even shorter than one
-``pclk`` period, that overlaps an APB access ends that access with PSLVERR. The
-register it addressed holds its reset value afterwards, because the core reset
-resets it.
+``pclk`` period, that overlaps an APB access whose request the APB side has
+passed to the core ends that access with PSLVERR. The register it addressed
+holds its reset value afterwards, because the core reset resets it.
 
 An APB reset alone resets only the APB side. An access abandoned by an APB
 reset is performed at most once. It is performed when its request had reached
@@ -222,7 +225,8 @@ The outcomes of an access that meets a reset are listed below.
 
    * - Case
      - Outcome
-   * - core reset while an access is in flight
+   * - core reset after the APB side has passed the access's request to the
+       core
      - PSLVERR. The access was either not performed, or performed and then
        undone by the reset. When the acknowledge reached the APB side before
        the reset status did, the normal response is returned, and the
@@ -233,6 +237,10 @@ The outcomes of an access that meets a reset are listed below.
        shorter than the synchronizer delay
      - PSLVERR, no effect, because such a reset cannot be told apart from one
        in mid-access
+   * - core reset before the APB side has passed the access's request to
+       the core (the previous access still ending)
+     - the access waits until the APB side has seen the core leave reset,
+       then is performed once and completes normally
    * - access started after the APB side has seen the core leave reset
      - performed once, completes normally
    * - APB reset during an access
@@ -255,8 +263,10 @@ Transactions
 ------------
 
 Each port accepts INCR, WRAP and FIXED bursts of every size from one byte to 32
-bytes, narrow and unaligned starts included, with up to 16 read and 16 write
-transactions outstanding. A burst is split into line requests: one a line for
+bytes, narrow and unaligned starts included. It holds up to 16 read and 16
+write transactions, and accepts the next once the last R beat or the B of an
+earlier one is waiting at its output, so up to 18 reads and 17 writes can be
+unanswered on AXI. A burst is split into line requests: one a line for
 INCR and WRAP, one a beat for FIXED. Reads and writes form two independent
 streams, reads in AR order and writes in AW order. A write line enters its
 stream once its W data is in the port's buffer, and reads never wait behind

@@ -32,8 +32,9 @@ BL8 burst.
 ## Features
 
 - Four AXI4 slave ports: INCR, WRAP and FIXED bursts of every size, 16 reads
-  and 16 writes outstanding per port, per-ID read reordering, exclusive access
-  monitor with four reservations a port, read data two cycles after decode.
+  and 16 writes held per port (up to 18 and 17 unanswered on AXI), per-ID read
+  reordering, exclusive access monitor with four reservations a port, read data
+  two cycles after decode.
 - Admission with per-port token buckets (guaranteed and maximum rate), latency
   classes from AxQOS, read and write queue quotas per port, and an order
   without rounds: top-class heads, full guaranteed buckets, heads of the
