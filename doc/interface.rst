@@ -517,8 +517,9 @@ Hsiao code
 Check bit ``r`` is the XOR of the data bits ``j`` whose column value has bit
 ``r`` set. The column of data bit ``j`` is given below (hexadecimal, eight a
 row, data bits 0 to 63). The column of check bit ``r`` is ``1 << r``. The 56
-weight-3 columns come first in ascending order, then the eight rotations of
-``1f``, which gives every row a weight of 26.
+weight-3 columns come first in lexicographic order of their set bit positions,
+lowest bit first, then the eight rotations of ``1f``, which gives every row a
+weight of 26.
 
 .. code-block:: text
 
@@ -543,7 +544,8 @@ The 65 information bits are F (information bit 0) and stored data bit ``j``
 (information bit ``1 + j``). Check bit ``r`` is the XOR of the information bits
 whose column has bit ``r`` set. The columns are below (hexadecimal, seven-bit
 values, information bits 0 to 64), the 21 weight-2 values, the 35 weight-3
-values and the first nine weight-4 values, each group in ascending order.
+values and the first nine weight-4 values, each group in lexicographic order
+of their set bit positions, lowest bit first.
 
 .. code-block:: text
 
@@ -585,7 +587,7 @@ Each error case and its outcome is listed below.
    * - Case
      - Outcome
    * - single-bit error (SEC/DED, 64-bit SEC)
-     - corrected, OKAY, logged as corrected, region counter
+     - corrected, OKAY, logged as corrected, region counter, interrupt
    * - uncorrectable (SEC/DED double or worse, SEC syndrome matching no
        column)
      - SLVERR on the line's beats, logged, region counter, interrupt
@@ -593,11 +595,12 @@ Each error case and its outcome is listed below.
      - SLVERR, logged, region counter, interrupt
    * - RMW merge read uncorrectable or contradicted
      - write phase cancelled, the line keeps its old and still detectable
-       content, B SLVERR, logged
+       content, B SLVERR, logged, region counter, interrupt
    * - scrub read corrected
-     - corrected line written back through the same entry
+     - corrected line written back through the same entry, logged as
+       corrected, region counter, interrupt
    * - scrub read uncorrectable
-     - logged only, line unchanged
+     - line unchanged, logged, region counter, interrupt
    * - address beyond capacity, offline rank, illegal burst
      - section 4.2, no DRAM access, not logged
    * - APB unmapped address, or core domain in reset
@@ -606,12 +609,14 @@ Each error case and its outcome is listed below.
 Error log and counters
 ----------------------
 
-The error log holds the first corrected, uncorrectable or contradicted read
-result of any requester, the profiler's compare reads excepted. It stays until
-software writes 1 to ERR_LOG.VALID. A further error while it is full sets
-ERR_LOG.OVERFLOW. Each region (and the default attributes, index 16) has a
-counter of corrected lines and one of uncorrectable or contradicted lines,
-saturating at 65535 and cleared together by CNT_CLEAR.
+Every corrected, uncorrectable or contradicted read result of any requester,
+merge reads of partial writes and scrub reads included, is logged, counted and
+raises its interrupt. Only the profiler's compare reads are left out. The error
+log holds the first such result and stays until software writes 1 to
+ERR_LOG.VALID. A further error while it is full sets ERR_LOG.OVERFLOW. Each
+region (and the default attributes, index 16) has a counter of corrected
+lines and one of uncorrectable or contradicted lines, saturating at 65535 and
+cleared together by CNT_CLEAR.
 
 Interrupts
 ----------
@@ -725,7 +730,8 @@ the entries that one direction of a port holds never keep its other direction
 from the entries reserved for it.
 
 A port is a candidate when it has a head within its quota and a line of
-maximum-rate tokens, so BURST or RATE_MAX set to 0 blocks the port. The
+maximum-rate tokens, so BURST 0 blocks the port at once, and RATE_MAX 0 once
+the tokens in its maximum-rate bucket are spent. The
 profiler is a candidate when it has a request within its quota. Candidates are
 granted in the order of the groups below, first group first.
 
@@ -802,9 +808,10 @@ WR_MAX. The value is registered, so it is that of the previous cycle.
 The guaranteed rates hold while another port floods the channel. With ports 1
 to 3 at RATE_GUAR 32 (0.125 lines a cycle each), each offering 0.14 lines a
 cycle of random full-line accesses over all banks at 70% reads, and port 0 at
-the reset rates sending full-line row misses into one bank group as fast as it
-is admitted, each of ports 1 to 3 completes at least 95% of its guaranteed
-rate, with refresh running at the timing sets of both device densities.
+the reset rates sending full-line row misses into one bank group of one rank as
+fast as it is admitted, each of ports 1 to 3 completes at least 95% of its
+guaranteed rate, with refresh running at the timing sets of both device
+densities.
 
 Batch preference
 ----------------
@@ -1899,11 +1906,14 @@ The profiler runs on one rank that firmware has taken offline (RANK_OFFLINE).
 It fills rows PROF_ROW_START to PROF_ROW_END of every bank with raw data, holds
 that rank's refresh for PROF_HOLD units of 2^PRESCALE cycles, reads every line
 back and counts 1-to-0 and 0-to-1 flips per region. The expected pattern is a
-Galois LFSR with polynomial x^32 + x^22 + x^2 + x + 1 seeded with PROF_SEED XOR
-the line address. Bit ``i`` of the 576 stored bits of a line (data in bits 511
-to 0, the eight ECC lanes in bits 575 to 512) is the low state bit after ``i``
-steps. PROF_CTRL.START is ignored unless the rank is offline and PROF_ROW_END is
-at least PROF_ROW_START. The profiler's writes and reads are raw, with no coding
+Galois LFSR with polynomial x^32 + x^22 + x^2 + x + 1. The state shifts toward
+bit 0 and is XORed with 0x80200003 when the bit shifted out is 1. It starts as
+PROF_SEED XOR the AXI line address that maps to the location, and a start
+state of 0 is replaced by 1. Bit ``i`` of the 576 stored bits of a line (data
+in bits 511 to 0, the eight ECC lanes in bits 575 to 512) is the low state bit
+after ``i`` steps. PROF_CTRL.START is ignored unless the rank is offline and
+PROF_ROW_END is at least PROF_ROW_START. A START written while the profiler
+runs is ignored. The profiler's writes and reads are raw, with no coding
 and no region attributes.
 
 A run whose rank enters self-refresh during the hold phase, which only a PHY
