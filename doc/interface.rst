@@ -890,13 +890,14 @@ phases from ``c + TPHY_WRLAT`` and the data is on the four phases from
 ``dfi_rddata_en`` is high on the four phases from ``c + TRDDATA_EN``, plus
 RD_DBI_ADD while read DBI is active (section 10.7). The PHY
 returns read data with ``dfi_rddata_valid`` on four consecutive phases, in
-command order, starting on any phase. The write path needs TPHY_WRLAT +
-TPHY_WRDATA of at least 10 clocks. Read data that arrives with no read
-outstanding is dropped. ODT is driven on the ranks selected by DFI_ODT for 6
+command order, starting on any phase at most 48 clocks after the first phase
+of the burst's ``dfi_rddata_en`` (tphy_rdlat). The write path needs
+TPHY_WRLAT + TPHY_WRDATA of at least 10 clocks. Read data that arrives with no
+read outstanding is dropped. ODT is driven on the ranks selected by DFI_ODT for 6
 clocks from a write CAS, and for a read from the CAS plus CL - CWL, with CL the
 effective value of section 10.2.
-``dfi_wrdata_cs_n`` and ``dfi_rddata_cs_n`` mark the rank on the data
-phases.
+``dfi_wrdata_cs_n`` and ``dfi_rddata_cs_n`` are low for the burst's rank on
+exactly the phases on which ``dfi_wrdata_en`` or ``dfi_rddata_en`` is high.
 
 Timing
 ------
@@ -909,8 +910,9 @@ CWL + AL + 4 + tWTR. Read to precharge is AL + tRTP. Read CAS to write CAS is
 T_RTW. A CAS to the other rank follows the previous burst by 4 + T_RTRS clocks
 in the same direction. A read CAS to one rank followed by a write CAS to the
 other takes T_RTW + T_RTRS clocks, and a write followed by a read of the other
-rank takes max(0, CWL + 4 + T_RTRS - CL) clocks beyond the write burst. Power-down
-entry waits CL + AL + 5 clocks after a read and CWL + AL + 4 + tWR after a write.
+rank takes max(0, CWL + 4 + T_RTRS - CL) clocks from the write CAS to the read
+CAS. Power-down entry waits CL + AL + 5 clocks after a read and
+CWL + AL + 4 + tWR after a write.
 An auto-precharge takes effect at the first cycle in which an explicit PRE to
 the bank would be legal. CL and T_RTW in this section are effective values:
 TIM_LAT.CL and TIM_TURN.T_RTW plus TIM_LAT.RD_DBI_ADD while read DBI is active,
@@ -925,7 +927,9 @@ Refresh and ZQ
 Each rank is refreshed with all-bank REF every T_REFI on average. A refresh due
 while the rank has traffic can be postponed up to POSTPONE_MAX times, and an
 idle rank pulls refreshes in up to PULLIN_MAX ahead. No rank ever goes longer
-than ``(POSTPONE_MAX + 1) x T_REFI`` between refreshes outside self-refresh.
+than ``(POSTPONE_MAX + 1) x T_REFI``, a POSTPONE_MAX of 0 counting as 1,
+between refreshes or from the start of its interval counter to its first REF,
+outside self-refresh.
 Near the limit the rank is closed to new ACT and CAS, its banks are precharged
 and REF is issued whatever row hits are pending. When both ranks carry traffic
 their refreshes are issued in one window. The interval counter starts when
@@ -1505,7 +1509,8 @@ programmed timings.
    * - R
      - merge latency, from the read CAS of an RMW or scrub to its read result
      - The read path has fixed stages after the PHY returns the data within
-       its read latency limit (tphy_rdlat from ``dfi_rddata_en``).
+       its read latency limit of 48 clocks from ``dfi_rddata_en`` (section
+       10.1).
    * - B
      - ``RANK_BATCH x max(ceil(tCCD_L/4), 3)``
      - The pressing exit waits while the current batch has a ready entry of
@@ -1781,6 +1786,12 @@ case.
 PHY handshakes
 --------------
 
+The handshakes below wait for the data bus to be idle while new ACT and CAS
+are blocked. The bus is idle from D + 2 cycles after the last cycle with a CAS
+on the DFI, with ``D = floor((CL + CWL + AL + TPHY_WRLAT + TPHY_WRDATA +
+TRDDATA_EN + 8) / 4) + 16`` and CL and TRDDATA_EN the effective values of
+section 10.2. The 16 cycles cover the PHY's read latency limit (section 10.1).
+
 PHY master requests are served when CTRL.PHYMSTR_EN is set. The controller
 samples ``dfi_phymstr_state_sel``, ``dfi_phymstr_cs_state`` and
 ``dfi_phymstr_type`` with the rising request and blocks new ACT and CAS to every
@@ -1844,25 +1855,35 @@ self-refresh. A rank that was in the profiler's hold phase when it entered
 self-refresh marks the profile run invalid (section on the scrubber and
 profiler).
 
-A PHY update request is acknowledged within PHYUPD_RESP cycles of the data bus
-becoming idle. From the cycle the request is seen until it drops no command is
-placed on the DFI, maintenance commands and PREA included. The acknowledge
-follows the start of that hold by at least three cycles, so no command picked
-before it reaches the DFI after the acknowledge.
+From the cycle a PHY update request is seen until it drops no command is placed
+on the DFI, maintenance commands and PREA included. The request is acknowledged
+in the first cycle in which the data bus is idle and that hold has lasted three
+cycles, so no command picked before the hold reaches the DFI after the
+acknowledge. A request that waits for the bus is therefore acknowledged exactly
+D + 2 cycles after the last CAS on the DFI. A PHY update request seen while a
+controller update waits or runs is acknowledged only after
+``dfi_ctrlupd_ack`` is low following the request's fall, and no command is
+placed in between.
+
+No REF is placed during a PHY update, and the last-moment lead of section 10.3
+has no allowance for one, because the controller does not know the PHY's
+tphyupd_type. The refresh limit of section 10.3 is therefore guaranteed only
+for a PHY update that does not hold the DFI inside a rank's last-moment lead. An update
+that does can lengthen that rank's gap by up to the cycles from the request to
+its fall.
 
 With CTRL.CTRLUPD_EN set, a controller update is requested after every ZQCS,
 once the data bus is idle and no configured rank has its forced-refresh window
 open. A ZQCS issued while an update waits or runs is followed by an update of
 its own. New ACT and CAS to every rank are blocked while the update waits for
-the data bus to go idle, but not while an open window defers it. Every command
-of any source (ACT, CAS, PRE, PREA, REF, ZQCS, MRS and power commands) is held
-from three cycles before ``dfi_ctrlupd_req`` rises until ``dfi_ctrlupd_ack`` is
-low after the request has dropped. ``dfi_ctrlupd_req`` comes from the DFI output
-register, like the commands. With ``MIN' = max(DFI_CTRLUPD.MIN, 1)`` and
-``MAX' = max(DFI_CTRLUPD.MAX, MIN')``, ``dfi_ctrlupd_req`` is held high for at
-least MIN' cycles. It drops after the first cycle in which it has been high for
-at least MIN' cycles and one of the following holds, and after MAX' cycles at
-the latest:
+the data bus to go idle, but not while an open window defers it. No command is
+on the DFI from two cycles before ``dfi_ctrlupd_req`` rises until
+``dfi_ctrlupd_ack`` is low after the request has dropped. ``dfi_ctrlupd_req``
+comes from the DFI output register, like the commands. With
+``MIN' = max(DFI_CTRLUPD.MIN, 1)`` and ``MAX' = max(DFI_CTRLUPD.MAX, MIN')``,
+``dfi_ctrlupd_req`` is held high for at least MIN' cycles. It drops after the
+first cycle in which it has been high for at least MIN' cycles and one of the
+following holds, and after MAX' cycles at the latest:
 
 * ``dfi_ctrlupd_ack`` is low.
 * A configured rank has its forced-refresh window open and the tick that ends

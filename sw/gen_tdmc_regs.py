@@ -54,6 +54,8 @@ def main():
         width = high - low + 1
         mask = ((1 << width) - 1) << low
         prefix = f"TDMC_{name}_{row['Field']}"
+        if row["Description"].startswith("Unused"):
+            lines.append(f"/* {name}.{row['Field']} is unused */")
         lines.append(f"#define {prefix}_SHIFT {low}u")
         lines.append(f"#define {prefix}_MASK 0x{mask:08X}u")
         resets = {reset_value(row["Reset"], n) for n in range(count)}
