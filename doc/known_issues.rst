@@ -17,8 +17,11 @@ failure and does not fail CI. The reason given is what the failing run showed.
    * - Test
      - Reason
    * - ``test_perf_stream``
-     - Utilization is 67.7% at 8 Gb and 67.6% at 16 Gb against the 85% target
-       (seed 25, 64,000-cycle windows, ``make -s -f dv/tb.mk sim``) with
+     - Each port alternates 2 KB reads and writes at sequential addresses
+       with eight bursts outstanding, ports 0 and 2 on rank 0 and ports 1
+       and 3 on rank 1, the two ports of a rank 32 MB apart in the same
+       banks. Utilization is 67.7% at 8 Gb and 67.6% at 16 Gb against the
+       85% target (seed 25, 64,000-cycle windows, ``make -s -f dv/tb.mk sim``) with
        direction phases, with 3.62 and 3.80 CAS per ACT, CAS batches of 10.3
        and 10.5 on average (3,806 of 4,191 ending by the idle exit at 8 Gb,
        153 by length and 9 by the phase length) and direction phases of 24.1
@@ -37,8 +40,8 @@ failure and does not fail CI. The reason given is what the failing run showed.
        ``sim`` target).
    * - ``test_perf_stream_split``
      - The traffic of ``test_perf_stream`` with the two ports of each rank
-       32 KB apart, so that they stream in different banks. Utilization is
-       73.4% at 8 Gb and 71.9% at 16 Gb against the 85% target (seed 25,
+       a further 32 KB apart, so that they stream in different banks.
+       Utilization is 73.4% at 8 Gb and 71.9% at 16 Gb against the 85% target (seed 25,
        ``make -s -f dv/tb.mk sim``) with direction phases, with 4.89 and
        4.97 CAS per ACT, CAS batches of 12.6 and 12.5 (2,600 of 3,739 ending
        by the idle exit at 8 Gb and 638 by length) and direction phases of
@@ -108,17 +111,17 @@ failure and does not fail CI. The reason given is what the failing run showed.
        allows, although the bank changed hands 35 times and no entry waited
        more than 90 cycles.
    * - ``test_dr26_write_only_share``
-     - Port 2, guaranteed 0.199 lines a cycle and writing only, completes
-       0.124 lines a cycle at 8 Gb and 0.119 at 16 Gb (62.1% and 59.9% of
-       its share) while ports 0, 1 and 3 stream 2 KB reads (seed 56, ``make
-       -s -f dv/tb.mk sim`` on a scratch copy that selects the rules of this
-       scheduler by run-time switches), against 95%, with direction phases.
-       The build before direction phases gave 42.1% and 46.1%. The data bus
-       is used in about half the cycles (16,830 CAS in 32,000 at 8 Gb), and the
-       readers get 0.13 lines a cycle each, so the channel has room. The
-       write phases are short (4.9 CAS on average against 15.8 for the read
-       phases, 1,626 phases at 8 Gb). Port 2's writes are random, and when a
-       phase turns to them most of their rows are still held by the read
+     - Port 2, guaranteed 0.199 lines a cycle (RATE_GUAR 51) and offered 0.22
+       lines a cycle of random full-line writes with up to 32 outstanding,
+       completes 0.120 lines a cycle at 8 Gb and 0.116 at 16 Gb (60.4% and
+       58.3% of its share) while ports 0, 1 and 3, at RATE_GUAR 32, each keep
+       eight 2 KB reads outstanding (seed 56, ``make -s -f dv/tb.mk sim``),
+       against 95%. The build before direction phases gave 42.1% and 46.1%.
+       The data bus is used in about half the cycles (17,270 CAS in 32,000 at
+       8 Gb), and the readers get 0.14 lines a cycle each, so the channel has
+       room. The write phases are short (5.0 CAS on average against 17.3 for
+       the read phases, 1,552 phases at 8 Gb). Port 2's writes are random,
+       and when a phase turns to them most of their rows are still held by the read
        streams, so the write batch has few row hits and the idle exit turns
        back to reads after a few CAS. A full-line write completes when it
        is admitted, so port 2's rate is the rate at which its queue entries
@@ -132,10 +135,7 @@ failure and does not fail CI. The reason given is what the failing run showed.
        rate, gave 74.2% and 75.8% before row runs were merged and 66.0% and
        65.5% after, with ``test_perf_random`` and ``test_perf_share``
        failing. No derivation shows 95% to be out of reach, so the test is
-       listed as failing. On the build that merges direction phases with
-       the row-run, admission and refresh changes port 2 completes 0.120
-       lines a cycle at 8 Gb and 0.116 at 16 Gb (60.4% and 58.3%, seed 56,
-       ``build/tb/obj/tdmc_tb`` with the plusargs of the ``sim`` target).
+       listed as failing.
    * - ``test_dr31_stream_share``
      - Port 2, guaranteed 0.199 lines a cycle (RATE_GUAR 51) and streaming
        2 KB reads over rank 0, completes 0.149 lines a cycle at 8 Gb and
@@ -265,10 +265,10 @@ measured it.
        100.0%, 110.5% and 109.1%, and 0.213 (``make test COVERAGE=1``).
        ``test_perf_share`` has little margin at 16 Gb. While the idle exit
        checked every target on the ready counts summed from the members of
-       the cycle before, it gave 96.4% and 93.2%. Missed for a port that only writes, 62.1% (8 Gb) and 59.9%
-       (16 Gb) of its share against three read streams,
-       ``test_dr26_write_only_share``, and for a port that streams 2 KB
-       reads at a guarantee of 0.2 lines a cycle under the flood, 63.7% and
+       the cycle before, it gave 96.4% and 93.2%. Missed for a port that
+       only writes, 60.4% (8 Gb) and 58.3% (16 Gb) of its share against
+       three read streams, ``test_dr26_write_only_share``, and for a port
+       that streams 2 KB reads at a guarantee of 0.2 lines a cycle under the flood, 63.7% and
        68.8% before direction phases, ``test_dr31_stream_share``.
    * - Latency-class bound
      - Missed at seeds 1 and 3 of ``test_owner_stress``, which CI does not

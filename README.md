@@ -138,25 +138,34 @@ refresh running. The requirement's target is given beside each.
 | Figure | Measured | Target | Test |
 | --- | --- | --- | --- |
 | Utilization, four ports streaming 2 KB bursts | 67.7% (8 Gb), 67.6% (16 Gb), 3.62 and 3.80 CAS per ACT | 85% | `test_perf_stream` |
-| The same with the two ports of each rank 32 KB apart, in different banks | 73.4% (8 Gb), 71.9% (16 Gb), 4.89 and 4.97 CAS per ACT | 85% | `test_perf_stream_split` |
+| The same with the two ports of each rank a further 32 KB apart, in different banks | 73.4% (8 Gb), 71.9% (16 Gb), 4.89 and 4.97 CAS per ACT | 85% | `test_perf_stream_split` |
 | Utilization, random 64-byte accesses, 70% reads | 58.2% (8 Gb), 57.2% (16 Gb) | 55% | `test_perf_random` |
 | Worst share of ports 1 to 3 under a port-0 read row-miss flood | 96.3% (8 Gb), 95.1% (16 Gb) of guaranteed | 95% | `test_perf_share` |
 | Worst share of ports 1 to 3 under a port-0 write row-miss flood | 103.5% (8 Gb), 99.5% (16 Gb) of guaranteed | 95% | `test_perf_share_write` |
 | Share of a port streaming 2 KB reads at a guarantee of 0.2 lines a cycle under a port-0 read row-miss flood | 63.7% (8 Gb), 68.8% (16 Gb) of guaranteed | 95% | `test_dr31_stream_share` |
-| Share of a port that only writes, at a guarantee of 0.2 lines a cycle, against three read streams | 62.1% (8 Gb), 59.9% (16 Gb) of guaranteed | 95% | `test_dr26_write_only_share` |
+| Share of a port that only writes, at a guarantee of 0.2 lines a cycle, against three read streams | 60.4% (8 Gb), 58.3% (16 Gb) of guaranteed | 95% | `test_dr26_write_only_share` |
 | Partial-write share of port 1 under a port-0 flood | 0.207 lines a cycle | 0.119 | `test_dr11_partial_share` |
 | Worst top-class read under the flood | 164 cycles (8 Gb), 254 (16 Gb) | 204, 284 | `test_perf_latency` |
 | Worst top-class read of a line just written on rank 0 | 163 cycles (8 Gb), 249 (16 Gb) | 204, 284 | `test_perf_latency` |
 | Unloaded top-class read, AR to last R beat, refresh off | 32.0 cycles mean | | `test_perf_latency` |
 
+In both streaming rows each port alternates 2 KB reads and 2 KB writes at
+sequential addresses with eight bursts outstanding, ports 0 and 2 on rank 0 and
+ports 1 and 3 on rank 1, the two ports of a rank 32 MB apart in the same banks
+(or a further 32 KB apart in the split row). In the write-only row port 2, at
+RATE_GUAR 51, is offered 0.22 lines a cycle of random full-line writes with up
+to 32 outstanding in the testbench, while ports 0, 1 and 3, at RATE_GUAR 32,
+each keep eight 2 KB reads outstanding in their own rows of both ranks.
+
 The streaming target is missed, and so are the shares of a streaming port under
 the flood and of a port that only writes. `doc/known_issues.rst` lists them
-with every other failing test and every limit. The rows of the first five
-tests, the write-only share, the partial-write share and the two latency rows
-were measured on the scheduler with direction phases, at the seeds of
-`dv/tests/top.list`, through the testbench binary (`make -s -f dv/tb.mk sim`),
-the write-flood share and the write-only share on a scratch copy that selects
-the same rules by run-time switches.
+with every other failing test and every limit. The write-only share was
+measured on this build by `make -s -f dv/tb.mk sim TEST=dr26_write_only_share
+SEED=56`. The rows of the first five tests, the partial-write share and the
+two latency rows were measured on the scheduler with direction phases, at the
+seeds of `dv/tests/top.list`, through the testbench binary (`make -s -f
+dv/tb.mk sim`), the write-flood share on a scratch copy that selects the same
+rules by run-time switches.
 The other rows, the paragraph below and the lost-slot table are those of the
 `.ci/run` below (`make test COVERAGE=1`) on the scheduler before direction
 phases.
