@@ -133,7 +133,9 @@ width ``W``.
    * - ``dfi_wrdata_mask``
      - out
      - 4 x 18
-     - Write DBI_n pin value of each beat and lane
+     - Write DBI_n pin value of each beat and lane. Bits 8 to 0 of a phase
+       carry lanes 8 to 0 of the even beat and bits 17 to 9 those of the odd
+       beat, as for the data.
    * - ``dfi_wrdata_cs_n``, ``dfi_rddata_cs_n``
      - out
      - 4 x 2
@@ -153,7 +155,8 @@ width ``W``.
    * - ``dfi_rddata_dbi``
      - in
      - 4 x 18
-     - Read DBI_n pin value of each beat and lane
+     - Read DBI_n pin value of each beat and lane, in the bit order of
+       ``dfi_wrdata_mask``
    * - ``dfi_init_start``, ``dfi_init_complete``
      - out, in
      - 1
@@ -198,9 +201,9 @@ value (``dfi_reset_n`` low, CKE low), drops every AXI transaction in flight
 without a response, and holds every AXI ready low until initialization
 completes again. While the core domain is in reset, an APB access completes with
 PSLVERR and no effect. A core reset of any length, even shorter than one
-``pclk`` period, that overlaps an APB access ends that access with PSLVERR. The
-register it addressed holds its reset value afterwards, because the core reset
-resets it.
+``pclk`` period, that overlaps an APB access whose request the APB side has
+passed to the core ends that access with PSLVERR. The register it addressed
+holds its reset value afterwards, because the core reset resets it.
 
 An APB reset alone resets only the APB side. An access abandoned by an APB
 reset is performed at most once. It is performed when its request had reached
@@ -222,7 +225,8 @@ The outcomes of an access that meets a reset are listed below.
 
    * - Case
      - Outcome
-   * - core reset while an access is in flight
+   * - core reset after the APB side has passed the access's request to the
+       core
      - PSLVERR. The access was either not performed, or performed and then
        undone by the reset. When the acknowledge reached the APB side before
        the reset status did, the normal response is returned, and the
@@ -233,6 +237,10 @@ The outcomes of an access that meets a reset are listed below.
        shorter than the synchronizer delay
      - PSLVERR, no effect, because such a reset cannot be told apart from one
        in mid-access
+   * - core reset before the APB side has passed the access's request to
+       the core (the previous access still ending)
+     - the access waits until the APB side has seen the core leave reset,
+       then is performed once and completes normally
    * - access started after the APB side has seen the core leave reset
      - performed once, completes normally
    * - APB reset during an access
@@ -255,8 +263,10 @@ Transactions
 ------------
 
 Each port accepts INCR, WRAP and FIXED bursts of every size from one byte to 32
-bytes, narrow and unaligned starts included, with up to 16 read and 16 write
-transactions outstanding. A burst is split into line requests: one a line for
+bytes, narrow and unaligned starts included. It holds up to 16 read and 16
+write transactions, and accepts the next once the last R beat or the B of an
+earlier one is waiting at its output, so up to 18 reads and 17 writes can be
+unanswered on AXI. A burst is split into line requests: one a line for
 INCR and WRAP, one a beat for FIXED. Reads and writes form two independent
 streams, reads in AR order and writes in AW order. A write line enters its
 stream once its W data is in the port's buffer, and reads never wait behind
@@ -507,8 +517,9 @@ Hsiao code
 Check bit ``r`` is the XOR of the data bits ``j`` whose column value has bit
 ``r`` set. The column of data bit ``j`` is given below (hexadecimal, eight a
 row, data bits 0 to 63). The column of check bit ``r`` is ``1 << r``. The 56
-weight-3 columns come first in ascending order, then the eight rotations of
-``1f``, which gives every row a weight of 26.
+weight-3 columns come first in lexicographic order of their set bit positions,
+lowest bit first, then the eight rotations of ``1f``, which gives every row a
+weight of 26.
 
 .. code-block:: text
 
@@ -533,7 +544,8 @@ The 65 information bits are F (information bit 0) and stored data bit ``j``
 (information bit ``1 + j``). Check bit ``r`` is the XOR of the information bits
 whose column has bit ``r`` set. The columns are below (hexadecimal, seven-bit
 values, information bits 0 to 64), the 21 weight-2 values, the 35 weight-3
-values and the first nine weight-4 values, each group in ascending order.
+values and the first nine weight-4 values, each group in lexicographic order
+of their set bit positions, lowest bit first.
 
 .. code-block:: text
 
@@ -575,7 +587,7 @@ Each error case and its outcome is listed below.
    * - Case
      - Outcome
    * - single-bit error (SEC/DED, 64-bit SEC)
-     - corrected, OKAY, logged as corrected, region counter
+     - corrected, OKAY, logged as corrected, region counter, interrupt
    * - uncorrectable (SEC/DED double or worse, SEC syndrome matching no
        column)
      - SLVERR on the line's beats, logged, region counter, interrupt
@@ -583,11 +595,12 @@ Each error case and its outcome is listed below.
      - SLVERR, logged, region counter, interrupt
    * - RMW merge read uncorrectable or contradicted
      - write phase cancelled, the line keeps its old and still detectable
-       content, B SLVERR, logged
+       content, B SLVERR, logged, region counter, interrupt
    * - scrub read corrected
-     - corrected line written back through the same entry
+     - corrected line written back through the same entry, logged as
+       corrected, region counter, interrupt
    * - scrub read uncorrectable
-     - logged only, line unchanged
+     - line unchanged, logged, region counter, interrupt
    * - address beyond capacity, offline rank, illegal burst
      - section 4.2, no DRAM access, not logged
    * - APB unmapped address, or core domain in reset
@@ -596,12 +609,14 @@ Each error case and its outcome is listed below.
 Error log and counters
 ----------------------
 
-The error log holds the first corrected, uncorrectable or contradicted read
-result of any requester, the profiler's compare reads excepted. It stays until
-software writes 1 to ERR_LOG.VALID. A further error while it is full sets
-ERR_LOG.OVERFLOW. Each region (and the default attributes, index 16) has a
-counter of corrected lines and one of uncorrectable or contradicted lines,
-saturating at 65535 and cleared together by CNT_CLEAR.
+Every corrected, uncorrectable or contradicted read result of any requester,
+merge reads of partial writes and scrub reads included, is logged, counted and
+raises its interrupt. Only the profiler's compare reads are left out. The error
+log holds the first such result and stays until software writes 1 to
+ERR_LOG.VALID. A further error while it is full sets ERR_LOG.OVERFLOW. Each
+region (and the default attributes, index 16) has a counter of corrected
+lines and one of uncorrectable or contradicted lines, saturating at 65535 and
+cleared together by CNT_CLEAR.
 
 Interrupts
 ----------
@@ -715,7 +730,8 @@ the entries that one direction of a port holds never keep its other direction
 from the entries reserved for it.
 
 A port is a candidate when it has a head within its quota and a line of
-maximum-rate tokens, so BURST or RATE_MAX set to 0 blocks the port. The
+maximum-rate tokens, so BURST 0 blocks the port at once, and RATE_MAX 0 once
+the tokens in its maximum-rate bucket are spent. The
 profiler is a candidate when it has a request within its quota. Candidates are
 granted in the order of the groups below, first group first.
 
@@ -792,9 +808,10 @@ WR_MAX. The value is registered, so it is that of the previous cycle.
 The guaranteed rates hold while another port floods the channel. With ports 1
 to 3 at RATE_GUAR 32 (0.125 lines a cycle each), each offering 0.14 lines a
 cycle of random full-line accesses over all banks at 70% reads, and port 0 at
-the reset rates sending full-line row misses into one bank group as fast as it
-is admitted, each of ports 1 to 3 completes at least 95% of its guaranteed
-rate, with refresh running at the timing sets of both device densities.
+the reset rates sending full-line row misses into one bank group of one rank as
+fast as it is admitted, each of ports 1 to 3 completes at least 95% of its
+guaranteed rate, with refresh running at the timing sets of both device
+densities.
 
 Batch preference
 ----------------
@@ -873,13 +890,14 @@ phases from ``c + TPHY_WRLAT`` and the data is on the four phases from
 ``dfi_rddata_en`` is high on the four phases from ``c + TRDDATA_EN``, plus
 RD_DBI_ADD while read DBI is active (section 10.7). The PHY
 returns read data with ``dfi_rddata_valid`` on four consecutive phases, in
-command order, starting on any phase. The write path needs TPHY_WRLAT +
-TPHY_WRDATA of at least 10 clocks. Read data that arrives with no read
-outstanding is dropped. ODT is driven on the ranks selected by DFI_ODT for 6
+command order, starting on any phase at most 48 clocks after the first phase
+of the burst's ``dfi_rddata_en`` (tphy_rdlat). The write path needs
+TPHY_WRLAT + TPHY_WRDATA of at least 10 clocks. Read data that arrives with no
+read outstanding is dropped. ODT is driven on the ranks selected by DFI_ODT for 6
 clocks from a write CAS, and for a read from the CAS plus CL - CWL, with CL the
 effective value of section 10.2.
-``dfi_wrdata_cs_n`` and ``dfi_rddata_cs_n`` mark the rank on the data
-phases.
+``dfi_wrdata_cs_n`` and ``dfi_rddata_cs_n`` are low for the burst's rank on
+exactly the phases on which ``dfi_wrdata_en`` or ``dfi_rddata_en`` is high.
 
 Timing
 ------
@@ -892,8 +910,9 @@ CWL + AL + 4 + tWTR. Read to precharge is AL + tRTP. Read CAS to write CAS is
 T_RTW. A CAS to the other rank follows the previous burst by 4 + T_RTRS clocks
 in the same direction. A read CAS to one rank followed by a write CAS to the
 other takes T_RTW + T_RTRS clocks, and a write followed by a read of the other
-rank takes max(0, CWL + 4 + T_RTRS - CL) clocks beyond the write burst. Power-down
-entry waits CL + AL + 5 clocks after a read and CWL + AL + 4 + tWR after a write.
+rank takes max(0, CWL + 4 + T_RTRS - CL) clocks from the write CAS to the read
+CAS. Power-down entry waits CL + AL + 5 clocks after a read and
+CWL + AL + 4 + tWR after a write.
 An auto-precharge takes effect at the first cycle in which an explicit PRE to
 the bank would be legal. CL and T_RTW in this section are effective values:
 TIM_LAT.CL and TIM_TURN.T_RTW plus TIM_LAT.RD_DBI_ADD while read DBI is active,
@@ -908,7 +927,9 @@ Refresh and ZQ
 Each rank is refreshed with all-bank REF every T_REFI on average. A refresh due
 while the rank has traffic can be postponed up to POSTPONE_MAX times, and an
 idle rank pulls refreshes in up to PULLIN_MAX ahead. No rank ever goes longer
-than ``(POSTPONE_MAX + 1) x T_REFI`` between refreshes outside self-refresh.
+than ``(POSTPONE_MAX + 1) x T_REFI``, a POSTPONE_MAX of 0 counting as 1,
+between refreshes or from the start of its interval counter to its first REF,
+outside self-refresh.
 Near the limit the rank is closed to new ACT and CAS, its banks are precharged
 and REF is issued whatever row hits are pending. When both ranks carry traffic
 their refreshes are issued in one window. The interval counter starts when
@@ -1488,7 +1509,8 @@ programmed timings.
    * - R
      - merge latency, from the read CAS of an RMW or scrub to its read result
      - The read path has fixed stages after the PHY returns the data within
-       its read latency limit (tphy_rdlat from ``dfi_rddata_en``).
+       its read latency limit of 48 clocks from ``dfi_rddata_en`` (section
+       10.1).
    * - B
      - ``RANK_BATCH x max(ceil(tCCD_L/4), 3)``
      - The pressing exit waits while the current batch has a ready entry of
@@ -1764,6 +1786,12 @@ case.
 PHY handshakes
 --------------
 
+The handshakes below wait for the data bus to be idle while new ACT and CAS
+are blocked. The bus is idle from D + 2 cycles after the last cycle with a CAS
+on the DFI, with ``D = floor((CL + CWL + AL + TPHY_WRLAT + TPHY_WRDATA +
+TRDDATA_EN + 8) / 4) + 16`` and CL and TRDDATA_EN the effective values of
+section 10.2. The 16 cycles cover the PHY's read latency limit (section 10.1).
+
 PHY master requests are served when CTRL.PHYMSTR_EN is set. The controller
 samples ``dfi_phymstr_state_sel``, ``dfi_phymstr_cs_state`` and
 ``dfi_phymstr_type`` with the rising request and blocks new ACT and CAS to every
@@ -1827,25 +1855,35 @@ self-refresh. A rank that was in the profiler's hold phase when it entered
 self-refresh marks the profile run invalid (section on the scrubber and
 profiler).
 
-A PHY update request is acknowledged within PHYUPD_RESP cycles of the data bus
-becoming idle. From the cycle the request is seen until it drops no command is
-placed on the DFI, maintenance commands and PREA included. The acknowledge
-follows the start of that hold by at least three cycles, so no command picked
-before it reaches the DFI after the acknowledge.
+From the cycle a PHY update request is seen until it drops no command is placed
+on the DFI, maintenance commands and PREA included. The request is acknowledged
+in the first cycle in which the data bus is idle and that hold has lasted three
+cycles, so no command picked before the hold reaches the DFI after the
+acknowledge. A request that waits for the bus is therefore acknowledged exactly
+D + 2 cycles after the last CAS on the DFI. A PHY update request seen while a
+controller update waits or runs is acknowledged only after
+``dfi_ctrlupd_ack`` is low following the request's fall, and no command is
+placed in between.
+
+No REF is placed during a PHY update, and the last-moment lead of section 10.3
+has no allowance for one, because the controller does not know the PHY's
+tphyupd_type. The refresh limit of section 10.3 is therefore guaranteed only
+for a PHY update that does not hold the DFI inside a rank's last-moment lead. An update
+that does can lengthen that rank's gap by up to the cycles from the request to
+its fall.
 
 With CTRL.CTRLUPD_EN set, a controller update is requested after every ZQCS,
 once the data bus is idle and no configured rank has its forced-refresh window
 open. A ZQCS issued while an update waits or runs is followed by an update of
 its own. New ACT and CAS to every rank are blocked while the update waits for
-the data bus to go idle, but not while an open window defers it. Every command
-of any source (ACT, CAS, PRE, PREA, REF, ZQCS, MRS and power commands) is held
-from three cycles before ``dfi_ctrlupd_req`` rises until ``dfi_ctrlupd_ack`` is
-low after the request has dropped. ``dfi_ctrlupd_req`` comes from the DFI output
-register, like the commands. With ``MIN' = max(DFI_CTRLUPD.MIN, 1)`` and
-``MAX' = max(DFI_CTRLUPD.MAX, MIN')``, ``dfi_ctrlupd_req`` is held high for at
-least MIN' cycles. It drops after the first cycle in which it has been high for
-at least MIN' cycles and one of the following holds, and after MAX' cycles at
-the latest:
+the data bus to go idle, but not while an open window defers it. No command is
+on the DFI from two cycles before ``dfi_ctrlupd_req`` rises until
+``dfi_ctrlupd_ack`` is low after the request has dropped. ``dfi_ctrlupd_req``
+comes from the DFI output register, like the commands. With
+``MIN' = max(DFI_CTRLUPD.MIN, 1)`` and ``MAX' = max(DFI_CTRLUPD.MAX, MIN')``,
+``dfi_ctrlupd_req`` is held high for at least MIN' cycles. It drops after the
+first cycle in which it has been high for at least MIN' cycles and one of the
+following holds, and after MAX' cycles at the latest:
 
 * ``dfi_ctrlupd_ack`` is low.
 * A configured rank has its forced-refresh window open and the tick that ends
@@ -1889,11 +1927,14 @@ The profiler runs on one rank that firmware has taken offline (RANK_OFFLINE).
 It fills rows PROF_ROW_START to PROF_ROW_END of every bank with raw data, holds
 that rank's refresh for PROF_HOLD units of 2^PRESCALE cycles, reads every line
 back and counts 1-to-0 and 0-to-1 flips per region. The expected pattern is a
-Galois LFSR with polynomial x^32 + x^22 + x^2 + x + 1 seeded with PROF_SEED XOR
-the line address. Bit ``i`` of the 576 stored bits of a line (data in bits 511
-to 0, the eight ECC lanes in bits 575 to 512) is the low state bit after ``i``
-steps. PROF_CTRL.START is ignored unless the rank is offline and PROF_ROW_END is
-at least PROF_ROW_START. The profiler's writes and reads are raw, with no coding
+Galois LFSR with polynomial x^32 + x^22 + x^2 + x + 1. The state shifts toward
+bit 0 and is XORed with 0x80200003 when the bit shifted out is 1. It starts as
+PROF_SEED XOR the AXI line address that maps to the location, and a start
+state of 0 is replaced by 1. Bit ``i`` of the 576 stored bits of a line (data
+in bits 511 to 0, the eight ECC lanes in bits 575 to 512) is the low state bit
+after ``i`` steps. PROF_CTRL.START is ignored unless the rank is offline and
+PROF_ROW_END is at least PROF_ROW_START. A START written while the profiler
+runs is ignored. The profiler's writes and reads are raw, with no coding
 and no region attributes.
 
 A run whose rank enters self-refresh during the hold phase, which only a PHY
