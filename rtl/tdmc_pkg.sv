@@ -488,8 +488,9 @@ package tdmc_pkg;
   // ==========================================================================
   // Hsiao (72,64): check bit r is the parity of data bits j with HSIAO_COL[j][r]
   // set, so syndrome value HSIAO_COL[j] names data bit j and 1 << r names
-  // check bit r. Data columns are the 56 weight-3 columns in ascending order
-  // followed by the eight rotations of 8'h1f, which balances every row at 26.
+  // check bit r. Data columns are the 56 weight-3 columns in lexicographic
+  // order of their set bit positions, lowest bit first, followed by the
+  // eight rotations of 8'h1f, which balances every row at 26.
   // verilog_format: off
   localparam logic [7:0] HSIAO_COL[BEAT_DATA_W] = '{
     8'h07, 8'h0b, 8'h13, 8'h23, 8'h43, 8'h83, 8'h0d, 8'h15,
@@ -505,7 +506,8 @@ package tdmc_pkg;
 
   // SEC Hamming (72,65): information bit 0 is the beat flag F and bit 1 + j is
   // stored data bit j. Columns are the weight-2, weight-3 and first weight-4
-  // 7-bit values in ascending order. The ECC lane carries F in bit 0 and check
+  // 7-bit values, each group in lexicographic order of their set bit
+  // positions, lowest bit first. The ECC lane carries F in bit 0 and check
   // bit r in bit 1 + r.
   localparam int unsigned SEC_INFO_W = BEAT_DATA_W + 1;
   // verilog_format: off
