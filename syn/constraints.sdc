@@ -53,15 +53,16 @@ set_load $port_load [all_outputs]
 # Port budget
 # ----------------------------------------------------------------------------
 # Logic outside the block may use 30% of the period before an input and
-# after an output. The minimum delays give 5% of the period for hold. The
-# same budgets apply to the ports of a layout wrapper (rtl/tdmc_pnr.f), which
-# are the unit ports of the top level.
+# after an output. The minimum delays give 125 ps for hold in both domains,
+# 5% of the core period, because the hold time of the outside registers does
+# not grow with the period. The same budgets apply to the ports of a layout
+# wrapper (rtl/tdmc_pnr.f), which are the unit ports of the top level.
 #
 # The resets are synchronous, so rst_n and presetn are timed as data inputs
 # with the same budget. The flow buffers them in layout, and syn/sta.tcl
 # leaves them out only before placement.
 set io_max       0.30
-set io_min       0.05
+set io_hold      125
 
 # Each port is placed in the domain of its clock by name
 set apb_names    {presetn paddr psel penable pwrite pwdata pstrb pprot prdata pready pslverr}
@@ -101,11 +102,11 @@ foreach {domain period} [list clk $clk_period pclk $pclk_period] {
   set refer   [expr {[llength $ref] ? [list -reference_pin $ref] : {}}]
   if {[llength $inputs]} {
     set_input_delay  -max [expr {$period * $io_max}]  -clock $domain {*}$refer $inputs
-    set_input_delay  -min [expr {$period * $io_min}]  -clock $domain {*}$refer $inputs
+    set_input_delay  -min $io_hold                     -clock $domain {*}$refer $inputs
   }
   if {[llength $outputs]} {
     set_output_delay -max [expr {$period * $io_max}]  -clock $domain {*}$refer $outputs
-    set_output_delay -min [expr {-$period * $io_min}] -clock $domain {*}$refer $outputs
+    set_output_delay -min [expr {-$io_hold}]           -clock $domain {*}$refer $outputs
   }
 }
 
