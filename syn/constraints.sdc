@@ -53,16 +53,18 @@ set_load $port_load [all_outputs]
 # Port budget
 # ----------------------------------------------------------------------------
 # Logic outside the block may use 30% of the period before an input and
-# after an output. The minimum delays give 125 ps for hold in both domains,
-# 5% of the core period, because the hold time of the outside registers does
-# not grow with the period. The same budgets apply to the ports of a layout
-# wrapper (rtl/tdmc_pnr.f), which are the unit ports of the top level.
+# after an output. For hold, a port needs only the hold time of the register
+# on its other side, which hangs on the same clock tree, and the skew between
+# the two is in the hold uncertainty. An output must therefore not change for
+# 25 ps after the clock, and an input may change 25 ps after it. The same
+# budgets apply to the ports of a layout wrapper (rtl/tdmc_pnr.f), which are
+# the unit ports of the top level.
 #
 # The resets are synchronous, so rst_n and presetn are timed as data inputs
 # with the same budget. The flow buffers them in layout, and syn/sta.tcl
 # leaves them out only before placement.
 set io_max       0.30
-set io_hold      125
+set io_hold      25
 
 # Each port is placed in the domain of its clock by name
 set apb_names    {presetn paddr psel penable pwrite pwdata pstrb pprot prdata pready pslverr}
