@@ -238,17 +238,17 @@ pnr-%:
 # ----------------------------------------------------------------------------
 # Gate level (outside CI)
 # ----------------------------------------------------------------------------
-# The cell functions are checked against the flow's models, then the netlist
-# runs test_smoke in the top-level testbench and the reset check from X in
-# Icarus. All three always run, and any failing, a missing netlist or tool, or
-# a time-out fails the target. ENTRIES=16 is the largest size run here: both
-# checks pass, and the testbench build took 40 minutes on the shared machine,
-# so the full size was not tried. The default is the netlist at ENTRIES=16
-# from the same config, synthesized under build/gate (90 minutes).
+# The cell functions are checked against the flow's models. The netlist then
+# runs test_smoke and test_refresh_ranks in the top-level testbench, the
+# second for eight refresh limits of both ranks with the rank model's
+# refresh checks. In Icarus it runs the reset check from X in each reset
+# order, and the reset from X followed by APB programming, initialization
+# and the refresh of both ranks. Every check always runs, and any failing, a
+# missing netlist or tool, or a time-out fails the target. The default is the
+# netlist at ENTRIES=16 from the same config, synthesized under build/gate.
 # GATE_ENTRIES= (empty) takes the netlist of make synth instead.
 GATE_ENTRIES       ?= 16
-GATE_TEST          ?= smoke
-GATE_SEED          ?= 1
+GATE_TESTS         ?= smoke:1 refresh_ranks:66
 GATE_BUILD_TIMEOUT ?= 3600
 GATE_SIM_TIMEOUT   ?= 3600
 
@@ -284,14 +284,18 @@ gate: gate-synth
 	@failed=0; \
 	 $(GATE_XCHECK) cells-check || failed=1; \
 	 if timeout $(GATE_BUILD_TIMEOUT) $(GATE_TB) tb > $(BUILD)/gate/tb_build.log 2>&1; then \
-	   timeout $(GATE_SIM_TIMEOUT) $(GATE_TB) sim TEST=$(GATE_TEST) SEED=$(GATE_SEED) || failed=1; \
+	   for run in $(GATE_TESTS); do \
+	     timeout $(GATE_SIM_TIMEOUT) $(GATE_TB) sim TEST=$${run%%:*} SEED=$${run##*:} || failed=1; \
+	   done; \
 	 else \
 	   tail -n 20 $(BUILD)/gate/tb_build.log; \
 	   echo "gate: testbench build FAILED or timed out (log $(BUILD)/gate/tb_build.log)"; failed=1; \
 	 fi; \
 	 timeout $(GATE_SIM_TIMEOUT) $(GATE_XCHECK) xcheck || failed=1; \
+	 timeout $(GATE_SIM_TIMEOUT) $(GATE_XCHECK) init-check || failed=1; \
 	 if [ $$failed -ne 0 ]; then echo "gate: FAILED at $(GATE_SIZE)"; exit 1; fi; \
-	 echo "gate: cell models, test_$(GATE_TEST) and the reset check from X passed at $(GATE_SIZE)"
+	 echo "gate: cell models, tests $(GATE_TESTS), the reset check from X and the initialization and" \
+	      "refresh check passed at $(GATE_SIZE)"
 
 # ----------------------------------------------------------------------------
 # Residual error rates (outside CI)

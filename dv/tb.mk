@@ -37,8 +37,8 @@ TB_GATE_SRCS  := $(TB_DIR)/netlist/netlist_inline.v
 # which cost more than its own code at the default split, so the files are
 # made ten times larger
 TB_SPLIT      := --output-split 40000 --output-split-cfuncs 4000 --output-groups 0
-# test_smoke is short, so the netlist code is compiled without optimization,
-# which halves its compile time
+# The gate-level tests run at most about 20,000 cycles, so the netlist code is
+# compiled without optimization, which halves its compile time
 TB_CXX_OPT    := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 endif
 
