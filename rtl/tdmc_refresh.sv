@@ -300,13 +300,17 @@ module tdmc_refresh
   logic                 other_waiting;
   logic                 withdraw;
 
+  // The candidate is held in an unsigned variable, because a size cast of
+  // a signed sum stays signed and would index rank 1 as -1
   always_comb begin
+    logic [RANK_W-1:0] candidate;
     pick_valid = 1'b0;
     pick_rank  = '0;
     for (int k = MAX_RANKS; k >= 1; k--) begin
-      if (rank_req[RANK_W'(int'(last_owner_q)+k)]) begin
+      candidate = RANK_W'(int'(last_owner_q) + k);
+      if (rank_req[candidate]) begin
         pick_valid = 1'b1;
-        pick_rank  = RANK_W'(int'(last_owner_q) + k);
+        pick_rank  = candidate;
       end
     end
   end

@@ -216,8 +216,11 @@ module tdmc_sched_pick
   // row.
   always_comb begin
     logic [NUM_BANKS-1:0] close_cand;
+    logic [   RANK_W-1:0] bank_rank;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      close_cand[b] = s1_close[b] && pre_ok[b] && !rank_block[RANK_W'(b>>BANK_W)];
+      // Unsigned, so that rank 1 is never indexed as -1
+      bank_rank     = RANK_W'(b >> BANK_W);
+      close_cand[b] = s1_close[b] && pre_ok[b] && !rank_block[bank_rank];
     end
 
     idle_d = '0;
