@@ -23,6 +23,52 @@ class tdmc_dfi_return;
   endfunction
 endclass
 
+// One controller cycle as the PHY saw it, with the handshake levels on the
+// pins in that cycle
+class tdmc_dfi_cycle;
+  int             cycle;
+  tdmc_dram_cmd_e kind       [$];
+  int             rank       [$];
+  int             phase      [$];
+  bit             cke_change;
+  bit             data_active;
+  bit             ctrlupd_req;
+  bit             ctrlupd_ack;
+  bit             phyupd_req;
+  bit             phyupd_ack;
+  bit             phymstr_req;
+  bit             phymstr_ack;
+
+  function new();
+  endfunction
+
+  function bit any_command();
+    return kind.size() != 0 || cke_change;
+  endfunction
+
+  function string sprint();
+    string text = "";
+    foreach (kind[i])
+      text = {text, i == 0 ? "" : ", ", $sformatf("%s to rank %0d in phase %0d", kind[i].name(), rank[i], phase[i])};
+    if (cke_change) text = {text, text == "" ? "" : ", ", "CKE change"};
+    return text;
+  endfunction
+endclass
+
+// Extend and register with the PHY model to see every cycle outside reset
+class tdmc_dfi_observer;
+
+  function new();
+  endfunction
+
+  virtual function void sample(tdmc_dfi_cycle sampled);
+  endfunction
+
+  virtual function void core_reset();
+  endfunction
+
+endclass
+
 class tdmc_dfi_phy_model;
 
   localparam int PHASES = tdmc_pkg::DFI_PHASES;
@@ -67,6 +113,9 @@ class tdmc_dfi_phy_model;
   int phymstr_max[4]      = '{1, 2, 4, 8};
   int handshake_timeout   = 100000;
   bit report_as_error     = 1'b1;
+
+  // Told of every cycle outside reset
+  tdmc_dfi_observer observers[$];
 
   // Checks that ACT is in phase 0, PRE and PREA in 1, RD and WR in 2, every
   // other command and every CKE change after initialization in 3, and that
@@ -126,6 +175,7 @@ class tdmc_dfi_phy_model;
   bit                    phyupd_acked;
   int                    phyupd_ack_cycle;
   int                    phyupd_req_cycle;
+  int                    phyupd_drop_cycle;
   local bit              phymstr_want;
   local bit [1:0]        phymstr_type_drv;
   local bit [RANKS-1:0]  phymstr_cs_drv;
@@ -134,8 +184,16 @@ class tdmc_dfi_phy_model;
   bit                    phymstr_acked;
   int                    phymstr_ack_cycle;
   int                    phymstr_req_cycle;
+  int                    phymstr_drop_cycle;
   local bit              phyupd_ack_q;
   local bit              phymstr_ack_q;
+
+  // PHY update raised by step itself a set number of cycles after it sees
+  // dfi_ctrlupd_req rise, so the offset does not depend on process order
+  local int              phyupd_arm_delay  = -1;
+  local int              phyupd_start      = -1;
+  local int              ctrlupd_last_busy = -1;
+  local tdmc_dfi_cycle   sampled;
 
   function new(virtual tdmc_dfi_if bus, tdmc_ddr4_rank_model model);
     vif  = bus;
@@ -219,6 +277,10 @@ class tdmc_dfi_phy_model;
     bit                          ctrlupd_window;
 
     cycle++;
+    if (sampled == null) sampled = new();
+    sampled.kind.delete();
+    sampled.rank.delete();
+    sampled.phase.delete();
 
     // Outputs sampled at the first edge come from before any reset
     if (!seen_first) begin
@@ -256,6 +318,7 @@ class tdmc_dfi_phy_model;
       phyupd_ack_q    = 1'b0;
       phymstr_ack_q   = 1'b0;
       cke_prev        = '0;
+      foreach (observers[i]) observers[i].core_reset();
       drive_outputs('0, '0, '1);
       return;
     end
@@ -276,10 +339,15 @@ class tdmc_dfi_phy_model;
       if (cs_n[p*RANKS+:RANKS] != '1) begin
         tdmc_dram_cmd_e kind;
         any_command = 1'b1;
-        if (first_command == "") begin
-          for (int r = 0; r < RANKS; r++)
-            if (!cs_n[p*RANKS+r] && tdmc_ddr4_rank_model::decode(1'b0, act_n[p], address[p*ADDR_W+:ADDR_W], kind))
-              first_command = $sformatf("%s to rank %0d", kind.name(), r);
+        for (int r = 0; r < RANKS; r++) begin
+          if (!cs_n[p*RANKS+r] && tdmc_ddr4_rank_model::decode(1'b0, act_n[p], address[p*ADDR_W+:ADDR_W], kind)) begin
+            if (first_command == "") first_command = $sformatf("%s to rank %0d", kind.name(), r);
+            if (observers.size() != 0) begin
+              sampled.kind.push_back(kind);
+              sampled.rank.push_back(r);
+              sampled.phase.push_back(p);
+            end
+          end
         end
       end
       if (check_phases) check_phase(nck, p, cs_n[p*RANKS+:RANKS], act_n[p], address[p*ADDR_W+:ADDR_W],
@@ -345,13 +413,29 @@ class tdmc_dfi_phy_model;
     if (phyupd_ack && !phyupd_ack_q && (busy() || dram.data_pending()))
       error($sformatf("PHY update acknowledged in cycle %0d with data in flight", cycle));
     // The controller sees the idle bus through its own pipeline, so four
-    // cycles are allowed beyond PHYUPD_RESP
+    // cycles are allowed beyond PHYUPD_RESP. A controller update that runs
+    // while the request waits is served first, so the count starts at its
+    // end, once dfi_ctrlupd_ack is low after the request has dropped.
+    if (ctrlupd_req || ctrlupd_ack_drv) ctrlupd_last_busy = cycle;
     if (phyupd_ack && !phyupd_ack_q && phyupd_req_drv) begin
       int idle_from = last_data_cycle + 1 > phyupd_req_cycle ? last_data_cycle + 1 : phyupd_req_cycle;
+      if (ctrlupd_last_busy + 1 > idle_from) idle_from = ctrlupd_last_busy + 1;
       phyupd_idle_latency = cycle - idle_from;
       if (phyupd_idle_latency > phyupd_resp + 4)
         error($sformatf("PHY update acknowledged %0d cycles after the data bus went idle, PHYUPD_RESP %0d",
                         phyupd_idle_latency, phyupd_resp));
+    end
+    if (observers.size() != 0) begin
+      sampled.cycle       = cycle;
+      sampled.cke_change  = cke_change;
+      sampled.data_active = last_data_cycle == cycle;
+      sampled.ctrlupd_req = ctrlupd_req;
+      sampled.ctrlupd_ack = ctrlupd_ack_drv;
+      sampled.phyupd_req  = phyupd_req_drv;
+      sampled.phyupd_ack  = phyupd_ack;
+      sampled.phymstr_req = phymstr_req_drv;
+      sampled.phymstr_ack = phymstr_ack;
+      foreach (observers[i]) observers[i].sample(sampled);
     end
     ctrlupd_rules(ctrlupd_req, any_command, first_command, cke_change);
 
@@ -507,6 +591,10 @@ class tdmc_dfi_phy_model;
     int min_hold = ctrlupd_min > 1 ? ctrlupd_min : 1;
     int max_hold = ctrlupd_max > min_hold ? ctrlupd_max : min_hold;
     if (ctrlupd_req && !ctrlupd_req_q) begin
+      if (phyupd_arm_delay >= 0) begin
+        phyupd_start     = cycle + phyupd_arm_delay;
+        phyupd_arm_delay = -1;
+      end
       ctrlupd_start     = cycle;
       ctrlupd_was_acked = 1'b0;
       ctrlupd_ack_low   = -1;
@@ -584,7 +672,12 @@ class tdmc_dfi_phy_model;
       phyupd_acked     = 1'b1;
       phyupd_ack_cycle = cycle;
     end
+    if (phyupd_start >= 0 && cycle >= phyupd_start) begin
+      phyupd_want  = 1'b1;
+      phyupd_start = -1;
+    end
     if (phyupd_want && !phyupd_req_drv) phyupd_req_cycle = cycle + 1;
+    if (!phyupd_want && phyupd_req_drv) phyupd_drop_cycle = cycle + 1;
     phyupd_req_drv = phyupd_want;
     phyupd_ack_q   = phyupd_ack;
 
@@ -594,6 +687,7 @@ class tdmc_dfi_phy_model;
       phymstr_ack_cycle = cycle;
     end
     if (phymstr_want && !phymstr_req_drv) phymstr_req_cycle = cycle + 1;
+    if (!phymstr_want && phymstr_req_drv) phymstr_drop_cycle = cycle + 1;
     phymstr_req_drv = phymstr_want;
     phymstr_ack_q   = phymstr_ack;
   endfunction
@@ -601,11 +695,34 @@ class tdmc_dfi_phy_model;
   // Request a PHY update, hold it for hold_cycles after the acknowledge and
   // return the acknowledge latency in cycles, or -1 when it never came
   task phyupd(int upd_type, int hold_cycles, output int latency);
-    int start;
     phyupd_type_drv = 2'(upd_type);
     phyupd_acked    = 1'b0;
     phyupd_want     = 1'b1;
     @(vif.phy_cb);
+    phyupd_finish(hold_cycles, latency);
+  endtask
+
+  // As phyupd, with the request raised delay cycles after the cycle in
+  // which the PHY first sees the next dfi_ctrlupd_req high, so it is on the
+  // pins delay + 1 cycles after that cycle. latency is -2 when no
+  // controller update came within handshake_timeout.
+  task phyupd_after_ctrlupd(int delay, int upd_type, int hold_cycles, output int latency);
+    int start = cycle;
+    phyupd_type_drv  = 2'(upd_type);
+    phyupd_acked     = 1'b0;
+    phyupd_arm_delay = delay;
+    while (!phyupd_want && cycle - start < handshake_timeout) @(vif.phy_cb);
+    if (!phyupd_want) begin
+      phyupd_arm_delay = -1;
+      phyupd_start     = -1;
+      latency          = -2;
+      return;
+    end
+    phyupd_finish(hold_cycles, latency);
+  endtask
+
+  local task phyupd_finish(int hold_cycles, output int latency);
+    int start;
     start = cycle;
     while (!phyupd_acked && cycle - start < handshake_timeout) @(vif.phy_cb);
     latency = phyupd_acked ? phyupd_ack_cycle - phyupd_req_cycle : -1;

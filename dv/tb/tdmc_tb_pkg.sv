@@ -7,6 +7,7 @@ package tdmc_tb_pkg;
   `include "tdmc_axi_master.sv"
   `include "tdmc_apb_master.sv"
   `include "tdmc_sched_stats.sv"
+  `include "tdmc_dfi_hold_monitor.sv"
   `include "tdmc_tb_env.sv"
   `include "tdmc_test_base.sv"
 
