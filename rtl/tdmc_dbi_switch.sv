@@ -26,6 +26,7 @@ module tdmc_dbi_switch
     input logic [MAX_RANKS-1:0] rank_pdown,
     input logic [MAX_RANKS-1:0] closed,
     input logic [MAX_RANKS-1:0] ref_forced,
+    input logic                 phy_master,
 
     // Run-time MR path
     input  logic                  mr_busy,
@@ -123,6 +124,8 @@ module tdmc_dbi_switch
   logic                    yield;
   logic                    resume_q;
   logic                    resume_d;
+  logic                    mr_handed_q;
+  logic                    mr_handed_d;
 
   assign differ = (wr_dbi_prog != wr_dbi_active) || (rd_dbi_prog != rd_dbi_active);
   assign start = init_done && differ;
@@ -131,8 +134,9 @@ module tdmc_dbi_switch
                    bus_idle && rd_idle;
   assign ranks_ready = ((rank_cfg & (rank_low_power | ~closed)) == '0);
 
-  // A forced refresh goes between the steps, never behind them
-  assign yield = ((ref_forced & rank_cfg) != '0);
+  // A forced refresh or a PHY mastership goes between the steps, never
+  // behind them, because the preparation of a mastership issues refreshes
+  assign yield = ((ref_forced & rank_cfg) != '0) || phy_master;
 
   always_comb begin
     first_rank      = '0;
@@ -158,6 +162,7 @@ module tdmc_dbi_switch
     mr_d        = mr_q;
     count_clear = 1'b0;
     resume_d    = resume_q;
+    mr_handed_d = mr_handed_q;
     unique case (state_q)
       S_IDLE: begin
         if (start) begin
@@ -179,7 +184,8 @@ module tdmc_dbi_switch
         end else if (!ranks_ready) begin
           count_clear = 1'b1;
         end else if (count_q >= COUNT_W'(STABLE)) begin
-          state_d = S_MR_LOOKUP;
+          state_d = mr_handed_q ? S_MR_WAIT : S_MR_LOOKUP;
+          mr_handed_d = 1'b0;
           if (!resume_q) begin
             rank_d = first_rank;
             mr_d   = MR_CL;
@@ -209,8 +215,14 @@ module tdmc_dbi_switch
           count_clear = 1'b1;
         end
       end
+      // A write already in the MR path waits there for the mastership to end,
+      // while the ranks are released for its preparation
       S_MR_WAIT: begin
-        if (!mr_busy) begin
+        if (mr_busy && phy_master) begin
+          state_d     = S_YIELD;
+          resume_d    = 1'b1;
+          mr_handed_d = 1'b1;
+        end else if (!mr_busy) begin
           if (mr_q == MR_CL) begin
             state_d = S_MR_LOOKUP;
             mr_d    = MR_DBI;
@@ -236,23 +248,26 @@ module tdmc_dbi_switch
 
     // A new initialization abandons the switch
     if (!init_done) begin
-      state_d  = S_IDLE;
-      resume_d = 1'b0;
+      state_d     = S_IDLE;
+      resume_d    = 1'b0;
+      mr_handed_d = 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q  <= S_IDLE;
-      rank_q   <= '0;
-      mr_q     <= MR_CL;
-      count_q  <= '0;
-      resume_q <= 1'b0;
+      state_q     <= S_IDLE;
+      rank_q      <= '0;
+      mr_q        <= MR_CL;
+      count_q     <= '0;
+      resume_q    <= 1'b0;
+      mr_handed_q <= 1'b0;
     end else begin
-      state_q  <= state_d;
-      resume_q <= resume_d;
-      rank_q  <= rank_d;
-      mr_q    <= mr_d;
+      state_q     <= state_d;
+      resume_q    <= resume_d;
+      mr_handed_q <= mr_handed_d;
+      rank_q      <= rank_d;
+      mr_q        <= mr_d;
       if (count_clear) begin
         count_q <= '0;
       end else if (count_q != '1) begin
@@ -329,8 +344,8 @@ module tdmc_dbi_switch
   // command is not held behind the close
   always_comb begin
     close = '0;
-    if ((state_q == S_CLOSE) || (state_q == S_MR_LOOKUP) || (state_q == S_MR_GO) ||
-        (state_q == S_MR_WAIT)) begin
+    if (((state_q == S_CLOSE) || (state_q == S_MR_LOOKUP) || (state_q == S_MR_GO) ||
+         (state_q == S_MR_WAIT)) && !phy_master) begin
       close = rank_cfg & ~rank_low_power;
     end
   end

@@ -154,6 +154,7 @@ module tdmc_init
       .rank_pdown   (rank_pdown),
       .closed       (maint.closed),
       .ref_forced   (ref_forced),
+      .phy_master   (mstr_active),
       .mr_busy      (mr_busy),
       .mr_fw_go     (csr.cmd.mr_go),
       .mr_go        (switch_mr_go),

@@ -71,6 +71,9 @@ module tdmc_dbi_tb;
   logic                           phyupd_ack;
   logic                           ctrlupd_req;
   logic                           phymstr_active;
+  logic                           mstr_active;
+  logic                           mstr_prep;
+  logic                           mstr_ready = 1'b0;
 
   assign closed = ~open_banks;
 
@@ -91,6 +94,7 @@ module tdmc_dbi_tb;
       .rank_pdown   (rank_pdown),
       .closed       (closed),
       .ref_forced   (ref_forced),
+      .phy_master   (mstr_active),
       .mr_busy      (mr_busy),
       .mr_fw_go     (fw_go),
       .mr_go        (sw_go),
@@ -132,12 +136,11 @@ module tdmc_dbi_tb;
       .block          (hs_block),
       .close          (hs_close),
       .hold           (),
-      // Refresh stand-in: ranks are ready for mastership at once
-      .mstr_active    (),
-      .mstr_prep      (),
+      .mstr_active    (mstr_active),
+      .mstr_prep      (mstr_prep),
       .mstr_sr        (),
       .mstr_type      (),
-      .mstr_ready     (1'b1),
+      .mstr_ready     (mstr_ready),
       .busy           (),
       .mstr_late      (),
       .dfi_phymstr_req(phymstr_req),
@@ -224,6 +227,28 @@ module tdmc_dbi_tb;
         ref_due_at[r]  = -1;
         ref_done_at[r] = -1;
       end
+    end
+  end
+
+  // Mastership preparation stand-in: every configured rank takes one REF,
+  // under the same rule as a forced REF above, and the ranks are ready a
+  // cycle after the last one, as the refresh unit reports them
+  logic [MAX_RANKS-1:0] prep_done = '0;
+  int prep_refs = 0;
+
+  always @(posedge clk) begin
+    if (!mstr_prep) begin
+      prep_done  <= '0;
+      mstr_ready <= 1'b0;
+    end else begin
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        if (rank_cfg[r] && !prep_done[r] && !sw_close[r] && !hs_close[r] &&
+            !(hs_req && hs_cmd.rank_mask[r])) begin
+          prep_done[r] <= 1'b1;
+          prep_refs++;
+        end
+      end
+      mstr_ready <= ((prep_done | ~rank_cfg) == '1);
     end
   end
 
@@ -364,6 +389,56 @@ module tdmc_dbi_tb;
   endtask
 
   // ==========================================================================
+  // PHY master request points within a switch
+  // ==========================================================================
+  localparam int MSTR_POINTS = 11;
+
+  function automatic string mstr_point_name(int point);
+    case (point)
+      0, 1, 2: return $sformatf("PHY master %0d cycles after the CTRL write", 4 * point);
+      3: return "PHY master in the precharge check";
+      4: return "PHY master at the first MR lookup";
+      5: return "PHY master at the first MR handover";
+      6: return "PHY master with the first MR write handed over";
+      7: return "PHY master with an MR write closing its rank";
+      8: return "PHY master with an MR write requested";
+      9: return "PHY master with the third MR write handed over";
+      default: return "PHY master at the last MR lookup";
+    endcase
+  endfunction
+
+  // Sampled at the falling edge, so the request is seen at the next rising
+  // edge in the state named
+  function automatic bit mstr_point(int point, int since);
+    case (point)
+      0, 1, 2: return since >= 4 * point;
+      3: return u_switch.state_q == u_switch.S_CLOSE;
+      4: return u_switch.state_q == u_switch.S_MR_LOOKUP;
+      5: return u_switch.state_q == u_switch.S_MR_GO;
+      6: return u_switch.state_q == u_switch.S_MR_WAIT && u_hs.state_q == u_hs.H_IDLE;
+      7: return u_hs.state_q == u_hs.H_MRW_CLOSE && mrs_log.size() == 1;
+      8: return u_hs.state_q == u_hs.H_MRW_ISSUE && mrs_log.size() == 2;
+      9: return u_switch.state_q == u_switch.S_MR_WAIT && mrs_log.size() == 2;
+      default: return u_switch.state_q == u_switch.S_MR_LOOKUP && mrs_log.size() == 3;
+    endcase
+  endfunction
+
+  // After the request drops, the switch hands over no MR write before its
+  // precharge check has passed again
+  bit close_owed = 1'b0;
+  bit close_checked = 1'b0;
+
+  always @(posedge clk) begin
+    if (close_owed) begin
+      if (u_switch.state_q == u_switch.S_CLOSE && u_switch.count_q >= 4) close_checked = 1'b1;
+      if (sw_go) begin
+        check(close_checked, "switch MR write handed over after a mastership without a precharge check");
+        close_owed = 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Tests
   // ==========================================================================
   initial begin
@@ -451,6 +526,41 @@ module tdmc_dbi_tb;
     check(busy && mrs_log.size() == 0, "MR write during PHY mastership");
     phymstr_req <= 1'b0;
     expect_switch("PHY mastership", 1'b0, 1'b0, 2);
+
+    // A PHY master request in each step of a switch, a write waiting in the
+    // MR path included, is granted once the preparation has refreshed every
+    // rank. The switch then checks the precharge again and goes on with the
+    // MR write it had reached.
+    for (int point = 0; point < MSTR_POINTS; point++) begin
+      automatic bit wr = !point[0];
+      automatic int start;
+      automatic int granted;
+      automatic int writes_at_grant;
+      set_prog(wr, 1'b1);
+      start = cycle;
+      do @(negedge clk); while (!mstr_point(point, cycle - start) && busy && cycle - start < 5000);
+      check(busy, $sformatf("%s: switch ended before the request", mstr_point_name(point)));
+      phymstr_req = 1'b1;
+      while (!phymstr_ack && cycle - start < 5000) @(posedge clk);
+      granted = cycle;
+      check(phymstr_ack, $sformatf("%s: PHY master request never granted", mstr_point_name(point)));
+      writes_at_grant = mrs_log.size();
+      repeat (int'($urandom_range(60, 20))) begin
+        @(posedge clk);
+        check(sw_close == '0, $sformatf("%s: switch closes a rank during the mastership",
+                                        mstr_point_name(point)));
+      end
+      check(mrs_log.size() == writes_at_grant, $sformatf("%s: MR write during the mastership",
+                                                         mstr_point_name(point)));
+      phymstr_req <= 1'b0;
+      close_owed = 1'b1;
+      close_checked = 1'b0;
+      expect_switch(mstr_point_name(point), wr, 1'b1, 2);
+      check(!close_owed, $sformatf("%s: no MR write handed over after the mastership",
+                                   mstr_point_name(point)));
+      close_owed = 1'b0;
+      $display("%s: granted after %0d cycles", mstr_point_name(point), granted - start);
+    end
 
     // A forced refresh that falls due in any step goes between the steps
     for (int step = 0; step < 5; step++) begin
