@@ -68,6 +68,10 @@ module tdmc_phy_hs
   localparam int unsigned DRAIN = 2;
   localparam int unsigned DRAIN_W = 2;
 
+  // The controller update request waits one cycle more, so that the DFI is
+  // quiet for two cycles before dfi_ctrlupd_req rises
+  localparam int unsigned CTRL_DRAIN = DRAIN + 1;
+
   typedef enum logic [3:0] {
     H_IDLE,
     H_UPD_WAIT,
@@ -102,6 +106,7 @@ module tdmc_phy_hs
   logic   [           1:0] mstr_type_q;
   logic   [   DRAIN_W-1:0] drain_q;
   logic                    drained;
+  logic                    ctrl_drained;
   logic                    ctrl_requesting;
   logic   [    RESP_W-1:0] resp_count_q;
 
@@ -117,6 +122,7 @@ module tdmc_phy_hs
   assign ctrl_min_met = (ctrl_count_q + CTRL_W'(1) >= ctrl_min);
   assign ctrl_timeout = (ctrl_count_q + CTRL_W'(1) >= ctrl_max);
   assign drained = (drain_q >= DRAIN_W'(DRAIN));
+  assign ctrl_drained = (drain_q >= DRAIN_W'(CTRL_DRAIN));
 
   // ==========================================================================
   // Handshake sequencing
@@ -176,7 +182,7 @@ module tdmc_phy_hs
         end
       end
       H_CTRL_HOLD: begin
-        if (drained) begin
+        if (ctrl_drained) begin
           state_d = H_CTRL_REQ;
         end
       end
@@ -219,7 +225,7 @@ module tdmc_phy_hs
       end
       if (!hold) begin
         drain_q <= '0;
-      end else if (!drained) begin
+      end else if (!ctrl_drained) begin
         drain_q <= drain_q + DRAIN_W'(1);
       end
       if (zq_done && ctrlupd_en) begin
