@@ -107,6 +107,13 @@ module tdmc_phy_hs
   logic   [   DRAIN_W-1:0] drain_q;
   logic                    drained;
   logic                    ctrl_drained;
+  logic                    ctrl_busy;
+  logic                    upd_want;
+  logic                    upd_seen_q;
+  logic                    mstr_want;
+  logic                    mstr_taken_q;
+  logic                    mstr_waiting;
+  logic                    mr_issue_q;
   logic                    ctrl_requesting;
   logic   [    RESP_W-1:0] resp_count_q;
 
@@ -124,6 +131,17 @@ module tdmc_phy_hs
   assign drained = (drain_q >= DRAIN_W'(DRAIN));
   assign ctrl_drained = (drain_q >= DRAIN_W'(CTRL_DRAIN));
 
+  // A PHY update request is served from any state. One that arrives during
+  // a controller update joins it, so a held initialization start waits for
+  // both. Once seen, the request holds every command until it drops.
+  assign ctrl_busy = (state_q == H_CTRL_WAIT) || (state_q == H_CTRL_HOLD) ||
+                     (state_q == H_CTRL_REQ) || (state_q == H_CTRL_END);
+  assign upd_want = dfi_phyupd_req && (upd_seen_q || ctrl_busy || !quiesce);
+
+  // A mastership taken once is resumed after a PHY update that cut its
+  // preparation short
+  assign mstr_want = dfi_phymstr_req && ((phymstr_en && !quiesce) || mstr_taken_q);
+
   // ==========================================================================
   // Handshake sequencing
   // ==========================================================================
@@ -132,10 +150,12 @@ module tdmc_phy_hs
     unique case (state_q)
       H_IDLE: begin
         // A held initialization start lets no new handshake begin
-        if (dfi_phyupd_req && !quiesce) begin
+        if (upd_want) begin
           state_d = H_UPD_WAIT;
-        end else if (dfi_phymstr_req && phymstr_en && !quiesce) begin
+        end else if (mstr_want) begin
           state_d = H_MSTR_PREP;
+        end else if (mr_issue_q) begin
+          state_d = H_MRW_ISSUE;
         end else if (mr_pending_q) begin
           state_d = H_MRW_CLOSE;
         end else if (ctrl_pending_q && ctrlupd_en && !quiesce) begin
@@ -154,15 +174,21 @@ module tdmc_phy_hs
           state_d = H_IDLE;
         end
       end
+      // A PHY update ends the preparation, which starts again after it. An
+      // MR write already requested is issued before the mastership.
       H_MSTR_PREP: begin
-        if (!dfi_phymstr_req) begin
+        if (upd_want) begin
+          state_d = H_UPD_WAIT;
+        end else if (!dfi_phymstr_req) begin
           state_d = H_IDLE;
-        end else if (mstr_ready) begin
+        end else if (mstr_ready && !mr_issue_q) begin
           state_d = H_MSTR_WAIT;
         end
       end
       H_MSTR_WAIT: begin
-        if (!dfi_phymstr_req) begin
+        if (upd_want) begin
+          state_d = H_UPD_WAIT;
+        end else if (!dfi_phymstr_req) begin
           state_d = H_IDLE;
         end else if (all_closed && bus_idle) begin
           state_d = H_MSTR_ACK;
@@ -170,14 +196,16 @@ module tdmc_phy_hs
       end
       H_MSTR_ACK: begin
         if (!dfi_phymstr_req) begin
-          state_d = H_IDLE;
+          state_d = upd_want ? H_UPD_WAIT : H_IDLE;
         end
       end
       H_CTRL_WAIT: begin
-        // An open forced-refresh window is served before the update starts
+        // An open forced-refresh window is served before the update starts.
+        // A PHY update request already holds its REF, so the update starts
+        // without waiting for the window.
         if (!ctrlupd_en) begin
-          state_d = H_IDLE;
-        end else if (bus_idle && !upd_defer) begin
+          state_d = upd_want ? H_UPD_WAIT : H_IDLE;
+        end else if (bus_idle && (!upd_defer || upd_seen_q)) begin
           state_d = H_CTRL_HOLD;
         end
       end
@@ -193,16 +221,26 @@ module tdmc_phy_hs
       end
       H_CTRL_END: begin
         if (!dfi_ctrlupd_ack) begin
-          state_d = H_IDLE;
+          state_d = upd_want ? H_UPD_WAIT : H_IDLE;
         end
       end
+
+      // An MR write not yet requested waits for a PHY update or mastership.
+      // One already requested stays on the interface, held through a PHY
+      // update, because a request is never withdrawn before its grant.
       H_MRW_CLOSE: begin
-        if (mr_closed) begin
+        if (upd_want) begin
+          state_d = H_UPD_WAIT;
+        end else if (mstr_want) begin
+          state_d = H_MSTR_PREP;
+        end else if (mr_closed) begin
           state_d = H_MRW_ISSUE;
         end
       end
       H_MRW_ISSUE: begin
-        if (gnt) begin
+        if (upd_want) begin
+          state_d = H_UPD_WAIT;
+        end else if (gnt || !mr_issue_q) begin
           state_d = H_IDLE;
         end
       end
@@ -216,8 +254,18 @@ module tdmc_phy_hs
       ctrl_count_q   <= '0;
       ctrl_pending_q <= 1'b0;
       drain_q        <= '0;
+      upd_seen_q     <= 1'b0;
+      mstr_taken_q   <= 1'b0;
+      mr_issue_q     <= 1'b0;
     end else begin
-      state_q <= state_d;
+      state_q      <= state_d;
+      upd_seen_q   <= upd_want;
+      mstr_taken_q <= dfi_phymstr_req && (mstr_taken_q || (state_d == H_MSTR_PREP));
+      if (mr_issue_q) begin
+        mr_issue_q <= !gnt;
+      end else begin
+        mr_issue_q <= (state_q == H_MRW_CLOSE) && (state_d == H_MRW_ISSUE);
+      end
       if (ctrl_requesting) begin
         ctrl_count_q <= ctrl_count_q + CTRL_W'(1);
       end else begin
@@ -242,7 +290,7 @@ module tdmc_phy_hs
       mstr_cs_q   <= '0;
       mstr_sel_q  <= 1'b0;
       mstr_type_q <= '0;
-    end else if (state_q == H_IDLE) begin
+    end else if ((state_q != H_MSTR_PREP) && (state_d == H_MSTR_PREP)) begin
       mstr_cs_q   <= dfi_phymstr_cs_state;
       mstr_sel_q  <= dfi_phymstr_state_sel;
       mstr_type_q <= dfi_phymstr_type;
@@ -252,12 +300,16 @@ module tdmc_phy_hs
   // ==========================================================================
   // PHY master response time
   // ==========================================================================
-  // Counts from the request to the acknowledge. A preparation that runs past
-  // PHYMSTR_RESP is flagged once and still completes.
+  // Counts from the request to the acknowledge, across a PHY update that
+  // interrupts the preparation. A preparation that runs past PHYMSTR_RESP is
+  // flagged once and still completes.
+  assign mstr_waiting = (state_q == H_MSTR_PREP) || (state_q == H_MSTR_WAIT) ||
+                        (mstr_taken_q && (state_q != H_MSTR_ACK));
+
   always_ff @(posedge clk) begin
     if (!rst_n || !enable) begin
       resp_count_q <= '0;
-    end else if ((state_q == H_MSTR_PREP) || (state_q == H_MSTR_WAIT)) begin
+    end else if (mstr_waiting) begin
       if (resp_count_q != '1) begin
         resp_count_q <= resp_count_q + RESP_W'(1);
       end
@@ -269,10 +321,9 @@ module tdmc_phy_hs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mstr_late <= 1'b0;
-    end else if ((state_q == H_IDLE) && (state_d == H_MSTR_PREP)) begin
+    end else if ((state_q != H_MSTR_PREP) && (state_d == H_MSTR_PREP) && !mstr_taken_q) begin
       mstr_late <= 1'b0;
-    end else if (((state_q == H_MSTR_PREP) || (state_q == H_MSTR_WAIT)) &&
-                 (resp_count_q + RESP_W'(1) == phymstr_resp)) begin
+    end else if (mstr_waiting && (resp_count_q + RESP_W'(1) == phymstr_resp)) begin
       mstr_late <= 1'b1;
     end
   end
@@ -293,7 +344,7 @@ module tdmc_phy_hs
       mr_ranks_q   <= mr_rank_mask & rank_cfg;
       mr_num_q     <= mr_num;
       mr_value_q   <= mr_value;
-    end else if (enable && (state_q == H_MRW_ISSUE) && gnt) begin
+    end else if (enable && mr_issue_q && gnt) begin
       mr_pending_q <= 1'b0;
     end
   end
@@ -305,13 +356,13 @@ module tdmc_phy_hs
   // ==========================================================================
   always_comb begin
     req_cmd = '0;
-    if (state_q == H_MRW_ISSUE) begin
+    if (mr_issue_q) begin
       req_cmd.op        = MNT_MRS;
       req_cmd.rank_mask = mr_ranks_q;
       req_cmd.mr        = mr_num_q;
       req_cmd.value     = mr_value_q;
     end
-    req           = (state_q == H_MRW_ISSUE) && !gnt;
+    req           = mr_issue_q && !gnt;
     req_cmd.valid = req;
   end
 
@@ -337,11 +388,19 @@ module tdmc_phy_hs
       end
       default: ;
     endcase
+    if (mr_issue_q) begin
+      block = block | mr_ranks_q;
+      close = close | mr_ranks_q;
+    end
+    if (upd_seen_q) begin
+      block = rank_cfg;
+    end
   end
 
-  // Every command is held from the hold state until the acknowledge falls
+  // Every command is held from the hold state until the acknowledge falls,
+  // and from the cycle after a PHY update request is seen until it drops
   assign hold = (state_q == H_UPD_WAIT) || (state_q == H_UPD_ACK) || (state_q == H_CTRL_HOLD) ||
-                (state_q == H_CTRL_REQ) || (state_q == H_CTRL_END);
+                (state_q == H_CTRL_REQ) || (state_q == H_CTRL_END) || upd_seen_q;
 
   assign dfi_phyupd_ack = (state_q == H_UPD_ACK);
   assign dfi_phymstr_ack = (state_q == H_MSTR_ACK);
@@ -357,6 +416,7 @@ module tdmc_phy_hs
   assign mstr_type = mstr_type_q;
 
   // Handshakes that an initialization start must not cut short
-  assign busy = (state_q != H_IDLE) && (state_q != H_MRW_CLOSE) && (state_q != H_MRW_ISSUE);
+  assign busy = ((state_q != H_IDLE) && (state_q != H_MRW_CLOSE) && (state_q != H_MRW_ISSUE)) ||
+                upd_seen_q || mstr_taken_q;
 
 endmodule

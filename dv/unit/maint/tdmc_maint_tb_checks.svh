@@ -648,6 +648,9 @@
   int last_ctrl_len = 0;
   int ctrl_acked = 0;
   int ctrl_cut = 0;
+  int upd_high = 0;
+  bit cmd_back1 = 1'b0;
+  bit cmd_back2 = 1'b0;
 
   function automatic int ctrl_min_eff();
     return (cfg.dfi.ctrlupd_min == 0) ? 1 : int'(cfg.dfi.ctrlupd_min);
@@ -666,8 +669,11 @@
       if (dfi_phyupd_ack && prev_phyupd_ack) `CHECK(!pin_cas, "CAS during a PHY update")
       if (dfi_phyupd_ack && !prev_phyupd_ack) phyupd_acks++;
       if (prev_phyupd_ack && prev_phyupd_req) `CHECK(dfi_phyupd_ack, "phyupd_ack dropped early")
+      // A controller update that waits or runs when the request comes goes
+      // first
       if (dfi_phyupd_req && bus_idle && !dfi_phyupd_ack && !dfi_phymstr_ack && !dfi_ctrlupd_req &&
-          !mr_busy)
+          !dfi_ctrlupd_ack && !mr_busy &&
+          !(u_init.u_hs.state_q inside {u_init.u_hs.H_CTRL_WAIT, u_init.u_hs.H_CTRL_HOLD}))
         upd_idle_wait++;
       else
         upd_idle_wait = 0;
@@ -692,9 +698,22 @@
       if (dfi_ctrlupd_req || dfi_ctrlupd_ack)
         `CHECK(dfi_cs_n == '1, "command on the DFI during a controller update")
       if (dfi_phyupd_ack) `CHECK(dfi_cs_n == '1, "command on the DFI during a PHY update")
+      // A command picked in the cycle the request is seen still reaches the
+      // pins two cycles later, and none after it until the request drops
+      upd_high = dfi_phyupd_req ? upd_high + 1 : 0;
+      if (upd_high >= 4) `CHECK(dfi_cs_n == '1, "command on the DFI while a PHY update request is held")
+      // A PHY update seen during a controller update waits for its end
+      if (dfi_phyupd_ack && !prev_phyupd_ack)
+        `CHECK(!dfi_ctrlupd_req && !dfi_ctrlupd_ack, "phyupd_ack during a controller update")
+      // Two quiet cycles before the controller update request
+      if (dfi_ctrlupd_req && !prev_ctrlupd_req)
+        `CHECK(!cmd_back1 && !cmd_back2, $sformatf("command on the DFI %0d cycles before ctrlupd_req",
+                                                   cmd_back1 ? 1 : 2))
       // An update starts with no forced-refresh window open, one that opened
       // at a tick during the hold cycles aside
-      if (dfi_ctrlupd_req && !prev_ctrlupd_req) begin
+      // A PHY update request already holds the REF, so an update waiting
+      // with it does not wait for the window
+      if (dfi_ctrlupd_req && !prev_ctrlupd_req && !dfi_phyupd_req) begin
         for (int r = 0; r < rank_count(); r++) begin
           if (cfg.refresh.ref_en && !prof_hold[r])
             `CHECK(!tb_window(r) || next_tick[r] - cyc >= REFI_CYC - 6,
@@ -737,6 +756,9 @@
       else ctrl_wait = 0;
       `CHECK(ctrl_wait < 200, "no controller update after a ZQCS")
     end
+    cmd_back2 = cmd_back1;
+    cmd_back1 = (dfi_cs_n != '1);
+    if (!rst_n || !prev_rst_n) upd_high = 0;
     prev_phyupd_ack = dfi_phyupd_ack;
     prev_phymstr_ack = dfi_phymstr_ack;
     prev_ctrlupd_req = dfi_ctrlupd_req;

@@ -144,6 +144,84 @@
     rst_n <= 1'b1;
   endtask
 
+  // Raise a PHY update request, wait for its acknowledge and hold it
+  task automatic phyupd_hold(string what, int hold);
+    int guard;
+    dfi_phyupd_req <= 1'b1;
+    guard = 0;
+    do begin
+      @(posedge clk);
+      guard++;
+    end while (!dfi_phyupd_ack && guard < 3000);
+    `CHECK(dfi_phyupd_ack, $sformatf("%s: PHY update not acknowledged", what))
+    wait_cycles(hold);
+    dfi_phyupd_req <= 1'b0;
+    wait_cycles(2);
+  endtask
+
+  // MR writes on the pins while the DBI switch runs, in order
+  int switch_mrs[$];
+
+  always @(posedge clk) begin
+    if (rst_n && u_init.u_dbi_switch.busy && pin_cs(3) != 0 && pin_rcw(3) == 3'b000) begin
+      for (int r = 0; r < RANKS; r++) begin
+        if (pin_cs(3)[r]) switch_mrs.push_back(10 * r + int'({dfi_bg[3*BG_W], dfi_bank[3*BA_W+:BA_W]}));
+      end
+    end
+  end
+
+  // Requests a DBI switch and a PHY mastership at the point named, and
+  // checks the grant and the MR writes of the switch
+  task automatic phymstr_in_switch(int point);
+    int guard;
+    int start;
+    string what;
+    what = $sformatf("PHY master at switch point %0d", point);
+    switch_mrs.delete();
+    @(posedge clk);
+    cfg.misc.wr_dbi_en <= !cfg.misc.wr_dbi_en;
+    cfg.misc.rd_dbi_en <= !cfg.misc.rd_dbi_en;
+    start = cyc;
+    // Points 0 to 8 count cycles from the CTRL change, the others wait for a
+    // step of the switch or of the MR path
+    do begin
+      @(negedge clk);
+    end while (!(point <= 8 ? (cyc - start >= point) :
+                 point == 9 ? (u_init.u_dbi_switch.state_q == u_init.u_dbi_switch.S_MR_LOOKUP) :
+                 point == 10 ? (u_init.u_dbi_switch.state_q == u_init.u_dbi_switch.S_MR_WAIT) :
+                 point == 11 ? (u_init.u_hs.state_q == u_init.u_hs.H_MRW_CLOSE) :
+                 (u_init.u_hs.state_q == u_init.u_hs.H_MRW_ISSUE && switch_mrs.size() == 1)) &&
+             cyc - start < 2000);
+    dfi_phymstr_type = 2'd0;
+    dfi_phymstr_cs_state = 2'b00;
+    dfi_phymstr_state_sel = 1'b0;
+    dfi_phymstr_req = 1'b1;
+    guard = 0;
+    while (!dfi_phymstr_ack && guard < 6000) begin
+      @(posedge clk);
+      guard++;
+    end
+    `CHECK(dfi_phymstr_ack, $sformatf("%s: not acknowledged", what))
+    wait_cycles($urandom_range(100, 20));
+    dfi_phymstr_req <= 1'b0;
+    guard = 0;
+    while (u_init.u_dbi_switch.busy && guard < 6000) begin
+      @(posedge clk);
+      guard++;
+    end
+    `CHECK(!u_init.u_dbi_switch.busy, $sformatf("%s: DBI switch did not finish", what))
+    wait_cycles(2);
+    `CHECK(switch_mrs.size() == 2 * rank_count(), $sformatf("%s: %0d MR writes in the switch", what,
+                                                            switch_mrs.size()))
+    for (int k = 0; k < switch_mrs.size(); k++) begin
+      `CHECK(switch_mrs[k] == 10 * (k / 2) + ((k % 2 == 0) ? 0 : 5),
+             $sformatf("%s: switch MR write %0d is MR%0d to rank %0d", what, k, switch_mrs[k] % 10,
+                       switch_mrs[k] / 10))
+    end
+    `CHECK(u_init.wr_dbi_active == cfg.misc.wr_dbi_en && u_init.rd_dbi_active == cfg.misc.rd_dbi_en,
+           $sformatf("%s: active DBI enables not switched", what))
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -320,6 +398,79 @@
       wait_cycles(2);
       `CHECK(!mr_busy, "mr_busy after the MR write")
     end
+
+    // A PHY update request during a controller update, or while it waits,
+    // holds every command from the cycle it is seen and is acknowledged
+    // after the controller update
+    $display("[%0d] PHY update during a controller update", cyc);
+    cfg.refresh.zq_en <= 1'b1;
+    cfg.refresh.zq_interval <= 16'd1;
+    cfg.dfi.ctrlupd_en <= 1'b1;
+    cfg.dfi.ctrlupd_min <= 8'd8;
+    cfg.dfi.ctrlupd_max <= 12'd100;
+    ctrlupd_ack_delay = 2;
+    ctrlupd_ack_len = 1 << 30;
+    set_traffic(1, 1, 0, 0);
+    for (int i = 0; i < 8; i++) begin
+      guard = 0;
+      if (i % 4 == 3) begin
+        while (u_init.u_hs.state_q != u_init.u_hs.H_CTRL_WAIT && guard < 4000) begin
+          @(posedge clk);
+          guard++;
+        end
+      end else begin
+        while (!dfi_ctrlupd_req && guard < 4000) begin
+          @(posedge clk);
+          guard++;
+        end
+        wait_cycles((i % 4 == 2) ? 100 : $urandom_range(30, 0));
+      end
+      `CHECK(guard < 4000, "no controller update for a PHY update to meet")
+      phyupd_hold("PHY update in a controller update", $urandom_range(30, 2));
+    end
+    ctrlupd_ack_delay = 5;
+    ctrlupd_ack_len = 20;
+    cfg.refresh.zq_en <= 1'b0;
+    set_traffic(0, 0, 0, 0);
+    wait_cycles(500);
+    cfg.dfi.ctrlupd_min <= 8'd16;
+    cfg.dfi.ctrlupd_max <= 12'd1023;
+
+    // A PHY update request while a run-time MR write waits for the tRFC of
+    // a REF holds the MR write until it drops
+    $display("[%0d] PHY update during a run-time MR write", cyc);
+    for (int r = 0; r < RANKS; r++) begin
+      guard = 0;
+      while (!pin_ref[r] && guard < 4 * REFI_CYC) begin
+        @(posedge clk);
+        guard++;
+      end
+      `CHECK(pin_ref[r], "no REF for an MR write to meet")
+      ccmd.mr_go <= 1'b1;
+      ccmd.mr_rank_mask <= MAX_RANKS'(1) << r;
+      ccmd.mr_num <= 3'd3;
+      ccmd.mr_value <= '0;
+      @(posedge clk);
+      ccmd.mr_go <= 1'b0;
+      // Seen while the MR path closes the rank, or while it waits for tRFC
+      do @(negedge clk);
+      while (u_init.u_hs.state_q != (r == 0 ? u_init.u_hs.H_MRW_ISSUE : u_init.u_hs.H_MRW_CLOSE));
+      phyupd_hold("PHY update in an MR write", $urandom_range(30, 2));
+      guard = 0;
+      while (!pin_mrs && guard < 500) begin
+        @(posedge clk);
+        guard++;
+      end
+      `CHECK(pin_mrs && pin_mrs_ranks == MAX_RANKS'(1) << r && pin_mrs_mr == 3'd3,
+             "MR write not issued after the PHY update")
+      wait_cycles(2);
+    end
+
+    // A PHY master request in each step of a DBI switch
+    $display("[%0d] PHY master during a DBI switch", cyc);
+    wait_cycles(100);
+    for (int point = 0; point < 13; point++) phymstr_in_switch(point);
+    random_traffic(REFI_CYC);
 
     // Core reset in mid-traffic, then a second initialization
     random_traffic(700);
