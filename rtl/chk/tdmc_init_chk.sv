@@ -78,6 +78,34 @@ module tdmc_init_chk
     dfi_phyupd_ack && dfi_phyupd_req |=> dfi_phyupd_ack)
   else $error("phyupd_ack dropped while requested");
 
+  // From the cycle after a PHY update request is seen, every rank stays
+  // blocked and no MR write is picked. A request that comes while an
+  // initialization start is held is not seen, and that start then goes at
+  // once or the ranks are blocked for the handshake that holds it.
+  logic [1:0] phyupd_req_q;
+  logic [1:0] init_done_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phyupd_req_q <= '0;
+      init_done_q  <= '0;
+    end else begin
+      phyupd_req_q <= {phyupd_req_q[0], dfi_phyupd_req};
+      init_done_q  <= {init_done_q[0], init_done};
+    end
+  end
+
+  a_phyupd_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dfi_phyupd_req && phyupd_req_q[0] && init_done && init_done_q[0] && !start
+    |-> ((rank_cfg & ~block) == '0))
+  else $error("rank unblocked while a PHY update request is high");
+
+  a_phyupd_no_mr_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dfi_phyupd_req && (phyupd_req_q == '1) && init_done && (init_done_q == '1) |-> !gnt)
+  else $error("MR write picked while a PHY update request is high");
+
   a_phymstr_ack_req :
   assert property (@(posedge clk) disable iff (!rst_n) dfi_phymstr_ack |-> $past(dfi_phymstr_req))
   else $error("phymstr_ack without a request");
