@@ -1855,15 +1855,21 @@ self-refresh. A rank that was in the profiler's hold phase when it entered
 self-refresh marks the profile run invalid (section on the scrubber and
 profiler).
 
-From the cycle a PHY update request is seen until it drops no command is placed
-on the DFI, maintenance commands and PREA included. The request is acknowledged
+No command is placed on the DFI from the third cycle after ``dfi_phyupd_req``
+rises until it drops, maintenance commands and PREA included. The two cycles
+before are those of the request's input register and of a command already
+picked, which still passes the DFI output register. The request is acknowledged
 in the first cycle in which the data bus is idle and that hold has lasted three
 cycles, so no command picked before the hold reaches the DFI after the
 acknowledge. A request that waits for the bus is therefore acknowledged exactly
 D + 2 cycles after the last CAS on the DFI. A PHY update request seen while a
 controller update waits or runs is acknowledged only after
 ``dfi_ctrlupd_ack`` is low following the request's fall, and no command is
-placed in between.
+placed in between. A PHY update request seen while a PHY mastership is being
+prepared ends the preparation, which starts again after the update, with its
+response count kept. One seen while a mastership is acknowledged waits for the
+mastership to end. A run-time MR write not yet passed to the scheduler waits
+for the update, and one already passed is held with every other command.
 
 No REF is placed during a PHY update, and the last-moment lead of section 10.3
 has no allowance for one, because the controller does not know the PHY's
@@ -1876,7 +1882,9 @@ With CTRL.CTRLUPD_EN set, a controller update is requested after every ZQCS,
 once the data bus is idle and no configured rank has its forced-refresh window
 open. A ZQCS issued while an update waits or runs is followed by an update of
 its own. New ACT and CAS to every rank are blocked while the update waits for
-the data bus to go idle, but not while an open window defers it. No command is
+the data bus to go idle, but not while an open window defers it. A PHY update
+request seen while an open window defers the update starts the update at once,
+because the PHY update holds the window's REF back. No command is
 on the DFI from two cycles before ``dfi_ctrlupd_req`` rises until
 ``dfi_ctrlupd_ack`` is low after the request has dropped. ``dfi_ctrlupd_req``
 comes from the DFI output register, like the commands. With
@@ -1908,8 +1916,9 @@ values.
 
 INIT_CMD.START written while a PHY master, PHY update or controller update
 handshake is in progress is held until the handshake ends, and no new
-handshake is started while it is held. The initialization then starts, so an
-acknowledge is never dropped while its request is high.
+handshake is started while it is held, except a PHY update that joins a
+controller update in progress. The initialization then starts once both have
+ended, so an acknowledge is never dropped while its request is high.
 
 Scrubber and profiler
 =====================

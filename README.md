@@ -86,12 +86,15 @@ flow for ASAP7, Python 3 and ccache.
 | `make synth` | OpenROAD flow synthesis of `tdmc_top` (or `SYNTH_TOP=<unit>`) and slow-corner timing |
 | `make pnr` | OpenROAD flow layout unit by unit (or `RUN=<run>`), timed at the slow and fast corners |
 | `make residual` | Residual error rates per coding mode, polarity and data set |
-| `make gate` | The cell functions against the flow's models, and the synthesized netlist in `test_smoke` and in a reset check from X (Icarus) |
+| `make gate` | The cell functions against the flow's models, and the synthesized netlist in `test_smoke`, `test_refresh_ranks`, a reset check from X and an initialization and refresh check from X (Icarus) |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make formal`,
 `make test COVERAGE=1`, `make coverage-report` and `make mutants-ci`.
 `make formal-prove`, `make model`, `make synth`, `make pnr`, `make gate` and
-`make residual` run outside CI. `make test` ends with a line `N passed,
+`make residual` run outside CI. The initialization and refresh check from X
+also runs in `make test` on the RTL as Yosys elaborates it
+(`make -f dv/gate/gate.mk init-check-rtl`, Icarus), because Verilator reads
+every value as known. `make test` ends with a line `N passed,
 M failed`, where M counts unexpected failures. Failing tests listed in
 `doc/known_issues.rst` are counted on the line above it.
 
