@@ -321,10 +321,13 @@ module tdmc_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) ref_req |=> (!ref_req || $stable(ref_cmd)))
   else $error("refresh request changed before its grant");
 
+  // PDX and SRX pass the close, because a rank in power-down or self-refresh
+  // is woken for the MR write or DBI switch that closes it
   a_ref_closed_rank :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ref_gnt |-> ((ref_cmd_q.rank_mask & init_close_q & RANK_MASK) == '0))
-  else $error("refresh command to a rank closed by initialization");
+      (ref_gnt && (ref_cmd_q.op != MNT_PDX) && (ref_cmd_q.op != MNT_SRX)) |->
+      ((ref_cmd_q.rank_mask & init_close_q & RANK_MASK) == '0))
+  else $error("refresh command other than an exit to a rank closed by initialization");
 
   // ==========================================================================
   // Bus idle
