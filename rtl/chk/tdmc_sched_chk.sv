@@ -487,6 +487,24 @@ module tdmc_sched_chk
   // the commands on the interface.
   localparam int unsigned MODEL_W = 10;
 
+  // Policy of the decision
+  // The scheduler's first stage reads PAGE_POLICY and SCHED_ROW in cycle
+  // T-2 and the pick stage reads neither, so the rules take them two cycles
+  // late. A CTRL or SCHED_ROW write then does not apply to commands that were
+  // decided before it.
+  sched_cfg_t [1:0] sched_cfg_q;
+  sched_cfg_t       decided;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sched_cfg_q <= {cfg.sched, cfg.sched};
+    end else begin
+      sched_cfg_q <= {sched_cfg_q[0], cfg.sched};
+    end
+  end
+
+  assign decided = sched_cfg_q[1];
+
   logic [NUM_BANKS-1:0][  MODEL_W-1:0] model_cas;
   logic [NUM_BANKS-1:0][  MODEL_W-1:0] model_idle;
   logic [NUM_BANKS-1:0]                model_kept;
@@ -581,11 +599,11 @@ module tdmc_sched_chk
       owner_idx[flat_bank(pre.rank, pre.bg, pre.ba)]
   ).addr.row != open_row[flat_bank(
       pre.rank, pre.bg, pre.ba
-  )])) || ((cfg.sched.page_policy == PAGE_ADAPTIVE) && !hit_q[1][flat_bank(
+  )])) || ((decided.page_policy == PAGE_ADAPTIVE) && !hit_q[1][flat_bank(
       pre.rank, pre.bg, pre.ba
   )] && (model_idle[flat_bank(
       pre.rank, pre.bg, pre.ba
-  )] >= MODEL_W'(cfg.sched.page_idle) + MODEL_W'(2))))
+  )] >= MODEL_W'(decided.page_idle) + MODEL_W'(2))))
   else $error("PRE of the owner's row, of a bank without an owner or of a row not idle");
 
   a_pre_kept :
@@ -599,7 +617,7 @@ module tdmc_sched_chk
 
   a_ap_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(cas.valid && cas.ap && (cfg.sched.page_policy == PAGE_ADAPTIVE)) ||
+      !(cas.valid && cas.ap && (decided.page_policy == PAGE_ADAPTIVE)) ||
       !kept_after_q[1][flat_bank(
       cas.rank, cas.bg, cas.ba
   )] || press_q[1][flat_bank(
@@ -611,8 +629,8 @@ module tdmc_sched_chk
   // another row of the bank can issue, or at once with PAGE_IDLE 0
   a_ap_reason :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(cas.valid && cas.ap && (cfg.sched.page_policy == PAGE_ADAPTIVE)) ||
-      (cfg.sched.page_idle == '0) || other_q[1][flat_bank(
+      !(cas.valid && cas.ap && (decided.page_policy == PAGE_ADAPTIVE)) ||
+      (decided.page_idle == '0) || other_q[1][flat_bank(
       cas.rank, cas.bg, cas.ba
   )])
   else $error("auto-precharge under the adaptive policy with no entry for another row");
