@@ -6,45 +6,42 @@ import tdmc_ref_codec_pkg::*;
 import tdmc_ref_pkg::*;
 import tdmc_scenario_pkg::*;
 
-// Low-power exits and MR writes of each rank by controller cycle
+// Low-power exits and MR writes by controller cycle
 class tdmc_mr_wake_watch extends tdmc_dram_observer;
 
-  tdmc_tb_env env;
-  longint     exits[2][$];
-  longint     mr_writes[2][$];
-  int         mr_numbers[2][$];
+  tdmc_tb_env     env;
+  longint         cycles[$];
+  int             ranks [$];
+  tdmc_dram_cmd_e kinds [$];
 
-  function new(tdmc_tb_env env);
+  function new(tdmc_tb_env tb_env);
     super.new();
-    this.env = env;
+    env = tb_env;
     env.dram.observers.push_back(this);
   endfunction
 
   virtual function void command(tdmc_dram_cmd cmd);
-    case (cmd.kind)
-      DRAM_SRX, DRAM_PDX: exits[cmd.rank].push_back(env.cycle());
-      DRAM_MRS: begin
-        mr_writes[cmd.rank].push_back(env.cycle());
-        mr_numbers[cmd.rank].push_back(cmd.mr);
-      end
-      default: ;
-    endcase
+    if (!(cmd.kind inside {DRAM_SRX, DRAM_PDX, DRAM_MRS})) return;
+    cycles.push_back(env.cycle());
+    ranks.push_back(cmd.rank);
+    kinds.push_back(cmd.kind);
   endfunction
 
   function int writes_since(int rank, longint from);
     int count = 0;
-    foreach (mr_writes[rank][i]) if (mr_writes[rank][i] >= from) count++;
+    foreach (cycles[i]) if (ranks[i] == rank && kinds[i] == DRAM_MRS && cycles[i] >= from) count++;
     return count;
   endfunction
 
-  function bit exit_between(int rank, longint from, longint upto);
-    foreach (exits[rank][i]) if (exits[rank][i] >= from && exits[rank][i] <= upto) return 1'b1;
-    return 1'b0;
+  function longint first_write(int rank, longint from);
+    foreach (cycles[i]) if (ranks[i] == rank && kinds[i] == DRAM_MRS && cycles[i] >= from) return cycles[i];
+    return -1;
   endfunction
 
-  function longint first_write(int rank, longint from);
-    foreach (mr_writes[rank][i]) if (mr_writes[rank][i] >= from) return mr_writes[rank][i];
-    return -1;
+  function bit exit_between(int rank, longint from, longint upto);
+    foreach (cycles[i])
+      if (ranks[i] == rank && kinds[i] != DRAM_MRS && cycles[i] >= from && cycles[i] <= upto) return 1'b1;
+    return 1'b0;
   endfunction
 
 endclass
