@@ -657,12 +657,42 @@ requirements ask.
        scheduler run is at 16 of 48 entries, and its cell count at that size
        has not been measured.
    * - Gate-level simulation
-     - ``make gate`` runs at ENTRIES=16, not 48. There ``test_smoke`` and the
-       reset check from X in all three reset orders pass. The full-size
-       netlist of ``make synth`` passes ``test_smoke`` and the reset check
-       from X in all three orders. That netlist is of the commit before the
-       last four scheduler changes, so neither check has run on the netlist
-       of the present RTL.
+     - No netlist of this build's RTL has been synthesized or simulated, at
+       ENTRIES=16 or at full size, so ``make gate`` has not run on it. The
+       last netlist runs, of earlier commits, passed ``test_smoke`` and the
+       reset check from X at both sizes, but that reset check held every
+       input quiet and never started initialization, and ``test_smoke`` ran
+       fewer cycles than three refresh intervals. ``make gate`` now also runs
+       ``test_refresh_ranks`` and the initialization and refresh check from X.
+       On this RTL the check from X runs in ``make test`` on the Yosys
+       elaboration at ENTRIES=16 (``make -f dv/gate/gate.mk
+       init-check-rtl``), and ``test_refresh_ranks`` runs in Verilator.
+   * - PHY update against refresh
+     - No REF is placed during a PHY update, and the refresh unit's
+       last-moment lead has no allowance for one. A PHY update that holds the
+       DFI inside a rank's last-moment lead lengthens that rank's refresh gap
+       by up to its length, past (POSTPONE_MAX + 1) x T_REFI (interface,
+       section PHY handshakes). No test runs that case.
+   * - PHY master acknowledge after an MRS
+     - In ``test_dbi_switch_phymstr_traffic`` a DBI switch's MRS went out
+       after the PHY master request reached the controller and before its
+       acknowledge, and the acknowledge came 4 cycles after the MRS, while
+       tMOD was 6 cycles. The specification does not say whether the
+       acknowledge waits for tMOD after an MRS, or for tRFC after a
+       preparation REF, and no check looks at the commands the PHY may send.
+   * - Phase length check after a run-time write
+     - ``a_phase_length`` of the scheduler checker compares the phase count
+       with the SCHED_PHASE of the current cycle, while the mode unit
+       decides from earlier state, as the page policy assertions did before
+       they took the configuration their decision saw. A write of
+       SCHED_BATCH.SCHED_PHASE under traffic may therefore make it fire on
+       legal behaviour. No test writes SCHED_PHASE at run time.
+   * - PHY model acknowledge limit
+     - The testbench PHY model still checks each PHY update acknowledge
+       against DFI_UPD.PHYUPD_RESP, which the controller does not read. The
+       tests keep the reset value of 64, and the acknowledge comes D + 2
+       cycles after the last CAS (about 40 cycles with the test timings), so
+       the check passes, but it is not the rule of the specification.
    * - Simulation speed
      - The top-level testbench is compiled at -O1 for a short build, which
        costs about 12% simulation time on the long performance tests. Unit

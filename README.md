@@ -372,7 +372,7 @@ corner. Its RTL is that of this build; only its checker has changed since.
 `make gate` simulates the synthesized netlist of `tdmc_top`. The port
 buffers' `fakeregfile_32x46` macros are simulated by
 `dv/macros/fakeregfile_32x46.sv`, which has the LEF pins, one write port and
-one read port. Three checks run on the same netlist.
+one read port. Four checks run on the same netlist.
 
 - The cell functions. `dv/gate/gate_cells.py` writes every cell of the ASAP7
   RVT Liberty files as one assignment, or one clocked process for a flop, and
@@ -381,7 +381,9 @@ one read port. Three checks run on the same netlist.
   in Icarus with the flow's `*RVT*.v` model over every input combination, and
   each flop over a sequence of clock edges.
 - The top-level testbench, built by `dv/tb.mk` with `TB_GATE=1`, runs
-  `test_smoke` with its reference model, rank model and AXI checks. The bound
+  `test_smoke` and `test_refresh_ranks` with the reference model, rank model
+  and AXI checks. `test_refresh_ranks` runs 12,888 cycles, three refresh
+  limits of each rank, with each rank busy while the other is idle. The bound
   checkers are left out, because they need the RTL hierarchy. Before
   Verilator reads the netlist, `dv/gate/gate_inline.py` replaces every cell
   instance with its cell's function.
@@ -393,31 +395,37 @@ one read port. Three checks run on the same netlist.
   data enables and the PHY handshakes must be known. Address, bank and bank
   group are checked in phases with a chip select asserted. It runs once for
   each order of the resets.
+- A second Icarus testbench (`dv/gate/tdmc_gate_init.sv`) also starts from X,
+  programs short timings and the MR table over APB, answers the DFI
+  initialization handshake and writes to rank 1, and checks that every
+  control output stays known and that each rank gets its REF within
+  (POSTPONE_MAX + 1) x T_REFI for 2,400 cycles after initialization
+  (`make -f dv/gate/gate.mk init-check`). Because Verilator reads every
+  value as known, the same testbench also runs in `make test` on the RTL as
+  Yosys elaborates it, without mapping or constant X (`make -f
+  dv/gate/gate.mk init-check-rtl`).
 
-The netlist at ENTRIES=16 holds about 470,000 cell instances. With the cells
-written into the netlist, its testbench build took 40 minutes of wall time (25
-minutes of CPU time) at 3.7 GB on the loaded machine, and `test_smoke` ran
-8,407 cycles in 58 s. The synthesis took 90 minutes, and each reset check 12
-minutes. `make gate` synthesizes the netlist at ENTRIES=16 under `build/gate`
-and says so in its output. `make gate GATE_ENTRIES=` takes the full-size
-netlist of `make synth` instead.
+`make gate` synthesizes the netlist at ENTRIES=16 under `build/gate` and says
+so in its output. `make gate GATE_ENTRIES=` takes the full-size netlist of
+`make synth` instead.
 
-The results are listed below.
+No netlist of this build's RTL has been simulated. The checks below are
+those of this build's RTL, and the netlist columns give the last netlist
+runs, which were of earlier commits.
 
-| Check | ENTRIES=16 | Full size | Command |
-| --- | --- | --- | --- |
-| Cell functions against the flow's models | passed, 185 cells | same cells | `make -f dv/gate/gate.mk cells-check` |
-| `test_smoke`, seed 1 | passed | passed | `make -f dv/tb.mk sim TB_GATE=1` |
-| Reset from X, both resets together | passed | passed | `make -f dv/gate/gate.mk xcheck` |
-| Reset from X, core reset with the APB side out of reset | passed | passed | `make -f dv/gate/gate.mk xcheck` |
-| Reset from X, APB reset with the core out of reset | passed | passed | `make -f dv/gate/gate.mk xcheck` |
+| Check | This RTL | Netlist, ENTRIES=16 | Netlist, full size | Command |
+| --- | --- | --- | --- | --- |
+| Cell functions against the flow's models | netlist only | passed, 185 cells | same cells | `make -f dv/gate/gate.mk cells-check` |
+| `test_smoke`, seed 1 | passed | passed, earlier commit | passed, earlier commit | `make -f dv/tb.mk sim TB_GATE=1` |
+| `test_refresh_ranks`, seed 66 | passed | not run | not run | `make -f dv/tb.mk sim TB_GATE=1 TEST=refresh_ranks SEED=66` |
+| Reset from X, each of three reset orders | netlist only | passed, earlier commit | passed, earlier commit | `make -f dv/gate/gate.mk xcheck` |
+| Initialization and refresh from X | passed at ENTRIES=16 | not run | not run | `make -f dv/gate/gate.mk init-check-rtl`, `init-check` |
 
-The full-size column is the netlist of the `make synth` run above (669,389
-cell instances), taken through both targets with the netlist named in
-`TB_NETLIST` and `GATE_NETLIST`. Its testbench build took 20 minutes of wall
-time at 5.2 GB, `test_smoke` ran 8,551 cycles in 82 s, and in Icarus the
-build took 2 minutes and each reset order about 3 minutes. That netlist is of
-the commit before the last four scheduler changes (see Synthesis).
+Before the mend of the rank index in the refresh arbiter, the RTL check from
+X failed with X on the chip selects four cycles after initialization, where
+Yosys had reduced the arbiter to rank 0 alone. The earlier netlist runs took
+a testbench build of 40 minutes at 3.7 GB and a synthesis of 90 minutes at
+ENTRIES=16, and a build of 20 minutes at 5.2 GB at full size.
 
 ### Residual error rates
 
