@@ -127,13 +127,13 @@ while {[gets $sdc line] >= 0} {
   }
   if {[regexp {^set_driving_cell .*\[get_ports (.*)\]$} $line -> names]} {
     foreach name [join $names] {
-      set port_drive($name) 1
+      set driven_port($name) 1
     }
     continue
   }
   if {[regexp {^set_load .*\[get_ports (.*)\]$} $line -> names]} {
     foreach name [join $names] {
-      set port_load($name) 1
+      set loaded_port($name) 1
     }
     continue
   }
@@ -185,10 +185,10 @@ foreach port [get_ports *] {
   set kind [expr {[get_property $port direction] == "input" ? "input" : "output"}]
   if {$kind == "input"} {
     incr inputs
-    incr driven [info exists port_drive($name)]
+    incr driven [info exists driven_port($name)]
   } else {
     incr outputs
-    incr loaded [info exists port_load($name)]
+    incr loaded [info exists loaded_port($name)]
   }
   foreach key [list $kind,$name,rise,min $kind,$name,rise,max $kind,$name,fall,min $kind,$name,fall,max] {
     if {![info exists port_delay($key)]} {
