@@ -636,26 +636,23 @@ requirements ask.
        register narrows the walk, SCRUB_POS is read only and the smallest
        capacity is 2^25 lines, so no run scrubs a storm line twice.
    * - Layout
-     - Three ``make pnr`` runs of nine have finished, and each routes with
-       no DRC violation and meets 2,500 ps at both corners: admission
-       (+16.0 ps setup and +102.6 ps hold at the slow corner, ``make pnr
-       RUN=admit``), the timing engine (+86.6 ps and +58.2 ps, ``make pnr
-       RUN=timing``, with port delays counted from the ideal clock edge) and
-       maintenance (+188.6 ps and +93.8 ps, +3.9 ps hold at the fast corner,
-       ``make pnr RUN=maint`` with a 30 ps hold margin). The write path
-       reached global routing (+7.7 ps setup at the slow corner, no hold
-       violation), and its detailed routing was killed for lack of memory at
-       19.4 GB. The profiler run failed detailed placement in clock tree
-       synthesis with the hold buffers of its registered outputs at 24%
-       utilization and now runs at 15%, not yet made. The register run
-       stopped in pin placement at 25% utilization (5,680 pins for 5,584
-       places) and runs at 22%, not yet finished. The read path reached
-       global routing (+590.0 ps setup at the slow corner, no hold
-       violation) and its detailed routing was stopped in the first
-       iteration, and the port and scheduler runs were not started, so six
-       units are not shown to route and meet timing after layout. The
-       scheduler run is at 16 of 48 entries, and its cell count at that size
-       has not been measured.
+     - No ``make pnr`` run is signed off under the present constraints, which
+       add clock uncertainty (50 ps setup and 20 ps hold at ``clk``), a BUFx2
+       driving cell on every input and 4 fF on every output, and give every
+       port a 25 ps hold budget. The admission run with uncertainty, drive and
+       load but the earlier 125 ps hold budget routes with no DRC violation
+       and met both corners (+30.5 ps setup, +82.4 ps hold at the slow
+       corner, +12.4 ps hold at the fast one), and timed against the present
+       SDC it misses hold by 6.7 ps at the slow corner and 2.8 ps at the fast
+       one on configuration inputs (``make pnr RUN=admit``). The register run
+       is listed in the README. The timing engine and maintenance runs met
+       timing under the earlier constraints only, and the maintenance run's
+       units (refresh, initialization with its PHY handshakes and DBI
+       switch, DFI) and the scheduler's idle close have changed since. The
+       read path, write path, profiler, port and scheduler runs have not
+       finished under any constraints. The write path's detailed routing was
+       killed for lack of memory at 19.4 GB, and the profiler run failed
+       detailed placement in clock tree synthesis at 24% utilization.
    * - Gate-level simulation
      - No netlist of this build's RTL has been synthesized or simulated, at
        ENTRIES=16 or at full size, so ``make gate`` has not run on it. The

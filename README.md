@@ -64,9 +64,9 @@ The specification is `doc/interface.rst`. Known issues are listed in
 
 ## Release
 
-Release 1.0 is not yet made. Layout has two finished runs of nine, one of
-them failing hold at the fast corner, the completion proof is done only in
-part, the age cap is not proved, the streaming target is missed, and so is
+Release 1.0 is not yet made. No layout run is signed off under the present
+constraints, no netlist of this RTL has been simulated, the completion proof
+is done only in part, the age cap is not proved, the streaming target is missed, and so is
 the share of a port that only writes (see `doc/known_issues.rst`).
 
 ## Build and test
@@ -270,9 +270,11 @@ build machines, so `make pnr` lays it out unit by unit (see Layout below).
 at a time, from the same `syn/config.mk` and `syn/constraints.sdc`. The top of
 each run is a flat-port wrapper from `rtl/tdmc_pnr.f`, whose ports are the unit
 ports of `tdmc_top` with each interface split into its signals. Every wrapper
-port gets the SDC budget of 30% of the period (5% for hold), counted from the
-clock at one register of the block, because the logic on the other side of a
-port hangs on the same clock tree. The resets,
+port gets the SDC budget of 30% of the period, and 25 ps for hold, counted
+from the clock at one register of the block, because the logic on the other
+side of a port hangs on the same clock tree. Every input is driven by a BUFx2
+and every output drives 4 fF, and each clock has a setup and a hold
+uncertainty (50 and 20 ps at `clk`, 100 and 20 ps at `pclk`). The resets,
 which are synchronous, are timed as data once the flow has buffered them. Hold
 is repaired to 20 ps rather than to zero, because the parasitics extracted after
 detailed routing take a few ps from the estimate that the repair works on. The
@@ -285,12 +287,21 @@ After routing, `syn/pnr_sta.tcl` reads the extracted parasitics and reports, at
 the slow (WC) and fast (BC) corners, the worst setup and hold slack of each
 clock and of the paths from each reset port. It also reports routed nets, cells
 and area, and it reads the constraints back from STA to count the ports that
-have a minimum and a maximum delay on both edges. `syn/pnr_report.py` prints one
+have a minimum and a maximum delay on both edges, the inputs with a driving
+cell, the outputs with a load and each clock's uncertainty. `syn/pnr_report.py` prints one
 line per run, with the detailed-route violations and the run time and peak
 memory summed over the flow's step logs. It fails on an unrouted net, a DRC
 violation, a negative slack, a clock or reset without a timed path, a port
-without both delays, an unconstrained endpoint, an unfinished step, or a report
+without both delays, an input without a driving cell, an output without a
+load, a clock without uncertainty, an unconstrained endpoint, an unfinished step, or a report
 that is missing or does not parse.
+
+No run is signed off under the present constraints. The uncertainty, drive
+and load were added, and the hold budget lowered from 5% of the period, after
+every row but `admit` and `regs` was made. Those rows give the earlier
+constraints (no uncertainty, drive or load, 125 ps hold budget at `clk`), and
+their units must be laid out again. The RTL of the maintenance and scheduler
+runs has also changed since.
 
 The runs are listed below with their results, slack in ps at `clk` (2,500 ps)
 and at `pclk` (10,000 ps, in `regs` only). Every figure in a row comes from
@@ -308,11 +319,24 @@ the maintenance run set its utilization to 10%.
 | `regs` | `tdmc_csr`, `tdmc_errmgr`, `tdmc_scrub` | full | not finished | | | | | | | |
 | `wpath` | `tdmc_wpath` | full | stopped in detailed routing at 19.4 GB, +7.7 ps setup after global routing | | | | | | | |
 | `port` | `tdmc_port` | one of four | not finished | | | | | | | |
-| `admit` | `tdmc_admit`, `tdmc_addr_map` | full | 26,314 | 3,462.3 | +16.0 / +102.6 | +557.5 / +37.7 | 0 | 27,885 of 27,885 | 1.2 | 8.9 |
+| `admit` | `tdmc_admit`, `tdmc_addr_map` | full | 25,704 | 3,416.0 | +30.5 / -6.7 | +532.8 / -2.8 | 0 | 27,282 of 27,282 | 3.33 | 8.9 |
 | `maint` | `tdmc_refresh`, `tdmc_init`, `tdmc_dfi` | full | 20,463 | 2,191.8 | +188.6 / +93.8 | +624.2 / +3.9 | 0 | 22,607 of 22,607 | 0.65 | 8.9 |
 | `sched` | `tdmc_sched` | 16 entries | not finished | | | | | | | |
 
-The timing engine, admission and maintenance runs are the only ones finished.
+The admission row is a layout made with the uncertainty, drive and load but
+with the 125 ps hold budget, which met both corners with +82.4 ps hold at the
+slow corner and +12.4 ps at the fast one, and then timed against the present
+SDC. There it misses hold by 6.7 ps at the slow corner and 2.8 ps at the fast
+one, on paths from configuration inputs (`cfg[1206]`) to the region table's
+registers, because an input may now change 100 ps earlier than the layout
+assumed. It must be laid out again with the present SDC. Its reset is timed
+with +427.3 ps recovery and +184.7 ps removal slack at the slow corner. The
+register run first stopped in clock tree synthesis at the resizer's buffer
+limit, with 7,701 hold buffers and 3,102 outputs still failing hold against
+the 125 ps budget and, at `pclk`, 500 ps.
+
+The timing engine and maintenance runs are the other finished runs, under
+the earlier constraints.
 The timing engine run was made in two parts on one copy of the tree: synthesis to global routing, then, in a later
 sitting, detailed routing to the end from the saved global route (the flow
 resumes from its stage results), 2 h 50 min of wall time for the second
