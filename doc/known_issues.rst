@@ -104,12 +104,9 @@ failure and does not fail CI. The reason given is what the failing run showed.
        direction on the command interface, so the empty write phase between
        them is not seen. The pressing exit ranks above the phase length in
        the specification, so the scheduler follows it, but the proof size
-       then does not exercise the length rule. The row-run hand-over fails
-       as before: with one rank, rows of two streams sharing a bank served
-       35 CAS with the other row waiting since the 32nd (ROW_RUN 32), one
-       more than the two picks that the state two cycles before a command
-       allows, although the bank changed hands 35 times and no entry waited
-       more than 90 cycles.
+       then does not exercise the length rule. The row-run hand-over phase
+       passes at the proof size on this build (71 hand-overs, longest wait
+       93 cycles, in ``.ci/run``).
    * - ``test_dr26_write_only_share``
      - Port 2, guaranteed 0.199 lines a cycle (RATE_GUAR 51) and offered 0.22
        lines a cycle of random full-line writes with up to 32 outstanding,
