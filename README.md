@@ -106,31 +106,27 @@ of each step and the compiler cache hits. The units and the top-level
 testbench are compiled once, with coverage, and the mutant copies reuse those
 builds from the cache.
 
-A fresh clone ran `.ci/run` with an empty HOME on eight cores in 15.9 minutes
-of wall time and 92.8 minutes of CPU time (user and system), against the aims
-of 30 minutes and about 180 minutes, with a layout run beside it for most of
-that time. It ran 75 tests that passed, 0 unexpected failures and
-7 known failures. Its mutant step failed, because the port's new size
-parameters had moved nine recorded mutant lines and one of them (m34) then
-matched three lines near its old number. The commit after it records the
-moved lines, and `make mutants-ci` on the same build then killed 29 of the 30
-mutants (m04 survives, as listed). The other commits after it change only the
-README and the documents. The steps are listed below.
+A fresh clone ran `.ci/run` with an empty HOME on eight cores in 33.7 minutes
+of wall time and 210 minutes of CPU time (user and system), against the aims
+of 30 minutes and about 180 minutes, with two layout runs on four of the
+cores for all of that time. It ran 88 tests that passed, 0 unexpected
+failures and 6 known failures, and `make mutants-ci` killed 29 of the 30
+mutants (m04 survives, as listed). Its coverage step failed, because the
+Icarus initialization check writes no Verilator coverage data. The commit
+after it exempts that test with its reason, and `make coverage-report` on
+the same build then passed (99.4% of lines, 98.8% of branches, 144 of 152
+bins hit and 8 excluded). The other commits after it change only the README
+and the documents. The steps are listed below.
 
 | Step | Wall s | CPU s (user and system) |
 | --- | --- | --- |
-| `make lint` | 45 | 155 |
-| `make elab` | 43 | 52 |
-| `make -f dv/tb.mk tb-lint` | 44 | 44 |
-| `make formal` (beside the tests) | 444 | 1,097 |
-| `make test COVERAGE=1` | 655 | 4,293 |
-| `make coverage-report` | 4 | 3 |
-| `make mutants-ci` | 153 | 1,011 |
-
-`make formal` has since gained the port's bounded response tasks and their
-covers, which took 187 s, 116 s, 4 s and 8 s of wall time in one run of the
-port's CI tasks, one task at a time (`make -f formal/formal.mk
-port.port_rd_live_kind` and the others), so its figure above is low.
+| `make lint` | 60 | 196 |
+| `make elab` | 77 | 91 |
+| `make -f dv/tb.mk tb-lint` | 61 | 61 |
+| `make formal` (beside the tests) | 1,145 | 2,092 |
+| `make test COVERAGE=1` | 1,514 | 8,721 |
+| `make coverage-report` | 8 | 7 |
+| `make mutants-ci` | 300 | 1,759 |
 
 ## Measured results
 
