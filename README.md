@@ -115,8 +115,8 @@ mutants (m04 survives, as listed). Its coverage step failed, because the
 Icarus initialization check writes no Verilator coverage data. The commit
 after it exempts that test with its reason, and `make coverage-report` on
 the same build then passed (99.4% of lines, 98.8% of branches, 144 of 152
-bins hit and 8 excluded). The other commits after it change only the README
-and the documents. The steps are listed below.
+bins hit and 8 excluded). The other commits after it change the layout
+report script, which CI does not run, the README and the documents. The steps are listed below.
 
 | Step | Wall s | CPU s (user and system) |
 | --- | --- | --- |
