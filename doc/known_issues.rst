@@ -633,16 +633,16 @@ requirements ask.
        register narrows the walk, SCRUB_POS is read only and the smallest
        capacity is 2^25 lines, so no run scrubs a storm line twice.
    * - Layout
-     - No ``make pnr`` run is signed off under the present constraints, which
-       add clock uncertainty (50 ps setup and 20 ps hold at ``clk``), a BUFx2
+     - One ``make pnr`` run of nine, the register run, is signed off under
+       the present constraints (``make pnr RUN=regs``, README). They add
+       clock uncertainty (50 ps setup and 20 ps hold at ``clk``), a BUFx2
        driving cell on every input and 4 fF on every output, and give every
        port a 25 ps hold budget. The admission run with uncertainty, drive and
        load but the earlier 125 ps hold budget routes with no DRC violation
        and met both corners (+30.5 ps setup, +82.4 ps hold at the slow
        corner, +12.4 ps hold at the fast one), and timed against the present
        SDC it misses hold by 6.7 ps at the slow corner and 2.8 ps at the fast
-       one on configuration inputs (``make pnr RUN=admit``). The register run
-       is listed in the README. The timing engine and maintenance runs met
+       one on configuration inputs (``make pnr RUN=admit``). The timing engine and maintenance runs met
        timing under the earlier constraints only, and the maintenance run's
        units (refresh, initialization with its PHY handshakes and DBI
        switch, DFI) and the scheduler's idle close have changed since. The

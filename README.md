@@ -64,8 +64,8 @@ The specification is `doc/interface.rst`. Known issues are listed in
 
 ## Release
 
-Release 1.0 is not yet made. No layout run is signed off under the present
-constraints, no netlist of this RTL has been simulated, the completion proof
+Release 1.0 is not yet made. One layout run of nine is signed off under the
+present constraints, no netlist of this RTL has been simulated, the completion proof
 is done only in part, the age cap is not proved, the streaming target is missed, and so is
 the share of a port that only writes (see `doc/known_issues.rst`).
 
@@ -292,7 +292,12 @@ without both delays, an input without a driving cell, an output without a
 load, a clock without uncertainty, an unconstrained endpoint, an unfinished step, or a report
 that is missing or does not parse.
 
-No run is signed off under the present constraints. The uncertainty, drive
+The register run is the one run signed off under the present constraints.
+It routes every net with no DRC violation and meets setup and hold at both
+corners in both clock domains, with 1,072 hold buffers added in clock tree
+synthesis, and its resets are timed with +704.9 ps recovery and +74.3 ps
+removal slack (`rst_n`) and +6,615.0 ps and +96.2 ps (`presetn`) at the slow
+corner. No other run is signed off under them. The uncertainty, drive
 and load were added, and the hold budget lowered from 5% of the period, after
 every row but `admit` and `regs` was made. Those rows give the earlier
 constraints (no uncertainty, drive or load, 125 ps hold budget at `clk`), and
@@ -312,7 +317,7 @@ the maintenance run set its utilization to 10%.
 | `timing` | `tdmc_timing` | full | 36,458 | 4,230.8 | +86.6 / +58.2 | +547.3 / +34.5 | 0 | 36,610 of 36,610 | 5.0 | 10.4 |
 | `rpath` | `tdmc_rpath` | full | not finished | | | | | | | |
 | `profiler` | `tdmc_profiler` | full | stopped in clock tree synthesis, detailed placement failed after 2,116 hold buffers | | | | | | | |
-| `regs` | `tdmc_csr`, `tdmc_errmgr`, `tdmc_scrub` | full | not finished | | | | | | | |
+| `regs` | `tdmc_csr`, `tdmc_errmgr`, `tdmc_scrub` | full | 37,203 | 4,784.1 | +397.4 / +37.4 at `clk`, +2,277.7 / +37.9 at `pclk` | +794.8 / +13.5 at `clk`, +2,398.0 / +20.0 at `pclk` | 0 | 38,686 of 38,686 | 4.11 | 14.8 |
 | `wpath` | `tdmc_wpath` | full | stopped in detailed routing at 19.4 GB, +7.7 ps setup after global routing | | | | | | | |
 | `port` | `tdmc_port` | one of four | not finished | | | | | | | |
 | `admit` | `tdmc_admit`, `tdmc_addr_map` | full | 25,704 | 3,416.0 | +30.5 / -6.7 | +532.8 / -2.8 | 0 | 27,282 of 27,282 | 3.33 | 8.9 |
