@@ -299,7 +299,7 @@ synthesis, and its resets are timed with +704.9 ps recovery and +74.3 ps
 removal slack (`rst_n`) and +6,615.0 ps and +96.2 ps (`presetn`) at the slow
 corner. No other run is signed off under them. The uncertainty, drive
 and load were added, and the hold budget lowered from 5% of the period, after
-every row but `admit` and `regs` was made. Those rows give the earlier
+every row but `admit` and `regs` was made. The other rows give the earlier
 constraints (no uncertainty, drive or load, 125 ps hold budget at `clk`), and
 their units must be laid out again. The RTL of the maintenance and scheduler
 runs has also changed since.
@@ -332,9 +332,10 @@ one, on paths from configuration inputs (`cfg[1206]`) to the region table's
 registers, because an input may now change 100 ps earlier than the layout
 assumed. It must be laid out again with the present SDC. Its reset is timed
 with +427.3 ps recovery and +184.7 ps removal slack at the slow corner. The
-register run first stopped in clock tree synthesis at the resizer's buffer
-limit, with 7,701 hold buffers and 3,102 outputs still failing hold against
-the 125 ps budget and, at `pclk`, 500 ps.
+register run stopped twice in clock tree synthesis at the resizer's buffer
+limit of 7,701 hold buffers, first with the hold budget at 5% of the period
+(500 ps at `pclk`), then at 125 ps in both domains with 3,102 outputs still
+failing, before it was laid out at 25 ps.
 
 The timing engine and maintenance runs are the other finished runs, under
 the earlier constraints.
