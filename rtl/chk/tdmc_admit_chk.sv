@@ -70,8 +70,17 @@ module tdmc_admit_chk
   logic                         out_of_reset_q;
   logic                         cfg_settled;
 
+  // A reset clears every requester, so a request seen in the reset cycle
+  // is not carried past it
   always_ff @(posedge clk) begin
-    waiting_q      <= req_valid & ~req_ready;
+    if (!rst_n) begin
+      waiting_q <= '0;
+    end else begin
+      waiting_q <= req_valid & ~req_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     waiting_line_q <= req_line;
     quota_res_q    <= quota_res;
     quota_max_q    <= quota_max;
