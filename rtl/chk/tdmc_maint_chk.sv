@@ -68,10 +68,37 @@ module tdmc_maint_chk
     !hold && !mstr_since_ref |-> (gap <= postpone_limit))
   else $error("refresh gap past the postponement limit");
 
+  // REF_CTRL may be rewritten while refreshes are pulled in, so the credit is
+  // judged only where a REF adds to it. A REF may take the owed count down
+  // to the PULLIN_MAX in force when the rank started it. One started or
+  // granted in a forced-refresh window, which the gap since the last REF
+  // opens while the rank is still ahead, may go further, and so may one for
+  // a PHY mastership, down to MSTR_PULL_MIN.
+  localparam logic signed [DEBT_W-1:0] DEBT_MIN = {1'b1, {(DEBT_W - 1) {1'b0}}};
+
+  logic                     ref_grant;
+  logic signed [DEBT_W-1:0] ref_floor_q;
+
+  assign ref_grant = gnt && (issue_op == MNT_REF);
+
+  // The rank starts a REF in its last idle cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      ref_floor_q <= '0;
+    end else if (!block) begin
+      ref_floor_q <= window_open ? DEBT_MIN : -pullin_s;
+    end
+  end
+
   a_pullin_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !enable || !ref_en)
-    (debt >= -pullin_s) || (mstr_since_ref && (debt >= MSTR_PULL_MIN)))
+    ref_grant && !window_open && !mstr_active && !mstr_since_ref |=> debt >= ref_floor_q)
   else $error("more refreshes pulled in than allowed");
+
+  a_pullin_floor :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable || !ref_en)
+    ref_grant |=> debt >= MSTR_PULL_MIN)
+  else $error("more than eight refreshes pulled in");
 
   // ==========================================================================
   // Forced window against top-class requests
