@@ -2,12 +2,15 @@
 // tdmc_port_witness_bind.sv : binds the witness checker to every port
 // ============================================================================
 bind tdmc_port tdmc_port_witness_chk #(
+    .PORT_INDEX (PORT_INDEX),
     .OUTSTANDING(OUTSTANDING),
     .LINES      (LINES),
     .DROP_WINDOW(DROP_WINDOW)
 ) u_witness_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .enable          (enable),
+    .cfg             (csr.cfg),
     .arvalid         (s_axi_arvalid),
     .arready         (s_axi_arready),
     .arid            (s_axi_arid),
