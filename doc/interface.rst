@@ -1130,6 +1130,13 @@ work appears after the phase has reached SCHED_PHASE, one more CAS of the
 phase can issue, and an exit ranked above PHASE in section 10.5.2 that keeps
 the direction adds one more.
 
+The CAS on the interface in a cycle was picked in the cycle before, and the
+PHASE exit of the pick cycle reads SCHED_PHASE of that cycle. A value written
+at run time therefore applies from the first pick that sees it. When it is
+below the CAS that the running phase has issued, the phase ends by the PHASE
+exit in the cycle the value arrives, and the CAS picked under the old value
+still issues in the phase.
+
 SCHED_PHASE 0 turns the length rule off, so a phase then turns only by the
 watermark, pressing, guaranteed-rate and idle rules. That setting keeps the
 age cap of section 10.5.4, because an urgent entry is pressing, but lets one

@@ -674,13 +674,6 @@ requirements ask.
        tMOD was 6 cycles. The specification does not say whether the
        acknowledge waits for tMOD after an MRS, or for tRFC after a
        preparation REF, and no check looks at the commands the PHY may send.
-   * - Phase length check after a run-time write
-     - ``a_phase_length`` of the scheduler checker compares the phase count
-       with the SCHED_PHASE of the current cycle, while the mode unit
-       decides from earlier state, as the page policy assertions did before
-       they took the configuration their decision saw. A write of
-       SCHED_BATCH.SCHED_PHASE under traffic may therefore make it fire on
-       legal behaviour. No test writes SCHED_PHASE at run time.
    * - PHY model acknowledge limit
      - The testbench PHY model still checks each PHY update acknowledge
        against DFI_UPD.PHYUPD_RESP, which the controller does not read. The

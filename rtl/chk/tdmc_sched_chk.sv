@@ -677,11 +677,12 @@ module tdmc_sched_chk
   // above the phase exit in the cycle before excuses the CAS, because that
   // exit passes the phase to a batch of its own direction and the phase exit
   // follows a cycle later.
-  logic [2:0] other_hist;
-  logic [8:0] phase_cas;
-  logic       phase_over;
-  logic       end_higher_q;
-  logic       other_now;
+  logic       [2:0] other_hist;
+  logic       [8:0] phase_cas;
+  logic             phase_over;
+  logic             end_higher_q;
+  logic             other_now;
+  sched_cfg_t       picked;
 
   always_comb begin
     other_now = 1'b0;
@@ -692,7 +693,13 @@ module tdmc_sched_chk
     end
   end
 
-  assign phase_over = (cfg.sched.sched_phase != '0) && (phase_cas >= 9'(cfg.sched.sched_phase));
+  // Limit of the pick
+  // The mode unit takes the PHASE exit in the pick cycle, one cycle before
+  // the CAS, from the SCHED_PHASE of that cycle. The rule reads that value,
+  // so a SCHED_PHASE written below the running count ends the phase without
+  // blaming the CAS already picked under the old value.
+  assign picked = sched_cfg_q[0];
+  assign phase_over = (picked.sched_phase != '0) && (phase_cas >= 9'(picked.sched_phase));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
