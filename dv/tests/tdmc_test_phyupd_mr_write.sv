@@ -36,7 +36,10 @@ endclass
 // Idle channel, reset timing set, two ranks. At a REF of rank r, MR_CMD is
 // written (MR3, value 0, RANK_MASK r, GO), so the MR write waits for tRFC,
 // and the PHY raises dfi_phyupd_req as that APB write completes, or up to 16
-// cycles later in the later cases.
+// cycles later in the later cases. The PHY holds the update for tRFC and 8 to
+// 60 cycles more after its acknowledge, so the MR write falls due while the
+// update runs. A shorter update ends inside tRFC, where the MRS could not go
+// anyway.
 class tdmc_test_phyupd_mr_write extends tdmc_scenario;
 
   localparam int CASES       = 8;
@@ -73,7 +76,7 @@ class tdmc_test_phyupd_mr_write extends tdmc_scenario;
     int        first_mrs  = log.mrs_cycle.size();
     int        first_viol = holds.violations.size();
     int        extra      = n < CASES / 2 ? 0 : int'(rng.range(1, 16));
-    int        hold       = int'(rng.range(8, 60));
+    int        hold       = ceil4(cfg.timing.t_rfc) + int'(rng.range(8, 60));
     int        start      = env.phy.cycle;
     int        ref_at;
     int        written;
