@@ -61,14 +61,17 @@ endclass
 // One rank. CTRL is written with both DBI enables inverted, and the PHY
 // raises dfi_phymstr_req (state_sel 0, type 0) during the switch. On an idle
 // channel CTRL is written as soon as STATUS.INIT_DONE is read, each case from
-// a core reset and a new initialization, and the request reaches the pins 0
-// to 8 cycles after the setup phase of the CTRL write on APB, so it meets the
-// switch's precharge and MR writes while the rank still has refreshes to
-// pull in.
+// a core reset and a new initialization, so the rank is still pulling in its
+// first refreshes. The request reaches the pins 0 to 8 cycles after the
+// setup phase of the CTRL write on APB, which is ahead of the switch's MR
+// writes, and then 0 to 4 cycles after the switch's first MRS, which is
+// between them. The idle rank has no row open, so the switch issues no PREA.
 // With +PHYMSTR_TRAFFIC four ports keep the queue busy. The request is then
 // raised 4 to 340 cycles after the setup phase, and also 0 to 4 cycles
 // after the switch's PREA and after its first MRS, because under traffic
 // the time those steps start depends on the drain.
+// The run fails when no request lands between the switch's MR writes, or,
+// under traffic, none after the switch's PREA.
 class tdmc_test_dbi_switch_phymstr extends tdmc_scenario;
 
   typedef enum int {
@@ -372,13 +375,14 @@ class tdmc_test_dbi_switch_phymstr extends tdmc_scenario;
     end else begin
       // The CTRL write follows STATUS.INIT_DONE, so each case starts from a
       // core reset and a new initialization
-      for (int offset = 0; offset <= IDLE_LAST && !hung; offset++) begin
-        if (offset != 0) begin
+      for (int n = 0; n <= IDLE_LAST + EVENT_LAST + 1 && !hung; n++) begin
+        if (n != 0) begin
           next_timing_set();
           bring_up();
           if (!init_ok) break;
         end
-        one_case(FROM_APB, offset, hung);
+        if (n <= IDLE_LAST) one_case(FROM_APB, n, hung);
+        else one_case(FROM_MRS, n - IDLE_LAST - 1, hung);
         if (hung) break;
 
         // Data through the new enables
@@ -389,6 +393,12 @@ class tdmc_test_dbi_switch_phymstr extends tdmc_scenario;
     if (hung) $display("sweep stopped after case %0d", cases_run - 1);
     $display("PHY master during DBI switch: %0d cases, request before the switch's PREA and MRS %0d, after its PREA %0d, between its MRS %0d, after them %0d, not raised %0d",
              cases_run, landed_drain, landed_close, landed_in_mrs, landed_after_mrs, not_raised);
+
+    // Steps the sweep is there to reach
+    if (!hung) begin
+      check(landed_in_mrs != 0, "no PHY master request reached the pins between the switch's MR writes");
+      if (traffic) check(landed_close != 0, "no PHY master request reached the pins after the switch's PREA");
+    end
   endtask
 
 endclass
