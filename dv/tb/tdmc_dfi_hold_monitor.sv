@@ -47,6 +47,7 @@ class tdmc_dfi_hold_monitor extends tdmc_dfi_observer;
   int     phyupd_fall     = -1;
   int     phyupd_count;
   int     phyupd_latency  = -1;
+  bit     phyupd_in_ctrlupd;
   string  phyupd_from     = "";
   int     phyupd_worst;
   int     zqcs_waiting    [$];
@@ -128,10 +129,11 @@ class tdmc_dfi_hold_monitor extends tdmc_dfi_observer;
 
     // PHY update
     if (sampled.phyupd_req && !upd_req_q) begin
-      phyupd_rise    = now;
-      phyupd_ack     = -1;
-      phyupd_fall    = -1;
-      phyupd_latency = -1;
+      phyupd_rise       = now;
+      phyupd_ack        = -1;
+      phyupd_fall       = -1;
+      phyupd_latency    = -1;
+      phyupd_in_ctrlupd = busy;
       phyupd_count++;
     end
     if (sampled.phyupd_req && sampled.any_command() && now > phyupd_rise + PIPELINE)

@@ -12,7 +12,8 @@ import tdmc_scenario_pkg::*;
 // acknowledge until the request drops, so every update runs DFI_CTRLUPD.MAX
 // cycles. For delay 0 to 30 in turn, the PHY raises dfi_phyupd_req delay
 // cycles after it first sees dfi_ctrlupd_req high, so the request is on the
-// pins 1 to 31 cycles after the controller update's.
+// pins 1 to 31 cycles after the controller update's. A case whose request
+// rises after the update has ended fails.
 class tdmc_test_phyupd_in_ctrlupd extends tdmc_scenario;
 
   localparam int LAST_DELAY = 30;
@@ -79,6 +80,9 @@ class tdmc_test_phyupd_in_ctrlupd extends tdmc_scenario;
                holds.phyupd_fall, holds.violations.size() - first_violation);
       check(latency != -2, $sformatf("delay %0d: no controller update within %0d cycles", delay,
                                      env.phy.handshake_timeout));
+      check(latency == -2 || holds.phyupd_in_ctrlupd,
+            $sformatf("delay %0d: dfi_phyupd_req rose in cycle %0d with no controller update on the pins", delay,
+                      holds.phyupd_rise));
       check(latency != -1, $sformatf("delay %0d: dfi_phyupd_req up in cycle %0d, no dfi_phyupd_ack within %0d cycles",
                                      delay, env.phy.phyupd_req_cycle, env.phy.handshake_timeout));
       if (latency > ack_bound()) ack_late++;
