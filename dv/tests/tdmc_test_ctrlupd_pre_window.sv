@@ -6,6 +6,34 @@ import tdmc_ref_codec_pkg::*;
 import tdmc_ref_pkg::*;
 import tdmc_scenario_pkg::*;
 
+// Controller update spans and REFs, in DFI cycles
+class tdmc_update_spans extends tdmc_dfi_observer;
+
+  int rise     [$];
+  int finish   [$];
+  int ref_cycle[$];
+  int ref_rank [$];
+  bit busy_q;
+
+  function new(tdmc_dfi_phy_model phy);
+    super.new();
+    phy.observers.push_back(this);
+  endfunction
+
+  virtual function void sample(tdmc_dfi_cycle sampled);
+    bit busy = sampled.ctrlupd_req || sampled.ctrlupd_ack;
+    if (busy && !busy_q) rise.push_back(sampled.cycle);
+    if (!busy && busy_q) finish.push_back(sampled.cycle);
+    foreach (sampled.kind[i])
+      if (sampled.kind[i] == DRAM_REF) begin
+        ref_cycle.push_back(sampled.cycle);
+        ref_rank.push_back(sampled.rank[i]);
+      end
+    busy_q = busy;
+  endfunction
+
+endclass
+
 // Two cases, chosen by +PRE_CASE, each with ZQ_INTERVAL 1, CTRL.CTRLUPD_EN
 // and PULLIN_MAX 0.
 //
@@ -19,11 +47,13 @@ import tdmc_scenario_pkg::*;
 // the PHY dropping its acknowledge 2 to 13 cycles after the request. The
 // ZQCS of both ranks give two updates back to back, and over 80 ZQ intervals
 // the refresh ticks (every 600 cycles) pass every phase of them (every 1024
-// cycles), so a refresh falls due during the first update.
+// cycles), so a refresh falls due during an update.
 //
 // No command may reach the DFI from two cycles before dfi_ctrlupd_req rises
 // until dfi_ctrlupd_ack is low after it has dropped, and every ZQCS is
-// followed by an update.
+// followed by an update. The zqcs case fails when no update rises in the
+// first cycle the hold allows after a command, and the ref case when no REF
+// is held by an update.
 class tdmc_test_ctrlupd_pre_window extends tdmc_scenario;
 
   localparam int FIRST_T_RP      = 23;
@@ -33,6 +63,7 @@ class tdmc_test_ctrlupd_pre_window extends tdmc_scenario;
   localparam int READ_LINES      = 32;
 
   tdmc_dfi_hold_monitor holds;
+  tdmc_update_spans     spans;
   bit                   ref_case;
   longint               read_lines[$];
   int                   update_count;
@@ -43,6 +74,7 @@ class tdmc_test_ctrlupd_pre_window extends tdmc_scenario;
     if (!$value$plusargs("PRE_CASE=%s", name)) name = "zqcs";
     ref_case = name == "ref";
     holds    = new(env.phy, cfg.phyupd_resp);
+    spans    = new(env.phy);
   endfunction
 
   virtual function void configure();
@@ -154,6 +186,33 @@ class tdmc_test_ctrlupd_pre_window extends tdmc_scenario;
     else zqcs_set();
   endtask
 
+  // REFs placed late because their rank's refresh fell due during an update.
+  // A rank's REFs normally follow the tick by a fixed count of cycles, the
+  // least seen in the run, and a REF later than that whose due cycle lies
+  // inside an update and which follows the update's end is counted.
+  function int refs_held_by_update();
+    int period = cfg.timing.t_refi / 4;
+    int origin = env.phy.init_complete_cycle + period - 1;
+    int normal[2] = '{period, period};
+    int count = 0;
+    foreach (spans.ref_cycle[i])
+      if (spans.ref_cycle[i] >= origin && (spans.ref_cycle[i] - origin) % period < normal[spans.ref_rank[i]])
+        normal[spans.ref_rank[i]] = (spans.ref_cycle[i] - origin) % period;
+    foreach (spans.ref_cycle[i]) begin
+      int cycle = spans.ref_cycle[i];
+      int due;
+      if (cycle < origin) continue;
+      due = cycle - (cycle - origin) % period + normal[spans.ref_rank[i]];
+      if (cycle == due) continue;
+      foreach (spans.finish[u])
+        if (spans.rise[u] <= due && due < spans.finish[u] && cycle >= spans.finish[u]) begin
+          count++;
+          break;
+        end
+    end
+    return count;
+  endfunction
+
   function void report();
     $display("controller updates: %0d, rises by cycles since the last command:%s", holds.ctrlupd_count,
              holds.near_text());
@@ -163,6 +222,15 @@ class tdmc_test_ctrlupd_pre_window extends tdmc_scenario;
     check(holds.zqcs_unserved(env.phy.cycle - 1500) == 0,
           $sformatf("%0d ZQCS not followed by a controller update", holds.zqcs_unserved(env.phy.cycle - 1500)));
     check(holds.ctrlupd_count != 0, "no controller update was seen");
+    if (ref_case) begin
+      int held = refs_held_by_update();
+      $display("REFs held by a controller update: %0d", held);
+      check(held != 0, "no refresh fell due during a controller update");
+    end else begin
+      check(holds.near_rise[tdmc_dfi_hold_monitor::PIPELINE+1] != 0,
+            $sformatf("no dfi_ctrlupd_req rose %0d cycles after a command, the first cycle the hold allows",
+                      tdmc_dfi_hold_monitor::PIPELINE + 1));
+    end
     check(env.dram.count_of("tREFI") == 0, "a refresh deadline passed");
   endfunction
 
