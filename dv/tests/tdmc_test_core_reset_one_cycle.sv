@@ -6,12 +6,44 @@ import tdmc_ref_codec_pkg::*;
 import tdmc_ref_pkg::*;
 import tdmc_scenario_pkg::*;
 
+// Cycle of every AW and AR handshake on the four ports
+class tdmc_accept_log extends tdmc_axi_callback;
+
+  tdmc_tb_env env;
+  longint     accepted[$];
+
+  function new(tdmc_tb_env tb_env);
+    super.new();
+    env = tb_env;
+    foreach (env.axi[p]) env.axi[p].callbacks.push_back(this);
+  endfunction
+
+  virtual function void addr_accepted(tdmc_axi_txn txn);
+    accepted.push_back(env.cycle());
+  endfunction
+
+  function longint first_from(longint cycle);
+    foreach (accepted[i]) if (accepted[i] >= cycle) return accepted[i];
+    return -1;
+  endfunction
+
+  function int count_between(longint first, longint last);
+    int count = 0;
+    foreach (accepted[i]) if (accepted[i] >= first && accepted[i] < last) count++;
+    return count;
+  endfunction
+
+endclass
+
 class tdmc_test_core_reset_one_cycle extends tdmc_scenario;
 
   localparam int RESETS = 3;
 
+  tdmc_accept_log accepts;
+
   function new(tdmc_tb_env env);
     super.new(env);
+    accepts = new(env);
   endfunction
 
   virtual function void configure();
@@ -35,6 +67,7 @@ class tdmc_test_core_reset_one_cycle extends tdmc_scenario;
     for (int n = 0; n < RESETS; n++) begin
       tdmc_axi_txn first;
       longint      release_cycle;
+      longint      opened;
 
       // Random traffic, drained, then full-line writes that flood admission
       // from four ports, so write streams wait at the reset edge. No read CAS
@@ -63,6 +96,16 @@ class tdmc_test_core_reset_one_cycle extends tdmc_scenario;
       fw.run_init(400000, done);
       check(done, $sformatf("initialization after one-cycle reset %0d did not complete", n));
       if (!done) return;
+
+      // No port opens before dfi_init_complete, which STATUS.INIT_DONE
+      // follows. The PHY model counts cycles from its own start, and the two
+      // cycles allowed cover the offset between the two counts.
+      opened = longint'(env.phy.init_complete_cycle) + env.cycle() - longint'(env.phy.cycle);
+      $display("reset %0d: dfi_init_complete in cycle %0d, first request accepted after the reset in cycle %0d", n,
+               opened, accepts.first_from(release_cycle));
+      check(accepts.count_between(release_cycle, opened - 2) == 0,
+            $sformatf("reset %0d: %0d AXI requests accepted between the reset in cycle %0d and dfi_init_complete in cycle %0d",
+                      n, accepts.count_between(release_cycle, opened - 2), release_cycle, opened));
       wait_txn(first);
       check(first.done && !first.aborted,
             $sformatf("write presented after one-cycle reset %0d did not complete", n));
