@@ -671,9 +671,11 @@ requirements ask.
      - In ``test_dbi_switch_phymstr_traffic`` a DBI switch's MRS went out
        after the PHY master request reached the controller and before its
        acknowledge, and the acknowledge came 4 cycles after the MRS, while
-       tMOD was 6 cycles. The specification does not say whether the
-       acknowledge waits for tMOD after an MRS, or for tRFC after a
-       preparation REF, and no check looks at the commands the PHY may send.
+       tMOD was 6 cycles. ``test_dbi_switch_phymstr`` shows the same when its
+       request arrives between the switch's MR0 and MR5 (seed 66, case 12).
+       The specification does not say whether the acknowledge waits for tMOD
+       after an MRS, or for tRFC after a preparation REF, and no check looks
+       at the commands the PHY may send.
    * - Phase length check after a run-time write
      - ``a_phase_length`` of the scheduler checker compares the phase count
        with the SCHED_PHASE of the current cycle, while the mode unit
@@ -683,10 +685,12 @@ requirements ask.
        legal behaviour. No test writes SCHED_PHASE at run time.
    * - PHY model acknowledge limit
      - The testbench PHY model still checks each PHY update acknowledge
-       against DFI_UPD.PHYUPD_RESP, which the controller does not read. The
-       tests keep the reset value of 64, and the acknowledge comes D + 2
-       cycles after the last CAS (about 40 cycles with the test timings), so
-       the check passes, but it is not the rule of the specification.
+       against DFI_UPD.PHYUPD_RESP, which the controller does not read, and
+       the DFI hold monitor applies the same bound. The tests keep the reset
+       value of 64, and the acknowledge comes D + 2 cycles after the last CAS
+       (about 40 cycles with the test timings), so the check passes, but it
+       is not the rule of the specification. No check compares the
+       acknowledge with the D + 2 cycles that the specification gives.
    * - Simulation speed
      - The top-level testbench is compiled at -O1 for a short build, which
        costs about 12% simulation time on the long performance tests. Unit
