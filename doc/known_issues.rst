@@ -700,3 +700,23 @@ requirements ask.
        its 14 transactions from the seeded stream, so a seed changes only
        the write data, the pclk offset and the flops without reset, and
        ``test_partial`` draws only a few addresses of its 133 transactions.
+   * - Read data after a core reset
+     - The read path takes read data only while a read CAS waits for it, so
+       data that the PHY returns after a core reset for reads issued before
+       it is dropped. This holds only while initialization after the reset
+       lasts longer than that return, which ends at most TRDDATA_EN +
+       RD_DBI_ADD + 51 clocks after the last read CAS (129 clocks, 33 cycles,
+       at the largest register values). Any initialization with DDR4 timings
+       is far longer, but nothing stops firmware from programming shorter
+       waits. The testbench PHY model drops the reads in flight once it sees
+       the reset, so only data returned in the first cycle after a one-cycle
+       reset is run (``test_core_reset_read_return``), not a PHY that returns
+       for its whole read latency.
+   * - PHY still initialized after a core reset
+     - The PHY is not reset with the core and can hold ``dfi_init_complete``
+       high from the previous initialization. The sequence takes
+       ``dfi_init_complete`` from the second cycle of ``dfi_init_start`` on,
+       so after a core reset, as on any rerun, it relies on the PHY dropping
+       ``dfi_init_complete`` in the cycle after ``dfi_init_start`` rises. The
+       specification gives no such limit, and no test runs a PHY that drops
+       it later.

@@ -159,15 +159,21 @@ module tdmc_rpath
   // ==========================================================================
   // Capture
   // ==========================================================================
+  logic [DFI_PHASES-1:0]                 cap_phase_valid;
   logic                                  cap_valid;
   logic [DFI_PHASES-1:0][DFI_DATA_W-1:0] cap_data;
   logic [DFI_PHASES-1:0][DFI_MASK_W-1:0] cap_dbi;
+
+  // Read data is taken only while a read tag waits. The PHY is not reset with
+  // the core, so data of reads issued before a core reset can follow it, and
+  // counting it would shift the capture of every later read.
+  assign cap_phase_valid = tag_empty ? '0 : dfi_rddata_valid;
 
   tdmc_rpath_capture u_capture (
       .clk         (clk),
       .rst_n       (rst_n),
       .rddata      (dfi_rddata),
-      .rddata_valid(dfi_rddata_valid),
+      .rddata_valid(cap_phase_valid),
       .rddata_dbi  (dfi_rddata_dbi),
       .line_valid  (cap_valid),
       .line_data   (cap_data),

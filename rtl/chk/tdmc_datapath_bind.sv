@@ -9,6 +9,7 @@ bind tdmc_rpath tdmc_datapath_chk u_datapath_chk (
     .tag_full (tag_full),
     .tag_empty(tag_empty),
     .cap_valid(cap_valid),
+    .cap_fill (u_capture.fill),
     .syn_valid(syn_valid),
     .res_valid(res_valid)
 );

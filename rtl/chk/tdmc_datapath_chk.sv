@@ -9,6 +9,7 @@ module tdmc_datapath_chk (
     input logic tag_full,
     input logic tag_empty,
     input logic cap_valid,
+    input logic [1:0] cap_fill,
     input logic syn_valid,
     input logic res_valid
 );
@@ -28,6 +29,12 @@ module tdmc_datapath_chk (
   a_line_has_tag :
   assert property (@(posedge clk) disable iff (!rst_n) cap_valid |-> !tag_empty)
   else $error("read data captured with no read CAS outstanding");
+
+  // Each read returns exactly four phases, so the capture is between lines
+  // whenever no tag waits
+  a_no_part_line_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_empty |-> (cap_fill == '0))
+  else $error("part of a read line captured with no read CAS outstanding");
 
   // ==========================================================================
   // One result a cycle, each from one captured line

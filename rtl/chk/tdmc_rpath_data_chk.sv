@@ -58,6 +58,7 @@ module tdmc_rpath_data_chk
   // Read CAS tags waiting for data
   // ==========================================================================
   cas_tag_t tags[$];
+  logic     tags_waiting;
 
   // ==========================================================================
   // Bursts assembled from the valid phases
@@ -84,7 +85,7 @@ module tdmc_rpath_data_chk
   burst_t [2:0]                 done_pipe;
 
   // Positions 0 to 3 finish the burst being filled, and 4 to 6 start the
-  // next one
+  // next one. Phases that come with no read outstanding are not counted.
   logic [2:0] position;
   logic [1:0] slot;
 
@@ -97,7 +98,7 @@ module tdmc_rpath_data_chk
     part_bus_next   = part_bus;
     part_dbi_n_next = part_dbi_n;
     for (int phase = 0; phase < DFI_PHASES; phase++) begin
-      if (rddata_valid[phase]) begin
+      if (rddata_valid[phase] && tags_waiting) begin
         slot = position[1:0];
         if (!position[2]) begin
           line_bus[2*slot]     = rddata[DFI_DATA_W*phase+:BEAT_W];
@@ -121,12 +122,11 @@ module tdmc_rpath_data_chk
     fill_next = position[1:0];
   end
 
-  // A line with no read outstanding is dropped by the read path, and
-  // a_line_has_tag reports it
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fill <= '0;
       tags.delete();
+      tags_waiting <= 1'b0;
       done_pipe[0].valid <= 1'b0;
     end else begin
       fill <= fill_next;
@@ -135,6 +135,7 @@ module tdmc_rpath_data_chk
         done_pipe[0].tag <= tags.pop_front();
       end
       if (cas.valid && !cas.write) tags.push_back(cas.tag);
+      tags_waiting <= (tags.size() != 0);
     end
     part_bus           <= part_bus_next;
     part_dbi_n         <= part_dbi_n_next;
