@@ -167,6 +167,21 @@ failure and does not fail CI. The reason given is what the failing run showed.
        admission and refresh changes port 2 gets 0.138 and 0.136 lines a
        cycle (69.3% and 68.3%, ``build/tb/obj/tdmc_tb`` with the plusargs of
        the ``sim`` target).
+   * - ``test_core_reset_reads``
+     - Core resets of 1 to 40 cycles, each at PHY read latencies of 12 and
+       48 nCK, land while read bursts are in flight, with the PHY model
+       kept running through the reset. When the read data phases that reach
+       the core after the release are not a multiple of four, every read
+       after the next initialization returns wrong data with OKAY, because
+       the read capture stays shifted by the leftover phases. The interface
+       specification drops read data that arrives with no read outstanding.
+       At seed 73 (run with ``+verilator+error+limit+100000``) 9 of 80 resets
+       were followed by 175 to 262 mismatches each: 1 cycle at both
+       latencies, 3 and 4 cycles at 12 nCK, and 7, 9, 10, 11 and 12 cycles
+       at 48 nCK. Resets of 13 cycles or more showed no mismatch. The first
+       reset (1 cycle, 12 nCK) also fires ``a_result_per_burst`` in the
+       first cycle after the release and ``a_line_has_tag`` twice, which
+       stops the default run.
 
 Failures at other seeds
 =======================

@@ -17,6 +17,8 @@ endclass
 // Read burst waiting for its return phases
 class tdmc_dfi_return;
   int             first;
+  int             enable;
+  bit             stale;
   tdmc_dram_burst data;
 
   function new();
@@ -114,6 +116,14 @@ class tdmc_dfi_phy_model;
   int handshake_timeout   = 100000;
   bit report_as_error     = 1'b1;
 
+  // A core reset leaves the PHY running when set, so every read burst whose
+  // dfi_rddata_en it has seen still returns, during the reset and after it.
+  // When clear, the bursts are dropped with the first cycle under reset.
+  bit returns_across_reset = 1'b0;
+
+  // Prints every cycle of read data driven, with its burst's enable
+  bit trace_returns        = 1'b0;
+
   // Told of every cycle outside reset
   tdmc_dfi_observer observers[$];
 
@@ -140,6 +150,11 @@ class tdmc_dfi_phy_model;
   longint write_bursts;
   longint read_bursts;
 
+  // Phases of bursts kept across a core reset, driven while rst_n was high.
+  // The cycle driven at the last reset edge reaches the core out of reset
+  // too but is not counted, so the figure is a lower bound.
+  longint stale_phases;
+
   // ==========================================================================
   // State
   // ==========================================================================
@@ -147,6 +162,7 @@ class tdmc_dfi_phy_model;
   local bit [RANKS-1:0]  cke_last;
   local bit              reset_prev;
   local bit              reset_checked;
+  local bit              core_running;
   local bit              wren_expect[int];
   local bit              rden_expect[int];
   local tdmc_dfi_capture captures[$];
@@ -277,6 +293,7 @@ class tdmc_dfi_phy_model;
     bit                          ctrlupd_window;
 
     cycle++;
+    core_running = rst_n;
     if (sampled == null) sampled = new();
     sampled.kind.delete();
     sampled.rank.delete();
@@ -319,7 +336,8 @@ class tdmc_dfi_phy_model;
       phymstr_ack_q   = 1'b0;
       cke_prev        = '0;
       foreach (observers[i]) observers[i].core_reset();
-      drive_outputs('0, '0, '1);
+      if (returns_across_reset) drive_read_data();
+      else drive_outputs('0, '0, '1);
       return;
     end
     reset_checked = 1'b0;
@@ -470,12 +488,29 @@ class tdmc_dfi_phy_model;
   // ==========================================================================
   // Reset
   // ==========================================================================
+  // Kept bursts take their data from the rank model before it is cleared,
+  // in command order. A burst with no data ready returns zeros.
   local function void flush();
+    tdmc_dfi_return kept[$];
     wren_expect.delete();
     rden_expect.delete();
     captures.delete();
-    returns.delete();
+    if (returns_across_reset) begin
+      foreach (returns[i]) begin
+        if (returns[i].enable >= cycle * 4) continue;
+        if (returns[i].data == null) returns[i].data = dram.take_read();
+        if (returns[i].data == null) returns[i].data = new();
+        returns[i].stale = 1'b1;
+        kept.push_back(returns[i]);
+      end
+    end
+    returns = kept;
     dram.abort_pending();
+  endfunction
+
+  // Read bursts commanded and not yet fully returned
+  function int reads_pending();
+    return returns.size();
   endfunction
 
   local function void check_reset_values(logic [PHASES-1:0] reset_n, logic [PHASES*RANKS-1:0] cke,
@@ -533,7 +568,8 @@ class tdmc_dfi_phy_model;
     tdmc_dfi_return item   = new();
     int             enable = nck + trddata_en + dram.read_latency_extra(rank);
     for (int k = 0; k < 4; k++) rden_expect[enable + k] = 1'b1;
-    item.first = enable + rd_latency;
+    item.enable = enable;
+    item.first  = enable + rd_latency;
     if (item.first < (cycle + 1) * 4) begin
       error($sformatf("rd_latency %0d too short for the read CAS at nCK %0d", rd_latency, nck));
       item.first = (cycle + 1) * 4;
@@ -547,6 +583,7 @@ class tdmc_dfi_phy_model;
     logic [PHASES*DATA_W-1:0] data  = '0;
     logic [PHASES-1:0]        valid = '0;
     logic [PHASES*MASK_W-1:0] dbi   = '1;
+    string                    traced = "";
     for (int p = 0; p < PHASES; p++) begin
       int nck = (cycle + 1) * 4 + p;
       int k;
@@ -564,11 +601,16 @@ class tdmc_dfi_phy_model;
       dbi[p*MASK_W+:LANES]              = returns[0].data.dbi_n[2*k];
       dbi[p*MASK_W+LANES+:LANES]        = returns[0].data.dbi_n[2*k+1];
       valid[p]                          = 1'b1;
+      if (returns[0].stale && core_running) stale_phases++;
+      if (trace_returns)
+        traced = {traced, $sformatf(" phase %0d beats %0d-%0d enabled at nCK %0d%s", p, 2 * k, 2 * k + 1,
+                                    returns[0].enable, returns[0].stale ? " (held)" : "")};
       if (k == 3) begin
         void'(returns.pop_front());
         read_bursts++;
       end
     end
+    if (traced != "") $display("[%0t] PHY read data next cycle, rst_n %0d:%s", $time, core_running, traced);
     drive_outputs(data, valid, dbi);
   endfunction
 
