@@ -167,6 +167,15 @@ failure and does not fail CI. The reason given is what the failing run showed.
        admission and refresh changes port 2 gets 0.138 and 0.136 lines a
        cycle (69.3% and 68.3%, ``build/tb/obj/tdmc_tb`` with the plusargs of
        the ``sim`` target).
+   * - ``test_witness_reserved_out``
+     - The read reservations of ports 1 to 3 are set to 16 each and port 0
+       reserves no read entry, so no read of port 0 is within its quota and
+       the specification sets no bound on its wait. Port 0 keeps writing
+       within its write reservation. The port witness checker still checks
+       the read witness and stops the run on ``a_rw_bound`` after 69,467
+       cycles against its bound of 69,466 (seed 72, ``make -s -f dv/tb.mk
+       sim``). The checker does not leave out a stream without reservation
+       while the reservations of all streams cover the 48 entries.
 
 Failures at other seeds
 =======================
