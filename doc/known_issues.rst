@@ -708,6 +708,48 @@ requirements ask.
        (about 40 cycles with the test timings), so the check passes, but it
        is not the rule of the specification. No check compares the
        acknowledge with the D + 2 cycles that the specification gives.
+   * - Port witness step bound
+     - ``a_rw_bound`` and ``a_ww_bound`` of the port witness checker bound
+       each step of a witness by a limit computed from the configuration.
+       At the reset values the limit is 69,466 cycles, about 500 times the
+       longest step seen, so in the committed tests a port that never
+       answers one ID is stopped first by ``a_progress`` of the AXI order
+       checker. Runs of 200,000 cycles of ``test_witness_rate_limit`` with a
+       scratch port that never answers ID 3 were stopped by each bound on
+       its own. The step is not checked in five tests whose controller
+       updates fill more than half the ZQ interval
+       (``test_phy_handshakes``, ``test_ctrlupd_due``,
+       ``test_phyupd_in_ctrlupd``, ``test_ctrlupd_pre_zqcs``,
+       ``test_ctrlupd_pre_ref``). By reading, the limit still counts waits
+       that the specification leaves unbounded: a stream without a
+       reservation while the reservations cover every entry
+       (``test_witness_reserved_out``), class-3 heads of other ports, a PHY
+       update held by the PHY, masterships that follow one another, CTRL
+       writes that queue DBI switches and repeated run-time MR writes. Some
+       terms are short of the wait they bound, by amounts the other terms
+       cover at every tested setting: the token wait of an exclusive pair of
+       partial lines (1,280 / RATE_MAX against 512 / RATE_MAX), the bus idle
+       wait before an update or a mastership acknowledge, the write recovery
+       ahead of a switch's PREA, and postponed REFs issued back to back. At
+       T_REFI of 4 to 11 nCK with every other field at its largest value the
+       32-bit sum wraps.
+   * - AXI progress limit
+     - ``a_progress`` of the AXI order checker stops a run after 16,384
+       cycles with transactions outstanding and no response, a fixed limit
+       that is below waits the specification allows. One type-3 PHY
+       mastership at the reset T_REFI holds a port for about 21,800 cycles,
+       and controller updates at ZQ_INTERVAL 1 with a held acknowledge can
+       follow one another for longer. ``test_witness_phymstr_hold`` and
+       ``test_witness_ctrlupd_chain`` keep their holds under the limit for
+       that reason. The limit was not taken from the configuration as the
+       witness bound was.
+   * - Mended checkers against planted faults
+     - The five tests added with the mended ``a_req_stable``,
+       ``a_pullin_bound`` and witness bounds fail on the earlier checkers
+       and pass on the present ones. Only the witness bounds have been shown
+       to fire on a planted fault (a port that never answers ID 3, in
+       copies of the RTL). ``a_req_stable``, ``a_pullin_bound`` and the new
+       ``a_pullin_floor`` have not been run against one.
    * - Simulation speed
      - The top-level testbench is compiled at -O1 for a short build, which
        costs about 12% simulation time on the long performance tests. Unit
