@@ -12,15 +12,19 @@ class tdmc_read_cas_trace extends tdmc_dram_observer;
   tdmc_tb_env env;
   longint     last_read;
 
-  function new(tdmc_tb_env env);
+  function new(tdmc_tb_env tb_env);
     super.new();
-    this.env  = env;
+    env       = tb_env;
     last_read = -1;
     env.dram.observers.push_back(this);
   endfunction
 
   virtual function void command(tdmc_dram_cmd cmd);
     if (cmd.kind inside {DRAM_RD, DRAM_RDA}) last_read = env.cycle();
+  endfunction
+
+  function bit read_since(longint cycle);
+    return last_read >= cycle;
   endfunction
 
 endclass
@@ -109,7 +113,7 @@ class tdmc_test_core_reset_reads extends tdmc_scenario;
     longint release_cycle;
 
     applied = 1'b0;
-    while (!(trace.last_read >= env.cycle() - 1 && env.phy.reads_pending() != 0)) begin
+    while (!(trace.read_since(env.cycle() - 1) && env.phy.reads_pending() != 0)) begin
       if (env.cycle() - start > 20000) begin
         fail($sformatf("reset %0d: no read CAS on the DFI within 20000 cycles", index));
         return;
