@@ -167,21 +167,6 @@ failure and does not fail CI. The reason given is what the failing run showed.
        admission and refresh changes port 2 gets 0.138 and 0.136 lines a
        cycle (69.3% and 68.3%, ``build/tb/obj/tdmc_tb`` with the plusargs of
        the ``sim`` target).
-   * - ``test_core_reset_reads``
-     - Core resets of 1 to 40 cycles, each at PHY read latencies of 12 and
-       48 nCK, land while read bursts are in flight, with the PHY model
-       kept running through the reset. When the read data phases that reach
-       the core after the release are not a multiple of four, every read
-       after the next initialization returns wrong data with OKAY, because
-       the read capture stays shifted by the leftover phases. The interface
-       specification drops read data that arrives with no read outstanding.
-       At seed 73 (run with ``+verilator+error+limit+100000``) 9 of 80 resets
-       were followed by 175 to 262 mismatches each: 1 cycle at both
-       latencies, 3 and 4 cycles at 12 nCK, and 7, 9, 10, 11 and 12 cycles
-       at 48 nCK. Resets of 13 cycles or more showed no mismatch. The first
-       reset (1 cycle, 12 nCK) also fires ``a_result_per_burst`` in the
-       first cycle after the release and ``a_line_has_tag`` twice, which
-       stops the default run.
    * - ``test_witness_reserved_out``
      - The read reservations of ports 1 to 3 are set to 16 each and port 0
        reserves no read entry, so no read of port 0 is within its quota and
@@ -771,10 +756,8 @@ requirements ask.
        RD_DBI_ADD + 51 clocks after the last read CAS (129 clocks, 33 cycles,
        at the largest register values). Any initialization with DDR4 timings
        is far longer, but nothing stops firmware from programming shorter
-       waits. The testbench PHY model drops the reads in flight once it sees
-       the reset, so only data returned in the first cycle after a one-cycle
-       reset is run (``test_core_reset_read_return``), not a PHY that returns
-       for its whole read latency.
+       waits. ``test_core_reset_reads`` runs a PHY model that returns every
+       read through the reset, at read latencies of 12 and 48 nCK.
    * - PHY still initialized after a core reset
      - The PHY is not reset with the core and can hold ``dfi_init_complete``
        high from the previous initialization. The sequence takes

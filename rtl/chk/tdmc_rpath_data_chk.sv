@@ -156,7 +156,10 @@ module tdmc_rpath_data_chk
     done_pipe[1].bus    <= done_pipe[0].bus;
     done_pipe[1].dbi_n  <= done_pipe[0].dbi_n;
     done_pipe[1].dbi_en <= rd_dbi_en;
-    done_pipe[2]        <= done_pipe[1];
+    done_pipe[2].tag    <= done_pipe[1].tag;
+    done_pipe[2].bus    <= done_pipe[1].bus;
+    done_pipe[2].dbi_n  <= done_pipe[1].dbi_n;
+    done_pipe[2].dbi_en <= done_pipe[1].dbi_en;
   end
 
   // ==========================================================================
