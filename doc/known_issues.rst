@@ -642,23 +642,26 @@ requirements ask.
        register narrows the walk, SCRUB_POS is read only and the smallest
        capacity is 2^25 lines, so no run scrubs a storm line twice.
    * - Layout
-     - One ``make pnr`` run of nine, the register run, is signed off under
-       the present constraints (``make pnr RUN=regs``, README). They add
-       clock uncertainty (50 ps setup and 20 ps hold at ``clk``), a BUFx2
-       driving cell on every input and 4 fF on every output, and give every
-       port a 25 ps hold budget. The admission run with uncertainty, drive and
-       load but the earlier 125 ps hold budget routes with no DRC violation
-       and met both corners (+30.5 ps setup, +82.4 ps hold at the slow
-       corner, +12.4 ps hold at the fast one), and timed against the present
-       SDC it misses hold by 6.7 ps at the slow corner and 2.8 ps at the fast
-       one on configuration inputs (``make pnr RUN=admit``). The timing engine and maintenance runs met
-       timing under the earlier constraints only, and the maintenance run's
-       units (refresh, initialization with its PHY handshakes and DBI
-       switch, DFI) and the scheduler's idle close have changed since. The
-       read path, write path, profiler, port and scheduler runs have not
-       finished under any constraints. The write path's detailed routing was
-       killed for lack of memory at 19.4 GB, and the profiler run failed
-       detailed placement in clock tree synthesis at 24% utilization.
+     - Two ``make pnr`` runs of nine, the register and admission runs, are
+       signed off under the present constraints (``make pnr RUN=regs``,
+       ``make pnr RUN=admit``, README). They add clock uncertainty (50 ps
+       setup and 20 ps hold at ``clk``), a BUFx2 driving cell on every input
+       and 4 fF on every output, and give every port a 25 ps hold budget.
+       The admission run signed off at its second attempt under them. The
+       maintenance run of this RTL reached global routing under them with
+       +60.2 ps of setup slack and no hold violation (1,762 hold buffers in
+       clock tree synthesis) and has not finished detailed routing. Its
+       first routing was killed by the system for lack of memory and its
+       second was stopped by mistake in its fourth iteration, with 246
+       violations left. The timing engine and maintenance rows met timing
+       under the earlier constraints only, and the maintenance run's units
+       (refresh, initialization with its PHY handshakes and DBI switch, DFI)
+       and the scheduler's idle close have changed since. The read path,
+       write path, profiler, port and scheduler runs have not finished under
+       any constraints, and the read path's capture has changed since its
+       last run. The write path's detailed routing was killed for lack of
+       memory at 19.4 GB, and the profiler run failed detailed placement in
+       clock tree synthesis at 24% utilization.
    * - Gate-level simulation
      - No netlist of this build's RTL has been synthesized or simulated, at
        ENTRIES=16 or at full size, so ``make gate`` has not run on it. The

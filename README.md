@@ -64,7 +64,7 @@ The specification is `doc/interface.rst`. Known issues are listed in
 
 ## Release
 
-Release 1.0 is not yet made. One layout run of nine is signed off under the
+Release 1.0 is not yet made. Two layout runs of nine are signed off under the
 present constraints, no netlist of this RTL has been simulated, the completion proof
 is done only in part, the age cap is not proved, the streaming target is missed, and so is
 the share of a port that only writes (see `doc/known_issues.rst`).
@@ -292,17 +292,20 @@ without both delays, an input without a driving cell, an output without a
 load, a clock without uncertainty, an unconstrained endpoint, an unfinished step, or a report
 that is missing or does not parse.
 
-The register run is the one run signed off under the present constraints.
-It routes every net with no DRC violation and meets setup and hold at both
+The register and admission runs are signed off under the present
+constraints. The register run routes every net with no DRC violation and meets setup and hold at both
 corners in both clock domains, with 1,072 hold buffers added in clock tree
 synthesis, and its resets are timed with +704.9 ps recovery and +74.3 ps
 removal slack (`rst_n`) and +6,615.0 ps and +96.2 ps (`presetn`) at the slow
-corner. No other run is signed off under them. The uncertainty, drive
+corner. The admission run routes every net with no DRC violation and meets
+setup and hold at both corners, with 416 hold buffers added in clock tree
+synthesis, and its reset is timed with +470.1 ps recovery and +187.6 ps
+removal slack at the slow corner. No other run is signed off under them. The uncertainty, drive
 and load were added, and the hold budget lowered from 5% of the period, after
 every row but `admit` and `regs` was made. The other rows give the earlier
 constraints (no uncertainty, drive or load, 125 ps hold budget at `clk`), and
-their units must be laid out again. The RTL of the maintenance and scheduler
-runs has also changed since.
+their units must be laid out again. The RTL of the maintenance, scheduler
+and read path runs has also changed since.
 
 The runs are listed below with their results, slack in ps at `clk` (2,500 ps)
 and at `pclk` (10,000 ps, in `regs` only). Every figure in a row comes from
@@ -320,19 +323,17 @@ the maintenance run set its utilization to 10%.
 | `regs` | `tdmc_csr`, `tdmc_errmgr`, `tdmc_scrub` | full | 37,203 | 4,784.1 | +397.4 / +37.4 at `clk`, +2,277.7 / +37.9 at `pclk` | +794.8 / +13.5 at `clk`, +2,398.0 / +20.0 at `pclk` | 0 | 38,686 of 38,686 | 4.11 | 14.8 |
 | `wpath` | `tdmc_wpath` | full | stopped in detailed routing at 19.4 GB, +7.7 ps setup after global routing | | | | | | | |
 | `port` | `tdmc_port` | one of four | not finished | | | | | | | |
-| `admit` | `tdmc_admit`, `tdmc_addr_map` | full | 25,704 | 3,416.0 | +30.5 / -6.7 | +532.8 / -2.8 | 0 | 27,282 of 27,282 | 3.33 | 8.9 |
+| `admit` | `tdmc_admit`, `tdmc_addr_map` | full | 25,040 | 3,367.5 | +116.4 / +32.1 | +576.1 / +14.5 | 0 | 26,618 of 26,618 | 3.38 | 8.8 |
 | `maint` | `tdmc_refresh`, `tdmc_init`, `tdmc_dfi` | full | 20,463 | 2,191.8 | +188.6 / +93.8 | +624.2 / +3.9 | 0 | 22,607 of 22,607 | 0.65 | 8.9 |
 | `sched` | `tdmc_sched` | 16 entries | not finished | | | | | | | |
 
-The admission row is a layout made with the uncertainty, drive and load but
-with the 125 ps hold budget, which met both corners with +82.4 ps hold at the
-slow corner and +12.4 ps at the fast one, and then timed against the present
-SDC. There it misses hold by 6.7 ps at the slow corner and 2.8 ps at the fast
-one, on paths from configuration inputs (`cfg[1206]`) to the region table's
-registers, because an input may now change 100 ps earlier than the layout
-assumed. It must be laid out again with the present SDC. Its reset is timed
-with +427.3 ps recovery and +184.7 ps removal slack at the slow corner. The
-register run stopped twice in clock tree synthesis at the resizer's buffer
+A first admission layout with the uncertainty, drive and load but the
+125 ps hold budget met both corners, and timed against the present SDC it
+missed hold by 6.7 ps at the slow corner and 2.8 ps at the fast one, on paths
+from configuration inputs to the region table's registers, because an input
+may now change 100 ps earlier than that layout assumed. The row above is the
+second run, from synthesis under the present SDC, of this build's admission
+RTL. The register run stopped twice in clock tree synthesis at the resizer's buffer
 limit of 7,701 hold buffers, first with the hold budget at 5% of the period
 (500 ps at `pclk`), then at 125 ps in both domains with 3,102 outputs still
 failing, before it was laid out at 25 ps.
@@ -363,16 +364,11 @@ until detailed placement failed in clock tree synthesis, so it now runs at
 15%. One layout run of about 30,000 cells needs the machine to itself for
 several hours.
 
-The admission run routes every net with no DRC violation and meets 2,500 ps
-at both corners, with +16.0 ps setup at the slow corner, and its reset is
-timed with +502.2 ps recovery and +180.7 ps removal slack at the slow corner.
-A first run had stopped after clock tree synthesis at -504.7 ps on the
-outputs of the exclusive-monitor snoop, which is now registered, and the ten
-ready outputs had missed the port budget before placement by up to 255.8 ps.
-Admission now picks the requester of the next cycle, so every ready leaves a
-register. The run took this build's admission RTL, and it was paused for a
-few minutes during global routing to leave memory to another run, which the
-hours include. The maintenance run first stopped in clock tree synthesis, because
+Under the earlier constraints an admission run had stopped after clock tree
+synthesis at -504.7 ps on the outputs of the exclusive-monitor snoop, which is
+now registered, and the ten ready outputs had missed the port budget before
+placement by up to 255.8 ps. Admission now picks the requester of the next
+cycle, so every ready leaves a register. The maintenance run first stopped in clock tree synthesis, because
 counting the port delays from the ideal clock edge made about 3,000
 input-to-register paths fail hold by the tree's insertion delay and the hold
 repair reached its buffer limit. With the delays counted from the clock at a
