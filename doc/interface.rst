@@ -1863,16 +1863,19 @@ self-refresh marks the profile run invalid (section on the scrubber and
 profiler).
 
 No command is placed on the DFI from the third cycle after ``dfi_phyupd_req``
-rises until it drops, maintenance commands and PREA included. The two cycles
-before are those of the request's input register and of a command already
-picked, which still passes the DFI output register. The request is acknowledged
-in the first cycle in which the data bus is idle and that hold has lasted three
-cycles, so no command picked before the hold reaches the DFI after the
-acknowledge. A request that waits for the bus is therefore acknowledged exactly
-D + 2 cycles after the last CAS on the DFI. A PHY update request seen while a
-controller update waits or runs is acknowledged only after
-``dfi_ctrlupd_ack`` is low following the request's fall, and no command is
-placed in between. A PHY update request seen while a PHY mastership is being
+rises until it drops, maintenance commands and PREA included. The request
+enters the handshake state register at the end of the cycle in which it
+rises, and every command is held from the next cycle. A command picked in the
+cycle of the rise still passes the pick register and the DFI output register,
+so it reaches the DFI in the second cycle after the rise. The request is
+acknowledged in the first cycle, from the fourth after it rises, in which the
+data bus is idle. A request that waits for the bus is therefore acknowledged
+exactly D + 2 cycles after the last CAS on the DFI. A PHY update request seen
+while a controller update waits or runs is acknowledged in the second cycle
+after the first cycle in which ``dfi_ctrlupd_req`` and ``dfi_ctrlupd_ack`` are
+both low, and no command is placed in between. This can be sooner than the
+fourth cycle after the request rises, because the controller update already
+holds every command. A PHY update request seen while a PHY mastership is being
 prepared ends the preparation, which starts again after the update, with its
 response count kept. One seen while a mastership is acknowledged waits for the
 mastership to end. A run-time MR write not yet passed to the scheduler waits
