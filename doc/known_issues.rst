@@ -388,11 +388,6 @@ requirements ask.
        not only when that entry was the owner. An idle close passes when no
        queued entry hit the row two cycles earlier and the row had no ACT or
        CAS for PAGE_IDLE + 2 cycles.
-   * - Owner choice timing
-     - The guaranteed-rate order adds one bit, compared beside the three-bit
-       group rank, to every pair of the 48x48 owner compare and of the ACT
-       and PRE picks. No synthesis has been run since, so the +235 ps slack
-       of the owner choice is not confirmed.
    * - Owner order by guaranteed rate
      - The architecture orders the entries of a port below its guaranteed
        rate first within each owner group (review row R31). This is not
@@ -611,14 +606,10 @@ requirements ask.
        requester a cycle ahead the ready outputs had -255.8 ps to -107.3 ps.
        The pick adds a cycle to the admission of a line offered to an idle
        admission and accepts a stream at most every other cycle outside an
-       exclusive write (interface, section Quality of service). After
-       global routing the wrapper had +8.3 ps, the worst path running from
-       ``queue_retire_idx`` through the address map to
-       ``queue_insert_entry``, and admission's worst path +20.8 ps, from the
-       quota counts through the quota sums and the arbitration into the turn
-       pointers, because the quota sums now feed the pick directly. The
-       routed wrapper meets timing with +16.0 ps at the slow corner (``make
-       pnr RUN=admit``), so these paths hold little margin.
+       exclusive write (interface, section Quality of service). The routed
+       wrapper meets timing under the present constraints with +116.4 ps of
+       setup and +32.1 ps of hold slack at the slow corner (``make pnr
+       RUN=admit``, README layout table).
    * - Review rows without a full top-level run
      - ``test_rc5_refresh_latency_bound``, the test of rows R10 and S5, runs
        at 8 Gb and at 16 Gb (``test_rc5_refresh_latency_bound_16gb``), worst
@@ -695,7 +686,9 @@ requirements ask.
        value of 64, and the acknowledge comes D + 2 cycles after the last CAS
        (about 40 cycles with the test timings), so the check passes, but it
        is not the rule of the specification. No check compares the
-       acknowledge with the D + 2 cycles that the specification gives.
+       acknowledge with the cycle that the specification gives (D + 2 cycles
+       after the last CAS, the fourth cycle after the request on an idle bus,
+       or the second after the end of a controller update).
    * - Port witness step bound
      - ``a_rw_bound`` and ``a_ww_bound`` of the port witness checker bound
        each step of a witness by a limit computed from the configuration.

@@ -387,7 +387,8 @@ resizer's buffer limit (3,095 hold buffers). With a 30 ps margin the run
 routes every net with no DRC violation and meets setup and hold at both
 corners (+3.9 ps hold at the fast corner), which is the row above. Its reset
 is timed with +913.9 ps recovery and +223.7 ps removal slack at the slow
-corner. Its RTL is that of this build; only its checker has changed since.
+corner. Its refresh arbiter, PHY handshakes and DBI switch have changed
+since.
 
 ### Gate-level simulation
 
