@@ -287,10 +287,14 @@ module tdmc_profiler
     end
   end
 
-  always_comb begin
-    hold = '0;
-    if (phase_q == PH_HOLD) begin
-      hold[rank_q] = 1'b1;
+  // The hold is registered on the phase change rather than decoded from the
+  // phase, because it starts a path through the refresh and handshake units
+  // into the scheduler's owner choice.
+  always_ff @(posedge clk) begin
+    if (!rst_n || hold_done) begin
+      hold <= '0;
+    end else if (phase_q == PH_FILL && walk_done && quiet) begin
+      hold[rank_q] <= 1'b1;
     end
   end
 
