@@ -700,13 +700,11 @@ requirements ask.
      - ``a_rw_bound`` and ``a_ww_bound`` of the port witness checker bound
        each step of a witness by a limit computed from the configuration.
        At the reset values the limit is 69,466 cycles, about 500 times the
-       longest step seen, so in the committed tests a port that never
-       answers one ID is stopped first by ``a_progress`` of the AXI order
-       checker. Runs of 200,000 cycles of ``test_witness_rate_limit`` with a
-       scratch port that never answers ID 3 were stopped by each bound on
-       its own. The step is not checked in five tests whose controller
-       updates fill more than half the ZQ interval
-       (``test_phy_handshakes``, ``test_ctrlupd_due``,
+       longest step seen. Runs of 200,000 cycles of
+       ``test_witness_rate_limit`` with a scratch port that never answers
+       ID 3 were stopped by each bound on its own. The step is not checked
+       in five tests whose controller updates fill more than half the ZQ
+       interval (``test_phy_handshakes``, ``test_ctrlupd_due``,
        ``test_phyupd_in_ctrlupd``, ``test_ctrlupd_pre_zqcs``,
        ``test_ctrlupd_pre_ref``). By reading, the limit still counts waits
        that the specification leaves unbounded: a stream without a
@@ -722,22 +720,34 @@ requirements ask.
        T_REFI of 4 to 11 nCK with every other field at its largest value the
        32-bit sum wraps.
    * - AXI progress limit
-     - ``a_progress`` of the AXI order checker stops a run after 16,384
-       cycles with transactions outstanding and no response, a fixed limit
-       that is below waits the specification allows. One type-3 PHY
-       mastership at the reset T_REFI holds a port for about 21,800 cycles,
-       and controller updates at ZQ_INTERVAL 1 with a held acknowledge can
-       follow one another for longer. ``test_witness_phymstr_hold`` and
-       ``test_witness_ctrlupd_chain`` keep their holds under the limit for
-       that reason. The limit was not taken from the configuration as the
-       witness bound was.
+     - ``a_progress`` of the AXI order checker bounds each gap with
+       transactions outstanding and no R beat, B or W beat by 2 x LINES + 1
+       steps (65 at the 32 buffer lines of a port) of the witness step bound
+       plus one cycle each. At the reset values that is 4,515,355 cycles
+       (``make -s -f dv/tb.mk sim TEST=smoke SEED=1``), past the drain limits
+       of the tests and the 2,000,000-cycle testbench watchdog, so in the
+       committed tests a port that never answers is stopped by those or by a
+       witness bound first. The longest gap of ``test_witness_phymstr_hold``
+       (seed 67) is 11,601 cycles against its limit of 4,144,855. The limit
+       inherits the unbounded waits and short terms of the step bound listed
+       above, and applies the step bound to WRAP, FIXED and exclusive bursts,
+       which no witness follows. No gap is checked while controller updates
+       fill more than half the ZQ interval (the five tests above), while
+       RATE_MAX, BURST, RATE_GUAR, RANK_BATCH or a quota maximum of the port
+       is 0, or after such a cycle until the port next has nothing
+       outstanding, which can leave a busy port unchecked for the rest of a
+       run.
    * - Mended checkers against planted faults
      - The five tests added with the mended ``a_req_stable``,
        ``a_pullin_bound`` and witness bounds fail on the earlier checkers
-       and pass on the present ones. Only the witness bounds have been shown
-       to fire on a planted fault (a port that never answers ID 3, in
-       copies of the RTL). ``a_req_stable``, ``a_pullin_bound`` and the new
-       ``a_pullin_floor`` have not been run against one.
+       and pass on the present ones. Only the witness bounds and
+       ``a_progress`` have been shown to fire on a planted fault (a port that
+       never answers ID 3, in copies of the RTL). With the witness checker
+       unbound, the drain limit raised and ``+WATCHDOG=20000000``,
+       ``test_random`` (seed 8) on such a copy was stopped by ``a_progress``
+       of port 1 at clk cycle 4,520,484, after a gap of 4,515,356 cycles
+       against its limit of 4,515,355. ``a_req_stable``, ``a_pullin_bound``
+       and the new ``a_pullin_floor`` have not been run against one.
    * - Simulation speed
      - The top-level testbench is compiled at -O1 for a short build, which
        costs about 12% simulation time on the long performance tests. Unit

@@ -1,3 +1,4 @@
+rtl/chk/tdmc_chk_pkg.sv
 rtl/chk/tdmc_admit_chk.sv
 rtl/chk/tdmc_csr_chk.sv
 rtl/chk/tdmc_datapath_chk.sv

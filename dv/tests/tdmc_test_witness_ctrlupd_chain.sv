@@ -10,11 +10,10 @@ class tdmc_test_witness_ctrlupd_chain extends tdmc_scenario;
 
   localparam int LIMIT = 16;
 
-  // A chain holds the ports for as long as it runs, so each one is kept
-  // short enough for the progress limit of tdmc_axi_order_chk, and a short
-  // gap between chains lets every port move. Bursts of 32 lines keep a read
-  // waiting behind the others of its port for thousands of cycles, so that
-  // a chain falls into its wait.
+  // A chain holds the ports for as long as it runs, and a short gap between
+  // chains lets every port move. Bursts of 32 lines keep a read waiting
+  // behind the others of its port for thousands of cycles, so that a chain
+  // falls into its wait.
   int chains       = 4;
   int chain_cycles = 9000;
   int lines        = 32;

@@ -18,9 +18,9 @@ class tdmc_test_witness_phymstr_hold extends tdmc_scenario;
   endfunction
 
   // PHYMSTR_MAX.TYPE3 is 7 T_REFI, its reset value. T_REFI is that of
-  // 3.9 us, so that one mastership and its preparation stay within the
-  // 16,384-cycle progress limit of tdmc_axi_order_chk, while a write queued
-  // across two of them waits longer than that.
+  // 3.9 us, half the reset value, to keep the run short, and a write queued
+  // across both masterships still waits through two holds of about 10,500
+  // cycles.
   virtual function void configure();
     void'($value$plusargs("MASTERSHIPS=%d", masterships));
     void'($value$plusargs("T_REFI=%d", t_refi));

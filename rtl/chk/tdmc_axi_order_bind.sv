@@ -1,9 +1,14 @@
 // ============================================================================
 // tdmc_axi_order_bind.sv : binds the AXI order checker to every port
 // ============================================================================
-bind tdmc_port tdmc_axi_order_chk u_order_chk (
+bind tdmc_port tdmc_axi_order_chk #(
+    .PORT_INDEX(PORT_INDEX),
+    .LINES     (LINES)
+) u_order_chk (
     .clk    (clk),
     .rst_n  (rst_n),
+    .enable (enable),
+    .cfg    (csr.cfg),
     .arvalid(s_axi_arvalid),
     .arready(s_axi_arready),
     .arid   (s_axi_arid),
