@@ -106,6 +106,11 @@ class tdmc_dfi_phy_model;
   // it until the request drops
   int ctrlupd_busy        = 8;
 
+  // Further cycles dfi_ctrlupd_ack stays high when it is still high as the
+  // request drops. The acknowledge is low from ctrlupd_ack_tail + 1 cycles
+  // after the request's first low cycle.
+  int ctrlupd_ack_tail    = 0;
+
   // Controller update limits (DFI_CTRLUPD.MIN and MAX), the PHY update
   // response time once the data bus is idle (PHYUPD_RESP), in cycles, and
   // the longest PHY mastership of each type (PHYMSTR_MAX) in T_REFI
@@ -177,6 +182,7 @@ class tdmc_dfi_phy_model;
   local bit              ctrlupd_was_acked;
   local bit              ctrlupd_acked_pulse;
   local int              ctrlupd_busy_left;
+  local int              ctrlupd_tail_left;
   local int              ctrlupd_start;
   local int              ctrlupd_ack_low;
   local bit              ctrlupd_overlong;
@@ -329,12 +335,13 @@ class tdmc_dfi_phy_model;
         void'(dram.pins(cycle * 4 + p, 1'b0, cke[p*RANKS+:RANKS], '1, 1'b1, '0, '0, '0,
                         write));
       end
-      ctrlupd_wait    = 0;
-      ctrlupd_ack_drv = 1'b0;
-      ctrlupd_req_q   = 1'b0;
-      phyupd_ack_q    = 1'b0;
-      phymstr_ack_q   = 1'b0;
-      cke_prev        = '0;
+      ctrlupd_wait      = 0;
+      ctrlupd_ack_drv   = 1'b0;
+      ctrlupd_tail_left = 0;
+      ctrlupd_req_q     = 1'b0;
+      phyupd_ack_q      = 1'b0;
+      phymstr_ack_q     = 1'b0;
+      cke_prev          = '0;
       foreach (observers[i]) observers[i].core_reset();
       if (returns_across_reset) drive_read_data();
       else drive_outputs('0, '0, '1);
@@ -643,6 +650,8 @@ class tdmc_dfi_phy_model;
       ctrlupd_overlong  = 1'b0;
       if (busy() || dram.data_pending())
         error($sformatf("dfi_ctrlupd_req raised in cycle %0d with data in flight", cycle));
+      if (ctrlupd_ack_drv)
+        error($sformatf("dfi_ctrlupd_req raised in cycle %0d with dfi_ctrlupd_ack still high", cycle));
     end
     if (ctrlupd_req && ctrlupd_ack_drv) ctrlupd_was_acked = 1'b1;
     if (ctrlupd_req && ctrlupd_was_acked && !ctrlupd_ack_drv && ctrlupd_ack_low < 0) ctrlupd_ack_low = cycle;
@@ -691,11 +700,15 @@ class tdmc_dfi_phy_model;
     end
 
     // Controller update, acknowledged once a request
-    if (!ctrlupd_req) begin
+    if (!ctrlupd_req && ctrlupd_ack_drv && ctrlupd_tail_left > 0) begin
+      ctrlupd_tail_left--;
+    end else if (!ctrlupd_req) begin
       ctrlupd_wait        = 0;
       ctrlupd_ack_drv     = 1'b0;
       ctrlupd_acked_pulse = 1'b0;
+      ctrlupd_tail_left   = 0;
     end else if (ctrlupd_ack_drv) begin
+      ctrlupd_tail_left = ctrlupd_ack_tail;
       if (ctrlupd_busy >= 0) begin
         if (ctrlupd_busy_left > 0) ctrlupd_busy_left--;
         else ctrlupd_ack_drv = 1'b0;
@@ -705,6 +718,7 @@ class tdmc_dfi_phy_model;
         ctrlupd_ack_drv     = 1'b1;
         ctrlupd_acked_pulse = 1'b1;
         ctrlupd_busy_left   = ctrlupd_busy;
+        ctrlupd_tail_left   = ctrlupd_ack_tail;
         ctrlupd_count++;
       end else ctrlupd_wait++;
     end

@@ -182,6 +182,43 @@ package tdmc_scenario_pkg;
   endclass
 
   // ==========================================================================
+  // Longest wait for a response on one port
+  // ==========================================================================
+  // A wait runs while the port has transactions whose address was accepted
+  // and none of them completes. It is measured at the completion that ends it.
+  class tdmc_response_gap extends tdmc_axi_callback;
+
+    tdmc_tb_env env;
+    int         pending;
+    longint     quiet_from;
+    longint     longest;
+    longint     longest_end;
+
+    function new(tdmc_tb_env env, int port);
+      super.new();
+      this.env = env;
+      env.axi[port].callbacks.push_back(this);
+    endfunction
+
+    virtual function void addr_accepted(tdmc_axi_txn txn);
+      if (pending == 0) quiet_from = env.cycle();
+      pending++;
+    endfunction
+
+    virtual function void completed(tdmc_axi_txn txn);
+      longint now = env.cycle();
+      if (!txn.addr_done) return;
+      if (now - quiet_from > longest) begin
+        longest     = now - quiet_from;
+        longest_end = now;
+      end
+      pending--;
+      quiet_from = now;
+    endfunction
+
+  endclass
+
+  // ==========================================================================
   // CAS slots lost by cause
   // ==========================================================================
   typedef enum int {
