@@ -176,25 +176,6 @@ failure and does not fail CI. The reason given is what the failing run showed.
        cycles against its bound of 69,466 (seed 72, ``make -s -f dv/tb.mk
        sim``). The checker does not leave out a stream without reservation
        while the reservations of all streams cover the 48 entries.
-   * - ``test_phymstr_full_hold``
-     - A type-3 PHY mastership with state_sel 0 is held for 7 x T_REFI/4 -
-       400 cycles (21,440 at the reset T_REFI) under random traffic of about
-       0.3 requests a cycle. While the mastership is still held,
-       ``a_progress`` of the AXI order checker stops the run on port 3 at
-       52,461 ns, in cycle 20,984 ("no response for 16384 cycles with
-       transactions outstanding", seed 102, ``make -s -f dv/tb.mk sim``).
-       The specification sets no shorter bound on a response during a
-       mastership, and the checker's limit is fixed rather than taken from
-       the configuration.
-   * - ``test_phymstr_full_hold_one_rank``
-     - The run of ``test_phymstr_full_hold`` at one rank stops the same way
-       on port 3 at 51,829 ns, in cycle 20,731 (seed 103).
-   * - ``test_ctrlupd_back_to_back``
-     - With ZQ_INTERVAL 1, DFI_CTRLUPD.MAX 4,095 and CTRL.CTRLUPD_EN set, a
-       PHY that holds each acknowledge until after the request falls keeps
-       the controller updates nearly back to back for 27,000 cycles.
-       ``a_progress`` stops the run on port 2 at 75,264 ns, in cycle 30,105
-       (seed 101), for the reason given for ``test_phymstr_full_hold``.
 
 Failures at other seeds
 =======================
