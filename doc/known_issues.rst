@@ -725,7 +725,8 @@ requirements ask.
        inherits the unbounded waits and short terms of the step bound listed
        above, and applies the step bound to WRAP, FIXED and exclusive bursts,
        which no witness follows. No gap is checked while controller updates
-       fill more than half the ZQ interval (the five tests above), while
+       fill more than half the ZQ interval (the five tests above and
+       ``test_ctrlupd_back_to_back``), while
        RATE_MAX, BURST, RATE_GUAR, RANK_BATCH or a quota maximum of the port
        is 0, or after such a cycle until the port next has nothing
        outstanding, which can leave a busy port unchecked for the rest of a
