@@ -10,6 +10,7 @@ module tdmc_sched_mon
     input logic                                clk,
     input logic                                rst_n,
     input logic        [ENTRIES-1:0]           valid,
+    input logic        [ENTRIES-1:0]           urgent,
     input logic        [ENTRIES-1:0]           in_cur,
     input logic        [ENTRIES-1:0]           in_next,
     input logic        [ENTRIES-1:0]           cas_ready,
@@ -58,6 +59,7 @@ module tdmc_sched_mon
                  entry_rank, entry_write, mode_write, cur_rank[0], next_write, next_rank[0], batch_end_valid,
                  int'(batch_end_cause), cas_q.valid, cas_q.write, cas_q.rank[0], act_q.valid, pre_q.valid,
                  64'(owner_valid), 64'(owner_hold), owner_idx);
+    if (rst_n) stats.urgent_cycles += longint'($countones(valid & urgent));
     cycle <= cycle + 1;
   end
 
@@ -89,6 +91,7 @@ bind tdmc_sched tdmc_sched_mon #(
     .clk            (clk),
     .rst_n          (rst_n),
     .valid          (valid),
+    .urgent         (urgent),
     .in_cur         (in_cur),
     .in_next        (in_next),
     .cas_ready      (cas_ready),

@@ -60,6 +60,9 @@ class tdmc_sched_stats;
   longint               window_start;
   longint               window_end;
 
+  // Urgent entries summed over the cycles out of reset, always on
+  longint               urgent_cycles;
+
   // Batch tracking, always on
   tdmc_sched_batch      batches [$];
   bit                   have_state;

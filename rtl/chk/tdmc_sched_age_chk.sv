@@ -135,26 +135,25 @@ module tdmc_sched_age_chk
   // ==========================================================================
   // Waiting time
   // ==========================================================================
-  wait_t [ENTRIES-1:0] wait_cycles;
-  logic  [       11:0] thresh_q;
+  wait_t [ENTRIES-1:0]       wait_cycles;
+  logic  [ENTRIES-1:0][11:0] thresh_seen;
 
-  // Urgency is registered from the threshold of the cycle before
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      thresh_q <= '0;
-    end else begin
-      thresh_q <= cfg.sched.age_thresh;
-    end
-  end
-
+  // Urgency is registered from the threshold of the entry's last cycle
+  // outside a maintenance block, because it stands still while the rank is
+  // blocked and AGE_THRESH may be rewritten in that time
   for (genvar i = 0; i < ENTRIES; i++) begin : g_wait
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         wait_cycles[i] <= '0;
+        thresh_seen[i] <= '0;
       end else if (insert_valid && (insert_idx == ENTRY_W'(i))) begin
         wait_cycles[i] <= '0;
-      end else if (valid[i] && !rank_block[entry[i].addr.rank] && (wait_cycles[i] != '1)) begin
-        wait_cycles[i] <= wait_cycles[i] + wait_t'(1);
+        thresh_seen[i] <= cfg.sched.age_thresh;
+      end else if (valid[i] && !rank_block[entry[i].addr.rank]) begin
+        if (wait_cycles[i] != '1) begin
+          wait_cycles[i] <= wait_cycles[i] + wait_t'(1);
+        end
+        thresh_seen[i] <= cfg.sched.age_thresh;
       end
     end
   end
@@ -227,7 +226,7 @@ module tdmc_sched_age_chk
 
     a_age_urgent :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !valid[i] || (wait_cycles[i] <= wait_t'(thresh_q)) || urgent[i])
+        !valid[i] || (wait_cycles[i] <= wait_t'(thresh_seen[i])) || urgent[i])
     else $error("entry %0d waited past AGE_THRESH and is not urgent", i);
 
     a_age_merge_op :
