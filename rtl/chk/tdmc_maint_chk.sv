@@ -58,14 +58,36 @@ module tdmc_maint_chk
   // ==========================================================================
   // Refresh interval bookkeeping
   // ==========================================================================
+  // REF_CTRL may lower POSTPONE_MAX below the refreshes already owed. The
+  // owed count and the gap are then judged against what they were at the
+  // write, and that bound follows them down as REFs pay them, so that they
+  // never rise again until they are back within the new limit.
+  logic signed [DEBT_W-1:0] owed_cap_q;
+  logic        [       3:0] gap_cap_q;
+  logic signed [DEBT_W-1:0] owed_limit;
+  logic        [       3:0] gap_limit;
+
+  assign owed_limit = (owed_cap_q > postpone_s) ? owed_cap_q : postpone_s;
+  assign gap_limit  = (gap_cap_q > postpone_limit) ? gap_cap_q : postpone_limit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      owed_cap_q <= '0;
+      gap_cap_q  <= '0;
+    end else begin
+      owed_cap_q <= (debt < owed_limit) ? debt : owed_limit;
+      gap_cap_q  <= (gap < gap_limit) ? gap : gap_limit;
+    end
+  end
+
   a_owed_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !enable || !ref_en)
-    !hold |-> (debt <= postpone_s))
+    !hold |-> (debt <= owed_limit))
   else $error("refresh owed count past the postponement limit");
 
   a_gap_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !enable || !ref_en)
-    !hold && !mstr_since_ref |-> (gap <= postpone_limit))
+    !hold && !mstr_since_ref |-> (gap <= gap_limit))
   else $error("refresh gap past the postponement limit");
 
   // REF_CTRL may be rewritten while refreshes are pulled in, so the credit is
