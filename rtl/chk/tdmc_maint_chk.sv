@@ -146,18 +146,22 @@ module tdmc_maint_chk
   // ==========================================================================
   // Requests
   // ==========================================================================
-  // Besides the hold, only a pulled-in REF that meets traffic and a REF that
-  // gives way to a top-class request may be given up
+  // Besides the hold, only a pulled-in REF that meets traffic, a REF that
+  // gives way to a top-class request and an SRE that a tick makes owe a
+  // refresh may be given up
   logic pullin_drop;
   logic top_drop;
+  logic sre_drop;
 
   assign pullin_drop = (issue_op == MNT_REF) && pending && (debt <= 0) && !window_open &&
                        !mstr_active;
   assign top_drop = ref_yield && (issue_op == MNT_REF) && top_pending && !last_moment;
+  assign sre_drop = (issue_op == MNT_SRE) && ref_en && (debt > 0);
 
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-    issue_req && !gnt && !hold && !pullin_drop && !top_drop && !(issue_op == MNT_PDE && pending) |=>
+    issue_req && !gnt && !hold && !pullin_drop && !top_drop && !sre_drop &&
+      !(issue_op == MNT_PDE && pending) |=>
       issue_req && $stable(
       issue_op
   ))
