@@ -669,7 +669,12 @@ requirements ask.
        last-moment lead has no allowance for one. A PHY update that holds the
        DFI inside a rank's last-moment lead lengthens that rank's refresh gap
        by up to its length, past (POSTPONE_MAX + 1) x T_REFI (interface,
-       section PHY handshakes). No test runs that case.
+       section PHY handshakes). ``test_phyupd_refresh_deadline`` holds an
+       update for 10,000 cycles across the deadlines of both ranks.
+       ``a_owed_bound`` and ``a_gap_bound`` allow every tick that falls while
+       ``dfi_phyupd_req`` is high, until the rank is back within its limit,
+       and the rank model widens its tREFI limit by 4 nCK for every cycle of
+       the request.
    * - PHY master acknowledge after an MRS
      - In ``test_dbi_switch_phymstr_traffic`` a DBI switch's MRS went out
        after the PHY master request reached the controller and before its

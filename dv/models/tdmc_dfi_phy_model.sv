@@ -721,6 +721,10 @@ class tdmc_dfi_phy_model;
     if (phyupd_want && !phyupd_req_drv) phyupd_req_cycle = cycle + 1;
     if (!phyupd_want && phyupd_req_drv) phyupd_drop_cycle = cycle + 1;
     phyupd_req_drv = phyupd_want;
+
+    // A PHY update holds back every REF, so each rank's refresh gap may
+    // grow by the cycles from the request to its fall
+    if (phyupd_req_drv) for (int r = 0; r < RANKS; r++) dram.refresh_extra[r] += 4;
     phyupd_ack_q   = phyupd_ack;
 
     // PHY master

@@ -1,6 +1,8 @@
 // ============================================================================
 // tdmc_maint_bind.sv : binds the refresh and initialization checkers
 // ============================================================================
+// The refresh unit has no port for the PHY update request, so the checker
+// reads it from the initialization unit beside it by an upward reference
 bind tdmc_refresh_rank tdmc_maint_chk #(
     .DEBT_W(DEBT_W),
     .RFC_W (RFC_W)
@@ -24,6 +26,7 @@ bind tdmc_refresh_rank tdmc_maint_chk #(
     .issue_op      (issue_op),
     .gnt           (gnt),
     .mstr_active   (mstr_active),
+    .phyupd_req    (u_init.dfi_phyupd_req),
     .mstr_sr       (mstr_sr),
     .zq_force_go   (zq_force_go),
     .ref_first     (ref_first_q),

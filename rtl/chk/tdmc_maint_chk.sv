@@ -26,6 +26,7 @@ module tdmc_maint_chk
     input mnt_op_e                  issue_op,
     input logic                     gnt,
     input logic                     mstr_active,
+    input logic                     phyupd_req,
     input logic                     mstr_sr,
     input logic                     zq_force_go,
     input logic                     ref_first,
@@ -80,14 +81,38 @@ module tdmc_maint_chk
     end
   end
 
+  // No REF is placed during a PHY update, so every tick that falls while
+  // dfi_phyupd_req is high, seen as a rise of the gap in the next cycle, may
+  // add to the owed count and the gap. The allowance lasts until both are
+  // back within the limit.
+  logic       upd_prev_q;
+  logic [3:0] gap_prev_q;
+  logic [3:0] upd_ticks_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      upd_prev_q  <= 1'b0;
+      gap_prev_q  <= '0;
+      upd_ticks_q <= '0;
+    end else begin
+      upd_prev_q <= phyupd_req;
+      gap_prev_q <= gap;
+      if ((phyupd_req || upd_prev_q) && (gap > gap_prev_q) && (upd_ticks_q != '1)) begin
+        upd_ticks_q <= upd_ticks_q + 4'd1;
+      end else if (!phyupd_req && !upd_prev_q && (debt <= owed_limit) && (gap <= gap_limit)) begin
+        upd_ticks_q <= '0;
+      end
+    end
+  end
+
   a_owed_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !enable || !ref_en)
-    !hold |-> (debt <= owed_limit))
+    !hold |-> (debt <= owed_limit + DEBT_W'(signed'({1'b0, upd_ticks_q}))))
   else $error("refresh owed count past the postponement limit");
 
   a_gap_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !enable || !ref_en)
-    !hold && !mstr_since_ref |-> (gap <= gap_limit))
+    !hold && !mstr_since_ref |-> ({1'b0, gap} <= {1'b0, gap_limit} + {1'b0, upd_ticks_q}))
   else $error("refresh gap past the postponement limit");
 
   // REF_CTRL may be rewritten while refreshes are pulled in, so the credit is
