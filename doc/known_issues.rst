@@ -675,6 +675,23 @@ requirements ask.
        ``dfi_phyupd_req`` is high, until the rank is back within its limit,
        and the rank model widens its tREFI limit by 4 nCK for every cycle of
        the request.
+   * - Owed refreshes above a lowered limit
+     - After POSTPONE_MAX is lowered below the refreshes a rank owes, or
+       after a PHY update held across its deadline, ``a_owed_bound`` and
+       ``a_gap_bound`` require only that the owed count and the gap do not
+       rise until they are back within the limit. A rank that then pays one
+       REF per tick and stays above the limit is not flagged by the
+       checker. ``test_postpone_limit_lowered`` checks the paydown from the
+       pins at its own seed only.
+   * - Checks found by reading
+     - ``a_age_cap`` computes the cap from the present AGE_THRESH,
+       RANK_BATCH and timing registers, not from the largest in force since
+       the entry's insert, so lowering one of them while entries wait can
+       stop a run. ``a_wait_bound`` of the CSR checker bounds every APB
+       transfer by a fixed 256 ``pclk`` cycles whatever the clock ratio. The
+       rank model times tREFI only from a rank's first REF, so a rank that
+       never refreshes after initialization is not flagged by the model.
+       None of the three has been run against a case that shows it.
    * - PHY master acknowledge after an MRS
      - In ``test_dbi_switch_phymstr_traffic`` a DBI switch's MRS went out
        after the PHY master request reached the controller and before its

@@ -113,7 +113,7 @@ class tdmc_dfi_phy_model;
   int ctrlupd_max         = 1023;
   int phyupd_resp         = 64;
   int phymstr_max[4]      = '{1, 2, 4, 8};
-  int handshake_timeout   = 100000;
+  int handshake_timeout   = 131072;  // past a type-3 mastership at the largest T_REFI
   bit report_as_error     = 1'b1;
 
   // A core reset leaves the PHY running when set, so every read burst whose

@@ -45,7 +45,7 @@ module tdmc_timing_chk
   stamp_t last_mrs[MAX_RANKS];
   stamp_t busy_until[MAX_RANKS];
   stamp_t rd_block_until[MAX_RANKS];
-  stamp_t last_cke[MAX_RANKS];
+  stamp_t cke_until[MAX_RANKS];
   logic rank_active[MAX_RANKS];
   logic zq_first[MAX_RANKS];
 
@@ -227,9 +227,7 @@ module tdmc_timing_chk
             end
           end
           if (((mnt.op == MNT_SRX) || (mnt.op == MNT_PDX) || (mnt.op == MNT_PDE) ||
-               (mnt.op == MNT_SRE)) && ((t_mnt - last_cke[r]) < n(
-                  12'(timing.t_cke)
-              ))) begin
+               (mnt.op == MNT_SRE)) && (t_mnt < cke_until[r])) begin
             bad_rank_busy = 1'b1;
           end
         end
@@ -264,7 +262,7 @@ module tdmc_timing_chk
         last_mrs[r]       <= NEVER;
         busy_until[r]     <= NEVER;
         rd_block_until[r] <= NEVER;
-        last_cke[r]       <= NEVER;
+        cke_until[r]      <= NEVER;
         rank_active[r]    <= 1'b0;
         zq_first[r]       <= 1'b1;
       end
@@ -326,7 +324,7 @@ module tdmc_timing_chk
                 rank_active[r] <= 1'b1;
                 zq_first[r]    <= 1'b1;
                 busy_until[r]  <= t_mnt + nl(timing.t_xpr);
-                last_cke[r]    <= t_mnt;
+                cke_until[r]   <= t_mnt + n(12'(timing.t_cke));
                 for (int b = 0; b < BANKS_PER_RANK; b++) begin
                   open[r*BANKS_PER_RANK+b] <= 1'b0;
                 end
@@ -350,17 +348,17 @@ module tdmc_timing_chk
               end
               MNT_SRE, MNT_PDE: begin
                 rank_active[r] <= 1'b0;
-                last_cke[r]    <= t_mnt;
+                cke_until[r]   <= t_mnt + n(12'(timing.t_cke));
               end
               MNT_SRX: begin
                 rank_active[r]    <= 1'b1;
-                last_cke[r]       <= t_mnt;
+                cke_until[r]      <= t_mnt + n(12'(timing.t_cke));
                 busy_until[r]     <= t_mnt + nl(timing.t_xs);
                 rd_block_until[r] <= t_mnt + nl(timing.t_xsdll);
               end
               MNT_PDX: begin
                 rank_active[r] <= 1'b1;
-                last_cke[r]    <= t_mnt;
+                cke_until[r]   <= t_mnt + n(12'(timing.t_cke));
                 busy_until[r]  <= t_mnt + n(12'(timing.t_xp));
               end
               default: begin
