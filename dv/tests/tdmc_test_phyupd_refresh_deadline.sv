@@ -44,8 +44,8 @@ class tdmc_test_phyupd_refresh_deadline extends tdmc_scenario;
   virtual task body();
     int     latency;
     int     period = cfg.timing.t_refi / 4;
-    longint request;
-    longint drop;
+    int     request;
+    int     drop;
 
     // The update's wait for a type-0 acknowledge is short, but the hold
     // outlasts the default handshake limit
@@ -66,11 +66,11 @@ class tdmc_test_phyupd_refresh_deadline extends tdmc_scenario;
     // the cycles from its request to its fall, and refreshes again once the
     // update ends
     for (int r = 0; r < 2; r++) begin
-      longint previous = -1;
+      int     previous = -1;
       bit     after    = 1'b0;
       foreach (log.ref_cycle[r][i]) begin
-        longint now   = log.ref_cycle[r][i];
-        longint limit = longint'(cfg.postpone_max + 1) * period + 16;
+        int now   = log.ref_cycle[r][i];
+        int limit = (cfg.postpone_max + 1) * period + 16;
         if (previous >= 0 && previous < drop && now > request) limit += drop - request;
         check(!(now > env.phy.phyupd_ack_cycle && now < drop),
               $sformatf("rank %0d REF in cycle %0d during the PHY update", r, now));
@@ -86,7 +86,7 @@ class tdmc_test_phyupd_refresh_deadline extends tdmc_scenario;
     end
   endtask
 
-  function longint first_after(int rank, longint cycle);
+  function int first_after(int rank, int cycle);
     foreach (log.ref_cycle[rank][i]) if (log.ref_cycle[rank][i] >= cycle) return log.ref_cycle[rank][i];
     return -1;
   endfunction

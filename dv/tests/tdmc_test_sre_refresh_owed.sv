@@ -49,9 +49,9 @@ class tdmc_test_sre_refresh_owed extends tdmc_scenario;
     int          latency;
     tdmc_axi_txn txn;
     longint      start = env.cycle();
-    longint      drop;
-    longint      ref_after;
-    longint      sre_after;
+    int          drop;
+    int          ref_after;
+    int          sre_after;
 
     refresh.start(longint'(env.phy.init_complete_cycle), cfg.timing.t_refi);
     while (log.sre_cycle[0].size() == 0 && env.cycle() - start < 20000) env.wait_cycles(1);
@@ -81,7 +81,7 @@ class tdmc_test_sre_refresh_owed extends tdmc_scenario;
     drain();
   endtask
 
-  static function longint first_after(int cycles[$], longint cycle);
+  static function int first_after(int cycles[$], int cycle);
     foreach (cycles[i]) if (cycles[i] >= cycle) return cycles[i];
     return -1;
   endfunction
