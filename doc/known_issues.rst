@@ -167,26 +167,11 @@ failure and does not fail CI. The reason given is what the failing run showed.
        admission and refresh changes port 2 gets 0.138 and 0.136 lines a
        cycle (69.3% and 68.3%, ``build/tb/obj/tdmc_tb`` with the plusargs of
        the ``sim`` target).
-   * - ``test_age_thresh_in_block``
-     - Not yet run with the mended ``a_age_urgent``, because the testbench
-       build did not finish. With the earlier checker it stopped at
-       15,464 ns (seed 74) on ``a_age_urgent`` of entry 0, in the PHY update
-       in which AGE_THRESH was lowered to 2.
-   * - ``test_age_thresh_toggle``
-     - Not yet run with the mended ``a_age_urgent``, because the testbench
-       build did not finish. With the earlier checker it stopped at
-       38,241 ns (seed 75) on ``a_age_urgent`` of entry 0.
-   * - ``test_postpone_limit_lowered``
-     - Not yet run with the mended ``a_owed_bound`` and ``a_gap_bound``,
-       because the testbench build did not finish. Its run on the earlier
-       checker (seed 76) did not finish either.
-   * - ``test_sre_refresh_owed``
-     - Not yet run with the mended ``a_req_held``, because the testbench
-       build did not finish, and not run on the earlier checker at seed 77.
    * - ``test_phyupd_refresh_deadline``
      - Not yet run with the mended ``a_owed_bound``, ``a_gap_bound`` and
-       rank model, because the testbench build did not finish, and not run
-       on the earlier checker at seed 78.
+       rank model, because the testbench build did not finish. On the
+       earlier checker it stopped at 33,621 ns (seed 78) on ``a_gap_bound``
+       of rank 0, inside the PHY update.
    * - ``test_witness_reserved_out``
      - The read reservations of ports 1 to 3 are set to 16 each and port 0
        reserves no read entry, so no read of port 0 is within its quota and
