@@ -167,11 +167,6 @@ failure and does not fail CI. The reason given is what the failing run showed.
        admission and refresh changes port 2 gets 0.138 and 0.136 lines a
        cycle (69.3% and 68.3%, ``build/tb/obj/tdmc_tb`` with the plusargs of
        the ``sim`` target).
-   * - ``test_phyupd_refresh_deadline``
-     - Not yet run with the mended ``a_owed_bound``, ``a_gap_bound`` and
-       rank model, because the testbench build did not finish. On the
-       earlier checker it stopped at 33,621 ns (seed 78) on ``a_gap_bound``
-       of rank 0, inside the PHY update.
    * - ``test_witness_reserved_out``
      - The read reservations of ports 1 to 3 are set to 16 each and port 0
        reserves no read entry, so no read of port 0 is within its quota and

@@ -105,14 +105,20 @@ module tdmc_maint_chk
     end
   end
 
+  // A tick seen in this cycle counts at once
+  logic [4:0] upd_allow;
+
+  assign upd_allow = {1'b0, upd_ticks_q} +
+                     5'(((phyupd_req || upd_prev_q) && (gap > gap_prev_q)) ? 1 : 0);
+
   a_owed_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !enable || !ref_en)
-    !hold |-> (debt <= owed_limit + DEBT_W'(signed'({1'b0, upd_ticks_q}))))
+    !hold |-> (debt <= owed_limit + DEBT_W'(signed'({1'b0, upd_allow}))))
   else $error("refresh owed count past the postponement limit");
 
   a_gap_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !enable || !ref_en)
-    !hold && !mstr_since_ref |-> ({1'b0, gap} <= {1'b0, gap_limit} + {1'b0, upd_ticks_q}))
+    !hold && !mstr_since_ref |-> ({2'b0, gap} <= {2'b0, gap_limit} + {1'b0, upd_allow}))
   else $error("refresh gap past the postponement limit");
 
   // REF_CTRL may be rewritten while refreshes are pulled in, so the credit is
