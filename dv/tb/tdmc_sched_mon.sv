@@ -59,7 +59,7 @@ module tdmc_sched_mon
                  entry_rank, entry_write, mode_write, cur_rank[0], next_write, next_rank[0], batch_end_valid,
                  int'(batch_end_cause), cas_q.valid, cas_q.write, cas_q.rank[0], act_q.valid, pre_q.valid,
                  64'(owner_valid), 64'(owner_hold), owner_idx);
-    if (rst_n) stats.urgent_cycles += longint'($countones(valid & urgent));
+    if (rst_n) stats.add_urgent(longint'($countones(valid & urgent)));
     cycle <= cycle + 1;
   end
 

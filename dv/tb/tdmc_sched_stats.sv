@@ -116,6 +116,10 @@ class tdmc_sched_stats;
     clear();
   endfunction
 
+  function void add_urgent(longint count);
+    urgent_cycles += count;
+  endfunction
+
   // ==========================================================================
   // Window
   // ==========================================================================

@@ -81,13 +81,13 @@ class tdmc_test_phyupd_refresh_deadline extends tdmc_scenario;
         previous = now;
       end
       $display("rank %0d: %0d REFs, the first after the update in cycle %0d", r, log.ref_cycle[r].size(),
-               first_after(r, drop));
+               first_after(log.ref_cycle[r], drop));
       check(after, $sformatf("rank %0d did not refresh within 256 cycles of the update's end", r));
     end
   endtask
 
-  function int first_after(int rank, int cycle);
-    foreach (log.ref_cycle[rank][i]) if (log.ref_cycle[rank][i] >= cycle) return log.ref_cycle[rank][i];
+  static function int first_after(int cycles[$], int cycle);
+    foreach (cycles[i]) if (cycles[i] >= cycle) return cycles[i];
     return -1;
   endfunction
 
