@@ -118,7 +118,7 @@ class tdmc_dfi_phy_model;
   int ctrlupd_max         = 1023;
   int phyupd_resp         = 64;
   int phymstr_max[4]      = '{1, 2, 4, 8};
-  int handshake_timeout   = 100000;
+  int handshake_timeout   = 131072;  // past a type-3 mastership at the largest T_REFI
   bit report_as_error     = 1'b1;
 
   // A core reset leaves the PHY running when set, so every read burst whose
@@ -735,6 +735,10 @@ class tdmc_dfi_phy_model;
     if (phyupd_want && !phyupd_req_drv) phyupd_req_cycle = cycle + 1;
     if (!phyupd_want && phyupd_req_drv) phyupd_drop_cycle = cycle + 1;
     phyupd_req_drv = phyupd_want;
+
+    // A PHY update holds back every REF, so each rank's refresh gap may
+    // grow by the cycles from the request to its fall
+    if (phyupd_req_drv) for (int r = 0; r < RANKS; r++) dram.refresh_extra[r] += 4;
     phyupd_ack_q   = phyupd_ack;
 
     // PHY master

@@ -26,6 +26,7 @@ module tdmc_maint_chk
     input mnt_op_e                  issue_op,
     input logic                     gnt,
     input logic                     mstr_active,
+    input logic                     phyupd_req,
     input logic                     mstr_sr,
     input logic                     zq_force_go,
     input logic                     ref_first,
@@ -58,14 +59,66 @@ module tdmc_maint_chk
   // ==========================================================================
   // Refresh interval bookkeeping
   // ==========================================================================
+  // REF_CTRL may lower POSTPONE_MAX below the refreshes already owed. The
+  // owed count and the gap are then judged against what they were at the
+  // write, and that bound follows them down as REFs pay them, so that they
+  // never rise again until they are back within the new limit.
+  logic signed [DEBT_W-1:0] owed_cap_q;
+  logic        [       3:0] gap_cap_q;
+  logic signed [DEBT_W-1:0] owed_limit;
+  logic        [       3:0] gap_limit;
+
+  assign owed_limit = (owed_cap_q > postpone_s) ? owed_cap_q : postpone_s;
+  assign gap_limit  = (gap_cap_q > postpone_limit) ? gap_cap_q : postpone_limit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      owed_cap_q <= '0;
+      gap_cap_q  <= '0;
+    end else begin
+      owed_cap_q <= (debt < owed_limit) ? debt : owed_limit;
+      gap_cap_q  <= (gap < gap_limit) ? gap : gap_limit;
+    end
+  end
+
+  // No REF is placed during a PHY update, so every tick that falls while
+  // dfi_phyupd_req is high, seen as a rise of the gap in the next cycle, may
+  // add to the owed count and the gap. The allowance lasts until both are
+  // back within the limit.
+  logic       upd_prev_q;
+  logic [3:0] gap_prev_q;
+  logic [3:0] upd_ticks_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      upd_prev_q  <= 1'b0;
+      gap_prev_q  <= '0;
+      upd_ticks_q <= '0;
+    end else begin
+      upd_prev_q <= phyupd_req;
+      gap_prev_q <= gap;
+      if ((phyupd_req || upd_prev_q) && (gap > gap_prev_q) && (upd_ticks_q != '1)) begin
+        upd_ticks_q <= upd_ticks_q + 4'd1;
+      end else if (!phyupd_req && !upd_prev_q && (debt <= owed_limit) && (gap <= gap_limit)) begin
+        upd_ticks_q <= '0;
+      end
+    end
+  end
+
+  // A tick seen in this cycle counts at once
+  logic [4:0] upd_allow;
+
+  assign upd_allow = {1'b0, upd_ticks_q} +
+                     5'(((phyupd_req || upd_prev_q) && (gap > gap_prev_q)) ? 1 : 0);
+
   a_owed_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !enable || !ref_en)
-    !hold |-> (debt <= postpone_s))
+    !hold |-> (debt <= owed_limit + DEBT_W'(signed'({1'b0, upd_allow}))))
   else $error("refresh owed count past the postponement limit");
 
   a_gap_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !enable || !ref_en)
-    !hold && !mstr_since_ref |-> (gap <= postpone_limit))
+    !hold && !mstr_since_ref |-> ({2'b0, gap} <= {2'b0, gap_limit} + {1'b0, upd_allow}))
   else $error("refresh gap past the postponement limit");
 
   // REF_CTRL may be rewritten while refreshes are pulled in, so the credit is
@@ -124,18 +177,22 @@ module tdmc_maint_chk
   // ==========================================================================
   // Requests
   // ==========================================================================
-  // Besides the hold, only a pulled-in REF that meets traffic and a REF that
-  // gives way to a top-class request may be given up
+  // Besides the hold, only a pulled-in REF that meets traffic, a REF that
+  // gives way to a top-class request and an SRE that a tick makes owe a
+  // refresh may be given up
   logic pullin_drop;
   logic top_drop;
+  logic sre_drop;
 
   assign pullin_drop = (issue_op == MNT_REF) && pending && (debt <= 0) && !window_open &&
                        !mstr_active;
   assign top_drop = ref_yield && (issue_op == MNT_REF) && top_pending && !last_moment;
+  assign sre_drop = (issue_op == MNT_SRE) && ref_en && (debt > 0);
 
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-    issue_req && !gnt && !hold && !pullin_drop && !top_drop && !(issue_op == MNT_PDE && pending) |=>
+    issue_req && !gnt && !hold && !pullin_drop && !top_drop && !sre_drop &&
+      !(issue_op == MNT_PDE && pending) |=>
       issue_req && $stable(
       issue_op
   ))
