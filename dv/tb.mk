@@ -135,13 +135,15 @@ $(TB_DIR)/obj/tdmc_tb: $(TB_GATE_SRCS)
 endif
 
 # A run passes only when the simulator exits cleanly and the testbench
-# printed its pass line
+# printed its pass line. The verdict line is printed again after the tail,
+# because the checkers' end-of-run figures can push it out of the tail.
 sim: tb
 	@rm -f $(TB_DIR)/$(TEST)_$(SEED).log
 	@$(call cov_prepare,$(TEST)_$(SEED))
 	@$(TB_DIR)/obj/tdmc_tb +TEST=$(TEST) $(TB_RUNFLAGS) $(TB_PLUSARGS) \
 	    > $(TB_DIR)/$(TEST)_$(SEED).log 2>&1; status=$$?; \
 	 tail -n 20 $(TB_DIR)/$(TEST)_$(SEED).log; \
+	 grep -m 1 "^TEST \(PASSED\|FAILED\)" $(TB_DIR)/$(TEST)_$(SEED).log; \
 	 if [ $$status -ne 0 ] || ! grep -q "^TEST PASSED: $(TEST) " $(TB_DIR)/$(TEST)_$(SEED).log; then \
 	   echo "sim: $(TEST) seed $(SEED) FAILED (log $(TB_DIR)/$(TEST)_$(SEED).log)"; exit 1; fi; \
 	 echo "sim: $(TEST) seed $(SEED) passed"
