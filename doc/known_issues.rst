@@ -135,38 +135,28 @@ failure and does not fail CI. The reason given is what the failing run showed.
        listed as failing.
    * - ``test_dr31_stream_share``
      - Port 2, guaranteed 0.199 lines a cycle (RATE_GUAR 51) and streaming
-       2 KB reads over rank 0, completes 0.149 lines a cycle at 8 Gb and
-       0.146 at 16 Gb (74.8% and 73.3% of its share) while port 0 floods row
-       misses into bank group 0 of rank 0 and ports 1 and 3 run as in
-       ``test_perf_share``, against 95% (seed 62, ``make -s -f dv/tb.mk
-       sim``). With the owner order by guaranteed rate it completed 0.127
-       and 0.137 (63.7% and 68.8%, ``make test COVERAGE=1``).
-       Before row runs and the owner order by guaranteed rate port 2 got
-       71.8% and 74.3%. Keeping 4 or 16 bursts outstanding on port 2 gave
-       the same figures, so the stream is not held back by its own issue
-       limit. A DRAM command trace at 8 Gb (seed 62, with the owner order by
-       guaranteed rate) shows that the wait is not confined to bank group 0.
-       The data bus is used in 45.2% of the cycles, and the stream's rows
-       serve 4.1 CAS per ACT in every bank group alike, against 128 lines
-       per row. Of 1,264 such rows, 720 were closed after three CAS or
-       fewer, 725 by a PRE within 20 cycles of the stream's last CAS, and a
-       closed row was opened again after a median of about 30 cycles (63 in
-       bank group 0). Port 2's reads issue only in read batches of rank 0,
-       which hold 7.0 CAS on average and start with 3.6 hits among 15.0
-       ready entries, and 2,986 of the 3,679 batches of all pairs end by the
-       idle exit. A stream row in a batch of another
-       rank or direction is protected neither by the current-batch hits
-       nor, once ROW_IDLE has passed, by the row run. In a copy of the RTL
-       port 2 got 74.8% and 73.3% without the owner order by guaranteed
-       rate (as this build), 70.8% with that order and with the rows that
-       it had closed ordered ahead of other rows of their bank (ports 1 and
-       3 then fell to 75.7% and 78.8%), and 62.2% without the order and with
-       rows that a port below its rate still hits kept from a PRE. No rule
-       was found that gives port 2 its share.
-       On the build that merges direction phases with the row-run,
-       admission and refresh changes port 2 gets 0.138 and 0.136 lines a
-       cycle (69.3% and 68.3%, ``build/tb/obj/tdmc_tb`` with the plusargs of
-       the ``sim`` target).
+       2 KB reads over rank 0, completes 0.138 lines a cycle at 8 Gb and
+       0.136 at 16 Gb (69.3% and 68.3% of its share, seed 62, ``make test
+       COVERAGE=1``) while port 0 floods row misses into bank group 0 of
+       rank 0 and ports 1 and 3 run as in ``test_perf_share``, against 95%.
+       Keeping 4 or 16 bursts outstanding on port 2 gave the same figures,
+       so the stream is not held back by its own issue limit. A DRAM
+       command trace at 8 Gb of an earlier build, which ordered the owners
+       by guaranteed rate, shows that the wait is not confined to bank
+       group 0. The data bus is used in 45.2% of the cycles, and the
+       stream's rows serve 4.1 CAS per ACT in every bank group alike,
+       against 128 lines per row. Of 1,264 such rows, 720 were closed after
+       three CAS or fewer, 725 by a PRE within 20 cycles of the stream's
+       last CAS, and a closed row was opened again after a median of about
+       30 cycles (63 in bank group 0). Port 2's reads issue only in read
+       batches of rank 0, which hold 7.0 CAS on average and start with 3.6
+       hits among 15.0 ready entries, and 2,986 of the 3,679 batches of all
+       pairs end by the idle exit. A stream row in a batch of another rank
+       or direction is protected neither by the current-batch hits nor,
+       once ROW_IDLE has passed, by the row run. Copies of the RTL that
+       ordered the rows a port below its rate had closed ahead of other rows
+       of their bank, or kept such rows from a PRE, gave port 2 70.8% and
+       62.2%. No rule was found that gives port 2 its share.
    * - ``test_witness_reserved_out``
      - The read reservations of ports 1 to 3 are set to 16 each and port 0
        reserves no read entry, so no read of port 0 is within its quota and
@@ -274,8 +264,8 @@ measured it.
        the cycle before, it gave 96.4% and 93.2%. Missed for a port that
        only writes, 60.4% (8 Gb) and 58.3% (16 Gb) of its share against
        three read streams, ``test_dr26_write_only_share``, and for a port
-       that streams 2 KB reads at a guarantee of 0.2 lines a cycle under the flood, 63.7% and
-       68.8% before direction phases, ``test_dr31_stream_share``.
+       that streams 2 KB reads at a guarantee of 0.2 lines a cycle under the flood, 69.3% and
+       68.3%, ``test_dr31_stream_share``.
    * - Latency-class bound
      - Missed at seeds 1 and 3 of ``test_owner_stress``, which CI does not
        run, 111 and 103 cycles against 96.0, on the build that merges
@@ -402,8 +392,8 @@ requirements ask.
        hands shared banks to whichever stream lags and keeps the two streams
        of a rank in the same banks. It did not help the case of R31 either,
        because the flooding port is below its own rate as well:
-       ``test_dr31_stream_share`` gave port 2 63.7% and 68.8% with it and
-       74.8% and 73.3% without it.
+       on an earlier build ``test_dr31_stream_share`` gave port 2 63.7% and
+       68.8% with it and 74.8% and 73.3% without it.
    * - Guaranteed-rate turn
      - The architecture lets any port below its guaranteed rate end a phase
        once the phase is GUAR_FLOOR cycles old. The scheduler differs in two
@@ -587,15 +577,13 @@ requirements ask.
        initialization units, but without a second initialization or the
        clock stop rules of the DFI unit.
    * - Clock target
-     - Missed before placement by 21.2 ps on an earlier RTL: ``make synth`` of
-       the full design without the direction phases failed nine endpoints of
-       the mode unit's ready counts (``ready_count`` -21.2 ps and
-       ``port_wr_ready`` -18.6 ps), reached from the timing engine's legality
-       state through an entry's ready flag. This build takes those sums from
-       members registered a cycle earlier, and a build with that change and
-       the direction phases gave +76.8 ps (710,562 cells). The final RTL of
-       this build, with the later owner-stress and idle-exit changes, has not
-       been synthesized, so the clock target is not shown for it.
+     - Met before placement only, with little margin. ``make synth`` of
+       this RTL at full size gives +19.8 ps at ``clk`` with its 50 ps setup
+       uncertainty, on paths from the configuration registers through the
+       pick stage into the owner choice's hold state. The full design is laid
+       out only unit by unit, and the scheduler run, which holds these paths,
+       has not finished (Layout below), so 400 MHz is not shown after
+       placement for them.
    * - Admission ready outputs
      - Met before placement. ``make synth SYNTH_TOP=tdmc_pnr_admit`` times
        the ten ready outputs of the admission wrapper (``port_rd_ready``,
@@ -633,37 +621,29 @@ requirements ask.
        register narrows the walk, SCRUB_POS is read only and the smallest
        capacity is 2^25 lines, so no run scrubs a storm line twice.
    * - Layout
-     - Two ``make pnr`` runs of nine, the register and admission runs, are
-       signed off under the present constraints (``make pnr RUN=regs``,
-       ``make pnr RUN=admit``, README). They add clock uncertainty (50 ps
-       setup and 20 ps hold at ``clk``), a BUFx2 driving cell on every input
-       and 4 fF on every output, and give every port a 25 ps hold budget.
-       The admission run signed off at its second attempt under them. The
-       maintenance run of this RTL reached global routing under them with
-       +60.2 ps of setup slack and no hold violation (1,762 hold buffers in
-       clock tree synthesis) and has not finished detailed routing. Its
-       first routing was killed by the system for lack of memory and its
-       second was stopped by mistake in its fourth iteration, with 246
-       violations left. The timing engine and maintenance rows met timing
-       under the earlier constraints only, and the maintenance run's units
-       (refresh, initialization with its PHY handshakes and DBI switch, DFI)
-       and the scheduler's idle close have changed since. The read path,
-       write path, profiler, port and scheduler runs have not finished under
-       any constraints, and the read path's capture has changed since its
-       last run. The write path's detailed routing was killed for lack of
-       memory at 19.4 GB, and the profiler run failed detailed placement in
-       clock tree synthesis at 24% utilization.
+     - Four ``make pnr`` runs of nine, the register, admission, maintenance
+       and read path runs, are signed off under the present constraints
+       (README, Layout). The timing engine run met timing under the earlier
+       constraints only, without clock uncertainty, drive or load. The other
+       four are missed, because none of their runs has finished on the 24 GB
+       build machine. The port run reached +2.1 ps of setup
+       slack after global routing at 40% utilization, and its detailed
+       routing needed 17.5 GB and had 13,819 violations at 90% of its first
+       iteration. The write path reached +7.7 ps after global routing, and
+       its detailed routing was killed for lack of memory at 19.4 GB. The
+       profiler failed detailed placement in clock tree synthesis at 24%
+       utilization and has not been run at the 15% it is now set to. The
+       scheduler at 16 entries has no finished stage on record. The netlist
+       of the whole design has no layout, so timing after placement is shown
+       only for the signed-off units.
    * - Gate-level simulation
-     - No netlist of this build's RTL has been synthesized or simulated, at
-       ENTRIES=16 or at full size, so ``make gate`` has not run on it. The
-       last netlist runs, of earlier commits, passed ``test_smoke`` and the
-       reset check from X at both sizes, but that reset check held every
-       input quiet and never started initialization, and ``test_smoke`` ran
-       fewer cycles than three refresh intervals. ``make gate`` now also runs
-       ``test_refresh_ranks`` and the initialization and refresh check from X.
-       On this RTL the check from X runs in ``make test`` on the Yosys
-       elaboration at ENTRIES=16 (``make -f dv/gate/gate.mk
-       init-check-rtl``), and ``test_refresh_ranks`` runs in Verilator.
+     - ``make gate`` passed on the ENTRIES=16 netlist of this RTL. The
+       full-size netlist of this RTL was synthesized (``make synth``) and not
+       simulated, so ``test_smoke``, ``test_refresh_ranks``, the reset check
+       from X and the initialization and refresh check from X have not run
+       on it (``make gate GATE_ENTRIES=``). The last full-size runs, of an
+       earlier commit, passed ``test_smoke`` and a reset check that held
+       every input quiet.
    * - PHY update against refresh
      - No REF is placed during a PHY update, and the refresh unit's
        last-moment lead has no allowance for one. A PHY update that holds the

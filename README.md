@@ -64,9 +64,9 @@ The specification is `doc/interface.rst`. Known issues are listed in
 
 ## Release
 
-Release 1.0 is not yet made. Two layout runs of nine are signed off under the
-present constraints, no netlist of this RTL has been simulated, the completion proof
-is done only in part, the age cap is not proved, the streaming target is missed, and so is
+Release 1.0 is not yet made. Four layout runs of nine are signed off under
+the present constraints, the full-size netlist of this RTL has not been
+simulated, the completion proof is done only in part, the age cap is not proved, the streaming target is missed, and so is
 the share of a port that only writes (see `doc/known_issues.rst`).
 
 ## Build and test
@@ -106,27 +106,24 @@ of each step and the compiler cache hits. The units and the top-level
 testbench are compiled once, with coverage, and the mutant copies reuse those
 builds from the cache.
 
-A fresh clone ran `.ci/run` with an empty HOME on eight cores in 33.5 minutes
-of wall time and 181 minutes of CPU time (user and system), against the aims
-of 30 minutes and about 180 minutes, with a layout run on two of the cores
-for its first 22 minutes. It ran 96 tests that passed, 0 unexpected failures
-and 7 known failures, `make formal` passed, and `make mutants-ci` killed 29
-of the 30 mutants (m04 survives, as listed). Its coverage step failed,
-because `test_witness_reserved_out` stops on an assertion and writes no
-coverage data. A later commit exempts that test with the other known
-failures, and `make coverage-report` on the same build then passed (99.4% of
-lines, 98.8% of branches, 144 of 152 bins hit and 8 excluded). The other later
-commits change only the README and the documents. The steps are listed below.
+A fresh clone ran `.ci/run` with an empty HOME on eight cores in 18.3 minutes
+of wall time and 105 minutes of CPU time (user and system), against the aims
+of 30 minutes and about 180 minutes. It ran 104 tests that passed, 0
+unexpected failures and 7 known failures, `make formal` passed, the coverage
+report passed with 99.4% of lines, 98.8% of branches and 144 of 152 bins hit
+(8 excluded), and `make mutants-ci` killed 29 of the 30 mutants (m04
+survives, as listed). The later commits change only the README and the
+documents. The steps are listed below.
 
 | Step | Wall s | CPU s (user and system) |
 | --- | --- | --- |
-| `make lint` | 48 | 165 |
-| `make elab` | 54 | 66 |
-| `make -f dv/tb.mk tb-lint` | 71 | 70 |
-| `make formal` (beside the tests) | 1,165 | 2,271 |
-| `make test COVERAGE=1` | 1,648 | 9,383 |
-| `make coverage-report` | 7 | 7 |
-| `make mutants-ci` | 172 | 1,173 |
+| `make lint` | 38 | 129 |
+| `make elab` | 41 | 52 |
+| `make -f dv/tb.mk tb-lint` | 41 | 42 |
+| `make formal` (beside the tests) | 544 | 1,291 |
+| `make test COVERAGE=1` | 835 | 5,201 |
+| `make coverage-report` | 5 | 5 |
+| `make mutants-ci` | 130 | 857 |
 
 ## Measured results
 
@@ -141,7 +138,7 @@ refresh running. The requirement's target is given beside each.
 | Utilization, random 64-byte accesses, 70% reads | 58.2% (8 Gb), 57.2% (16 Gb) | 55% | `test_perf_random` |
 | Worst share of ports 1 to 3 under a port-0 read row-miss flood | 96.3% (8 Gb), 95.1% (16 Gb) of guaranteed | 95% | `test_perf_share` |
 | Worst share of ports 1 to 3 under a port-0 write row-miss flood | 103.5% (8 Gb), 99.5% (16 Gb) of guaranteed | 95% | `test_perf_share_write` |
-| Share of a port streaming 2 KB reads at a guarantee of 0.2 lines a cycle under a port-0 read row-miss flood | 63.7% (8 Gb), 68.8% (16 Gb) of guaranteed | 95% | `test_dr31_stream_share` |
+| Share of a port streaming 2 KB reads at a guarantee of 0.2 lines a cycle under a port-0 read row-miss flood | 69.3% (8 Gb), 68.3% (16 Gb) of guaranteed | 95% | `test_dr31_stream_share` |
 | Share of a port that only writes, at a guarantee of 0.2 lines a cycle, against three read streams | 60.4% (8 Gb), 58.3% (16 Gb) of guaranteed | 95% | `test_dr26_write_only_share` |
 | Partial-write share of port 1 under a port-0 flood | 0.207 lines a cycle | 0.119 | `test_dr11_partial_share` |
 | Worst top-class read under the flood | 164 cycles (8 Gb), 254 (16 Gb) | 204, 284 | `test_perf_latency` |
@@ -206,8 +203,8 @@ DRAM command trace and the programmed timings.
 | Other | 12.5 | 12.6 | 9.4 | 9.3 | 9.6 | 9.6 | 10.4 | 9.5 |
 | Used | 65.8 | 65.4 | 62.4 | 61.5 | 45.5 | 46.4 | 46.8 | 46.1 |
 
-`make coverage` measured 99.3% of the design's lines and 98.9% of its branch
-arms against the 90% target. Of the 151 cover point bins, 143 are hit, every
+`make coverage` measured 99.4% of the design's lines and 98.8% of its branch
+arms against the 90% target. Of the 152 cover point bins, 144 are hit, every
 batch-end cause of the scheduler among them, and 8 are listed with their
 reasons in `dv/cov/exclusions.txt` (six raw-storage bins with DBI on, one bin
 that cannot exist and the init handshake with a command pending). The
@@ -239,23 +236,21 @@ ports are left out because resets are not yet buffered.
 
 | Figure | Value | Command |
 | --- | --- | --- |
-| Worst setup slack, `clk` at 2,500 ps | -21.2 ps | `make synth` |
-| Worst setup slack, `pclk` at 10,000 ps | +6,817.6 ps | `make synth` |
-| Cells | 698,190 | `make synth` |
-| Area | 94,600.3 um2 | `make synth` |
-| Run time, peak memory | 58 min of synthesis, 2.9 GB | `make synth` |
+| Worst setup slack, `clk` at 2,500 ps, 50 ps uncertainty | +19.8 ps | `make synth` |
+| Worst setup slack, `pclk` at 10,000 ps, 100 ps uncertainty | +6,674.6 ps | `make synth` |
+| Cells | 710,087 | `make synth` |
+| Area | 96,553.7 um2 | `make synth` |
+| Run time, peak memory | 96 min of synthesis beside two layout runs, 2.8 GB | `make synth` |
 
-The table gives a run on an earlier RTL, without the direction phases. One
-group of paths failed there: from the timing engine's legality state through
-an entry's ready flag into the mode unit's per-rank and direction counts of
-ready row hits (`ready_count`, -21.2 ps, 50 cells) and of ready writes per port
-(`port_wr_ready`, -18.6 ps). This build counts these sums from members
-registered a cycle earlier, and a run with that change and the direction
-phases gave +76.8 ps (710,562 cells, 96,614.2 um2, 44 min). The final RTL of
-this build has not been synthesized.
-The largest units are the 48 scheduler entries (86,304 cells), the owner
-choice (67,594), the ports' write buffers and read reorder logic (63,036 and
-61,853 over four ports) and the pick stage (61,265).
+The table gives this build's RTL. The worst paths run from the configuration
+registers through the scheduler's pick stage into the owner choice's hold
+state (`owner_hold`, +19.8 ps, 57 cells). The profiler's refresh hold leaves
+a register, because decoded from the profiler's phase it started a path
+through the refresh and handshake units into the same state, which
+`make synth` timed at -162.6 ps before the change.
+The largest units are the 48 scheduler entries (83,424 cells), the owner
+choice (66,380), the ports' write buffers and read reorder logic (63,036 and
+62,990 over four ports) and the pick stage (58,425).
 
 The design is far above the 40,000 cells that one layout run can take on the
 build machines, so `make pnr` lays it out unit by unit (see Layout below).
@@ -292,103 +287,63 @@ without both delays, an input without a driving cell, an output without a
 load, a clock without uncertainty, an unconstrained endpoint, an unfinished step, or a report
 that is missing or does not parse.
 
-The register and admission runs are signed off under the present
-constraints. The register run routes every net with no DRC violation and meets setup and hold at both
-corners in both clock domains, with 1,072 hold buffers added in clock tree
-synthesis, and its resets are timed with +704.9 ps recovery and +74.3 ps
-removal slack (`rst_n`) and +6,615.0 ps and +96.2 ps (`presetn`) at the slow
-corner. The admission run routes every net with no DRC violation and meets
-setup and hold at both corners, with 416 hold buffers added in clock tree
-synthesis, and its reset is timed with +470.1 ps recovery and +187.6 ps
-removal slack at the slow corner. No other run is signed off under them. The uncertainty, drive
-and load were added, and the hold budget lowered from 5% of the period, after
-every row but `admit` and `regs` was made. The other rows give the earlier
-constraints (no uncertainty, drive or load, 125 ps hold budget at `clk`), and
-their units must be laid out again. The RTL of the maintenance, scheduler
-and read path runs has also changed since.
+The register, admission, maintenance and read path runs are signed off
+under the present constraints. Each routes every net with no DRC violation
+and meets setup and hold at both corners in every clock domain. The hold
+repair added 1,072 buffers to the register run, 416 to the admission run,
+1,762 to the maintenance run and 173 to the read path run. At the slow
+corner the resets are timed with +704.9 ps recovery and +74.3 ps removal
+slack (`rst_n`) and +6,615.0 ps and +96.2 ps (`presetn`) in the register
+run, +470.1 ps and +187.6 ps in the admission run, +803.8 ps and +107.5 ps
+in the maintenance run and +1,409.9 ps and +68.7 ps in the read path run.
+The read path run was made in two parts on one copy of the tree, to global
+routing and then from the saved global route to the end. No other run is
+signed off under them. The `timing` row was made under the earlier
+constraints (no uncertainty, drive or load, 125 ps hold budget at `clk`), so
+that unit must be laid out again.
 
 The runs are listed below with their results, slack in ps at `clk` (2,500 ps)
 and at `pclk` (10,000 ps, in `regs` only). Every figure in a row comes from
 `make pnr RUN=<run>` for the run named in it. The port front end, four in
 `tdmc_top`, is laid out once, and the scheduler at 16 of its 48 entries. A die
 is sized by its cells or by its pins, whichever needs more, so the wide line
-interfaces of the write path set its utilization to 4%, and the 4,861 pins of
+interfaces of the write path set its utilization to 4%, and the 4,892 ports of
 the maintenance run set its utilization to 10%.
 
 | Run | Units | Size | Cells | Area um2 | WNS/WHS WC | WNS/WHS BC | DRC | Routed nets | Hours | Peak GB |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `timing` | `tdmc_timing` | full | 36,458 | 4,230.8 | +86.6 / +58.2 | +547.3 / +34.5 | 0 | 36,610 of 36,610 | 5.0 | 10.4 |
-| `rpath` | `tdmc_rpath` | full | not finished | | | | | | | |
+| `rpath` | `tdmc_rpath` | full | 33,380 | 4,857.8 | +643.2 / +45.9 | +807.3 / +19.2 | 0 | 33,869 of 33,869 | 1.08 | 11.3 |
 | `profiler` | `tdmc_profiler` | full | stopped in clock tree synthesis, detailed placement failed after 2,116 hold buffers | | | | | | | |
 | `regs` | `tdmc_csr`, `tdmc_errmgr`, `tdmc_scrub` | full | 37,203 | 4,784.1 | +397.4 / +37.4 at `clk`, +2,277.7 / +37.9 at `pclk` | +794.8 / +13.5 at `clk`, +2,398.0 / +20.0 at `pclk` | 0 | 38,686 of 38,686 | 4.11 | 14.8 |
 | `wpath` | `tdmc_wpath` | full | stopped in detailed routing at 19.4 GB, +7.7 ps setup after global routing | | | | | | | |
-| `port` | `tdmc_port` | one of four | not finished | | | | | | | |
+| `port` | `tdmc_port` | one of four | stopped in detailed routing, 13,819 violations at 90% of the first iteration at 17.5 GB, +2.1 ps setup after global routing | | | | | | | |
 | `admit` | `tdmc_admit`, `tdmc_addr_map` | full | 25,040 | 3,367.5 | +116.4 / +32.1 | +576.1 / +14.5 | 0 | 26,618 of 26,618 | 3.38 | 8.8 |
-| `maint` | `tdmc_refresh`, `tdmc_init`, `tdmc_dfi` | full | 20,463 | 2,191.8 | +188.6 / +93.8 | +624.2 / +3.9 | 0 | 22,607 of 22,607 | 0.65 | 8.9 |
+| `maint` | `tdmc_refresh`, `tdmc_init`, `tdmc_dfi` | full | 15,955 | 1,881.1 | +118.7 / +40.5 | +566.3 / +21.7 | 0 | 18,102 of 18,102 | 0.72 | 9.2 |
 | `sched` | `tdmc_sched` | 16 entries | not finished | | | | | | | |
 
-A first admission layout with the uncertainty, drive and load but the
-125 ps hold budget met both corners, and timed against the present SDC it
-missed hold by 6.7 ps at the slow corner and 2.8 ps at the fast one, on paths
-from configuration inputs to the region table's registers, because an input
-may now change 100 ps earlier than that layout assumed. The row above is the
-second run, from synthesis under the present SDC, of this build's admission
-RTL. The register run stopped twice in clock tree synthesis at the resizer's buffer
-limit of 7,701 hold buffers, first with the hold budget at 5% of the period
-(500 ps at `pclk`), then at 125 ps in both domains with 3,102 outputs still
-failing, before it was laid out at 25 ps.
-
-The timing engine and maintenance runs are the other finished runs, under
-the earlier constraints.
-The timing engine run was made in two parts on one copy of the tree: synthesis to global routing, then, in a later
-sitting, detailed routing to the end from the saved global route (the flow
-resumes from its stage results), 2 h 50 min of wall time for the second
-part. Its logic is unchanged since that copy was taken, and the configuration
-input has since gained the ports' write quota fields, which the timing
-engine does not read. It routes every net
-with no DRC violation and meets 2,500 ps at both corners, and the reset is
-timed with +1,059.1 ps recovery and +97.4 ps removal slack at the slow
+The timing engine run was made under the earlier constraints in two parts on
+one copy of the tree, synthesis to global routing and then detailed routing
+from the saved global route. Its logic is unchanged since. It routes every
+net with no DRC violation and meets 2,500 ps at both corners, and its reset
+is timed with +1,059.1 ps recovery and +97.4 ps removal slack at the slow
 corner. Hours and peak memory are summed and taken over all of its steps.
 
-The read path reached global routing with +590.0 ps of setup slack at the
-slow corner and no hold violation, and its detailed routing, which needs
-about 11 GB, was stopped in its first iteration to free the machine. The
-write path reached global routing with +7.7 ps of setup slack at the slow
-corner and no hold violation, after 7,983 hold buffers at its 50 ps margin.
-Its detailed routing was killed for lack of memory twice, the second time at
-19.4 GB in the first 10% of its first iteration, because the 4% utilization
-that its pins need makes a die of about 25 times its cell area. The
-profiler run did not fit its 5,570 pins at 35% utilization, and at 24% the
-2,116 hold buffers of its 1,706 registered outputs crowded the edge rows
-until detailed placement failed in clock tree synthesis, so it now runs at
-15%. One layout run of about 30,000 cells needs the machine to itself for
-several hours.
-
-Under the earlier constraints an admission run had stopped after clock tree
-synthesis at -504.7 ps on the outputs of the exclusive-monitor snoop, which is
-now registered, and the ten ready outputs had missed the port budget before
-placement by up to 255.8 ps. Admission now picks the requester of the next
-cycle, so every ready leaves a register. The maintenance run first stopped in clock tree synthesis, because
-counting the port delays from the ideal clock edge made about 3,000
-input-to-register paths fail hold by the tree's insertion delay and the hold
-repair reached its buffer limit. With the delays counted from the clock at a
-register of the block, 828 endpoints needed 1,132 hold buffers, and the run
-routed every net with no DRC violation and met setup at both corners and hold
-at the slow corner. It failed hold at the fast corner by 18.4 ps on
-`phymstr_late`, an output that leaves a register through a hold buffer and
-an output buffer. The hold repair is driven by the fast corner, where the
-other register-to-output paths end 1.0 to 7.0 ps above zero while the slow
-corner keeps +75.3 ps, so this path lost about 38 ps of its 20 ps margin
-between the global-route estimate and the extracted parasitics. Its reset was timed with +1,068.7 ps recovery and
-+189.2 ps removal slack at the slow corner. The hours in its row count only
-the final run from synthesis, not the two stopped before it. A second
-attempt with a 50 ps hold margin stopped in clock tree synthesis at the
-resizer's buffer limit (3,095 hold buffers). With a 30 ps margin the run
-routes every net with no DRC violation and meets setup and hold at both
-corners (+3.9 ps hold at the fast corner), which is the row above. Its reset
-is timed with +913.9 ps recovery and +223.7 ps removal slack at the slow
-corner. Its refresh arbiter, PHY handshakes and DBI switch have changed
-since.
+The port run reached global routing with +2.1 ps of setup slack at the slow
+corner after 3,661 hold buffers, at the flow's default utilization of 40%
+(9,858 um2 of cells). Its detailed routing needed 17.5 GB and still had
+13,819 violations at 90% of its first iteration after 33 minutes, when it
+was stopped. The write path reached global routing with +7.7 ps of setup
+slack and no hold violation after 7,983 hold buffers at its 50 ps margin,
+and its detailed routing was killed twice for lack of memory, the second
+time at 19.4 GB, because the 4% utilization that its pins need makes a die
+of about 25 times its cell area. The profiler run did not fit its 5,570
+pins at 35% utilization, and at 24% the 2,116 hold buffers of its 1,706
+registered outputs crowded the edge rows until detailed placement failed in
+clock tree synthesis. It is set to 15% and has not been run there. The
+scheduler run at 16 entries has never finished. The build machine has 24 GB,
+and build folders are not kept between sittings, so a run must finish in
+one.
 
 ### Gate-level simulation
 
@@ -432,23 +387,22 @@ one read port. Four checks run on the same netlist.
 so in its output. `make gate GATE_ENTRIES=` takes the full-size netlist of
 `make synth` instead.
 
-No netlist of this build's RTL has been simulated. The checks below are
-those of this build's RTL, and the netlist columns give the last netlist
-runs, which were of earlier commits.
+The table gives the checks of this build's RTL. `make gate` passed on the
+ENTRIES=16 netlist of this RTL (496,702 cells, 66 minutes of synthesis at
+1.7 GB). The full-size netlist of this RTL was synthesized by `make synth`
+(see Synthesis above) but not simulated, so the full-size column gives the
+last runs, which were of an earlier commit whose reset check held every input
+quiet.
 
 | Check | This RTL | Netlist, ENTRIES=16 | Netlist, full size | Command |
 | --- | --- | --- | --- | --- |
 | Cell functions against the flow's models | netlist only | passed, 185 cells | same cells | `make -f dv/gate/gate.mk cells-check` |
-| `test_smoke`, seed 1 | passed | passed, earlier commit | passed, earlier commit | `make -f dv/tb.mk sim TB_GATE=1` |
-| `test_refresh_ranks`, seed 66 | passed | not run | not run | `make -f dv/tb.mk sim TB_GATE=1 TEST=refresh_ranks SEED=66` |
-| Reset from X, each of three reset orders | netlist only | passed, earlier commit | passed, earlier commit | `make -f dv/gate/gate.mk xcheck` |
-| Initialization and refresh from X | passed at ENTRIES=16 | not run | not run | `make -f dv/gate/gate.mk init-check-rtl`, `init-check` |
+| `test_smoke`, seed 1 | passed | passed | passed, earlier commit | `make -f dv/tb.mk sim TB_GATE=1` |
+| `test_refresh_ranks`, seed 66 | passed | passed, 24 REFs a rank, longest gap 3,172 nCK | not run | `make -f dv/tb.mk sim TB_GATE=1 TEST=refresh_ranks SEED=66` |
+| Reset from X, each of three reset orders | netlist only | passed | passed, earlier commit | `make -f dv/gate/gate.mk xcheck` |
+| Initialization and refresh from X | passed at ENTRIES=16 | passed, 9 REFs a rank, longest gap 300 of 600 cycles | not run | `make -f dv/gate/gate.mk init-check-rtl`, `init-check` |
 
-Before the mend of the rank index in the refresh arbiter, the RTL check from
-X failed with X on the chip selects four cycles after initialization, where
-Yosys had reduced the arbiter to rank 0 alone. The earlier netlist runs took
-a testbench build of 40 minutes at 3.7 GB and a synthesis of 90 minutes at
-ENTRIES=16, and a build of 20 minutes at 5.2 GB at full size.
+The earlier full-size runs took a testbench build of 20 minutes at 5.2 GB.
 
 ### Residual error rates
 
