@@ -742,8 +742,10 @@ requirements ask.
        unbound, the drain limit raised and ``+WATCHDOG=20000000``,
        ``test_random`` (seed 8) on such a copy was stopped by ``a_progress``
        of port 1 at clk cycle 4,520,484, after a gap of 4,515,356 cycles
-       against its limit of 4,515,355. ``a_req_stable``, ``a_pullin_bound``
-       and the new ``a_pullin_floor`` have not been run against one.
+       against its limit of 4,515,355. ``a_req_stable``, ``a_pullin_bound``,
+       ``a_pullin_floor``, and the mended ``a_age_urgent``, ``a_owed_bound``,
+       ``a_gap_bound``, ``a_req_held`` and ``a_rank_busy`` and the rank
+       model's widened tREFI limit have not been run against one.
    * - Simulation speed
      - The top-level testbench is compiled at -O1 for a short build, which
        costs about 12% simulation time on the long performance tests. Unit
