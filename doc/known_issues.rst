@@ -637,13 +637,11 @@ requirements ask.
        of the whole design has no layout, so timing after placement is shown
        only for the signed-off units.
    * - Gate-level simulation
-     - ``make gate`` passed on the ENTRIES=16 netlist of this RTL. The
-       full-size netlist of this RTL was synthesized (``make synth``) and not
-       simulated, so ``test_smoke``, ``test_refresh_ranks``, the reset check
-       from X and the initialization and refresh check from X have not run
-       on it (``make gate GATE_ENTRIES=``). The last full-size runs, of an
-       earlier commit, passed ``test_smoke`` and a reset check that held
-       every input quiet.
+     - ``make gate`` passed on the ENTRIES=16 netlist of this RTL. On the
+       full-size netlist (``make gate GATE_ENTRIES=``) the cell check,
+       ``test_smoke`` and ``test_refresh_ranks`` passed, and the reset check
+       from X and the initialization and refresh check from X, which run in
+       Icarus, had not finished when this list was written.
    * - PHY update against refresh
      - No REF is placed during a PHY update, and the refresh unit's
        last-moment lead has no allowance for one. A PHY update that holds the
