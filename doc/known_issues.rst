@@ -639,9 +639,9 @@ requirements ask.
    * - Gate-level simulation
      - ``make gate`` passed on the ENTRIES=16 netlist of this RTL. On the
        full-size netlist (``make gate GATE_ENTRIES=``) the cell check,
-       ``test_smoke`` and ``test_refresh_ranks`` passed, and the reset check
-       from X and the initialization and refresh check from X, which run in
-       Icarus, had not finished when this list was written.
+       ``test_smoke``, ``test_refresh_ranks`` and the reset check from X in
+       each order passed, and the initialization and refresh check from X
+       had not finished when this list was written.
    * - PHY update against refresh
      - No REF is placed during a PHY update, and the refresh unit's
        last-moment lead has no allowance for one. A PHY update that holds the

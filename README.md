@@ -65,8 +65,8 @@ The specification is `doc/interface.rst`. Known issues are listed in
 ## Release
 
 Release 1.0 is not yet made. Four layout runs of nine are signed off under
-the present constraints, the checks from X have not finished on the
-full-size netlist, the completion proof is done only in part, the age cap is not proved, the streaming target is missed, and so is
+the present constraints, the initialization check from X has not finished
+on the full-size netlist, the completion proof is done only in part, the age cap is not proved, the streaming target is missed, and so is
 the share of a port that only writes (see `doc/known_issues.rst`).
 
 ## Build and test
@@ -390,16 +390,17 @@ so in its output. `make gate GATE_ENTRIES=` takes the full-size netlist of
 The table gives the checks of this build's RTL. `make gate` passed on the
 ENTRIES=16 netlist of this RTL (496,702 cells, 66 minutes of synthesis at
 1.7 GB). On the full-size netlist of `make synth` (see Synthesis above),
-`make gate GATE_ENTRIES=` passed the cell check, `test_smoke` and
-`test_refresh_ranks`, after a testbench build of 22 minutes at 5.5 GB. Its
-two Icarus checks from X had not finished when this table was written.
+`make gate GATE_ENTRIES=` passed the cell check, `test_smoke`,
+`test_refresh_ranks` and the reset check from X in each order, after a
+testbench build of 22 minutes at 5.5 GB. Its initialization and refresh
+check from X had not finished when this table was written.
 
 | Check | This RTL | Netlist, ENTRIES=16 | Netlist, full size | Command |
 | --- | --- | --- | --- | --- |
 | Cell functions against the flow's models | netlist only | passed, 185 cells | same cells | `make -f dv/gate/gate.mk cells-check` |
 | `test_smoke`, seed 1 | passed | passed | passed | `make -f dv/tb.mk sim TB_GATE=1` |
 | `test_refresh_ranks`, seed 66 | passed | passed, 24 REFs a rank, longest gap 3,172 nCK | passed, 24 REFs a rank, longest gap 3,203 nCK | `make -f dv/tb.mk sim TB_GATE=1 TEST=refresh_ranks SEED=66` |
-| Reset from X, each of three reset orders | netlist only | passed | not finished | `make -f dv/gate/gate.mk xcheck` |
+| Reset from X, each of three reset orders | netlist only | passed | passed | `make -f dv/gate/gate.mk xcheck` |
 | Initialization and refresh from X | passed at ENTRIES=16 | passed, 9 REFs a rank, longest gap 300 of 600 cycles | not finished | `make -f dv/gate/gate.mk init-check-rtl`, `init-check` |
 
 
