@@ -1888,13 +1888,23 @@ for a PHY update that does not hold the DFI inside a rank's last-moment lead. An
 that does can lengthen that rank's gap by up to the cycles from the request to
 its fall.
 
-With CTRL.CTRLUPD_EN set, a controller update is requested after every ZQCS,
-once the data bus is idle and no configured rank has its forced-refresh window
-open. A ZQCS issued while an update waits or runs is followed by an update of
-its own. New ACT and CAS to every rank are blocked while the update waits for
-the data bus to go idle, but not while an open window defers it. A PHY update
-request seen while an open window defers the update starts the update at once,
-because the PHY update holds the window's REF back. No command is
+With CTRL.CTRLUPD_EN set, every ZQCS makes a controller update owed. An owed
+update starts once no PHY update, and no PHY mastership with CTRL.PHYMSTR_EN
+set, is requested or in progress and STATUS.MR_BUSY is 0, so those handshakes
+and a run-time MR write go first, in that order. The MR writes of a DBI switch
+are separate run-time MR writes, and an owed update can start between two of
+them. Every ZQCS placed on the DFI before the cycle in which the update starts
+shares it, and a later one makes another update owed. In this section an update
+waits from its start until ``dfi_ctrlupd_req`` rises, and runs from then until
+``dfi_ctrlupd_ack`` is low after the request has dropped. It waits for the data
+bus to be idle and for no configured rank to have its forced-refresh window
+open. A PHY mastership request or a run-time MR write seen while an update
+waits or runs is served after it ends. Clearing CTRL.CTRLUPD_EN drops an owed
+update and one that still waits for the data bus or an open window. New ACT and
+CAS to every rank are blocked while the update waits for the data bus to go
+idle, but not while an open window defers it. A PHY update request seen while
+an open window defers the update starts the update at once, because the PHY
+update holds the window's REF back. No command is
 on the DFI from two cycles before ``dfi_ctrlupd_req`` rises until
 ``dfi_ctrlupd_ack`` is low after the request has dropped. ``dfi_ctrlupd_req``
 comes from the DFI output register, like the commands. With
