@@ -218,6 +218,34 @@ package tdmc_scenario_pkg;
 
   endclass
 
+  // Longest wait for a response over the ports, from one tdmc_response_gap
+  // each. The lowest port is reported on a tie.
+  class tdmc_response_gaps;
+
+    tdmc_response_gap gap[];
+
+    function new(tdmc_tb_env env, int ports);
+      gap = new[ports];
+      foreach (gap[p]) gap[p] = new(env, p);
+    endfunction
+
+    function int longest_port();
+      longest_port = 0;
+      foreach (gap[p]) if (gap[p].longest > gap[longest_port].longest) longest_port = p;
+    endfunction
+
+    function longint longest();
+      return gap[longest_port()].longest;
+    endfunction
+
+    function void report();
+      int p = longest_port();
+      $display("longest wait with transactions outstanding: %0d cycles on port %0d, ending in cycle %0d",
+               gap[p].longest, p, gap[p].longest_end);
+    endfunction
+
+  endclass
+
   // ==========================================================================
   // CAS slots lost by cause
   // ==========================================================================

@@ -79,7 +79,7 @@ class tdmc_test_ctrlupd_back_to_back extends tdmc_scenario;
   int                   min_updates  = 5;
   tdmc_dfi_hold_monitor holds;
   tdmc_ctrlupd_watch    watch;
-  tdmc_response_gap     gaps[PORTS];
+  tdmc_response_gaps    gaps;
 
   function new(tdmc_tb_env env);
     super.new(env);
@@ -107,7 +107,6 @@ class tdmc_test_ctrlupd_back_to_back extends tdmc_scenario;
 
   virtual task body();
     longint longest;
-    int     longest_port;
     int     served_before;
     int     max_hold = cfg.ctrlupd_max > cfg.ctrlupd_min ? cfg.ctrlupd_max : cfg.ctrlupd_min;
 
@@ -117,7 +116,7 @@ class tdmc_test_ctrlupd_back_to_back extends tdmc_scenario;
     env.phy.ctrlupd_busy      = -1;
     holds = new(env.phy, cfg.phyupd_resp);
     watch = new(env.phy, rng, TAIL_MAX, max_hold);
-    foreach (gaps[p]) gaps[p] = new(env, p);
+    gaps  = new(env, PORTS);
 
     stop_traffic = 1'b0;
     for (int p = 0; p < PORTS; p++) begin
@@ -145,16 +144,8 @@ class tdmc_test_ctrlupd_back_to_back extends tdmc_scenario;
     env.wait_cycles(1500);
 
     // Longest wait of a port with transactions outstanding
-    longest      = 0;
-    longest_port = 0;
-    foreach (gaps[p]) begin
-      if (gaps[p].longest > longest) begin
-        longest      = gaps[p].longest;
-        longest_port = p;
-      end
-    end
-    $display("longest wait with transactions outstanding: %0d cycles on port %0d, ending in cycle %0d", longest,
-             longest_port, gaps[longest_port].longest_end);
+    gaps.report();
+    longest = gaps.longest();
     $display("DFI hold violations: %0d", holds.violations.size());
 
     check(watch.updates >= min_updates,

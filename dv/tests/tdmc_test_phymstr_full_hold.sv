@@ -38,7 +38,7 @@ class tdmc_test_phymstr_full_hold extends tdmc_scenario;
   localparam int READ_PERCENT = 20;
 
   tdmc_phymstr_watch watch;
-  tdmc_response_gap  gaps[PORTS];
+  tdmc_response_gaps gaps;
   bit [31:0]         status_held;
   bit [31:0]         status_after;
 
@@ -73,10 +73,9 @@ class tdmc_test_phymstr_full_hold extends tdmc_scenario;
     int       latency;
     longint   requested;
     longint   longest;
-    int       longest_port;
 
     watch = new(env.phy);
-    foreach (gaps[p]) gaps[p] = new(env, p);
+    gaps  = new(env, PORTS);
 
     stop_traffic = 1'b0;
     for (int p = 0; p < PORTS; p++) begin
@@ -102,16 +101,8 @@ class tdmc_test_phymstr_full_hold extends tdmc_scenario;
     drain();
 
     // Longest wait of a port with transactions outstanding
-    longest      = 0;
-    longest_port = 0;
-    foreach (gaps[p]) begin
-      if (gaps[p].longest > longest) begin
-        longest      = gaps[p].longest;
-        longest_port = p;
-      end
-    end
-    $display("longest wait with transactions outstanding: %0d cycles on port %0d, ending in cycle %0d", longest,
-             longest_port, gaps[longest_port].longest_end);
+    gaps.report();
+    longest = gaps.longest();
 
     check(latency >= 0, "type-3 PHY mastership never acknowledged");
     check(latency < 0 || watch.granted_cycles >= hold,
