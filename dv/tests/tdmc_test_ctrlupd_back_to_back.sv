@@ -106,9 +106,8 @@ class tdmc_test_ctrlupd_back_to_back extends tdmc_scenario;
   endfunction
 
   virtual task body();
-    longint longest;
-    int     served_before;
-    int     max_hold = cfg.ctrlupd_max > cfg.ctrlupd_min ? cfg.ctrlupd_max : cfg.ctrlupd_min;
+    int served_before;
+    int max_hold = cfg.ctrlupd_max > cfg.ctrlupd_min ? cfg.ctrlupd_max : cfg.ctrlupd_min;
 
     $display("%0d rank(s), DFI_CTRLUPD.MIN %0d, MAX %0d, POSTPONE_MAX %0d", cfg.two_ranks ? 2 : 1,
              cfg.ctrlupd_min, cfg.ctrlupd_max, cfg.postpone_max);
@@ -145,7 +144,6 @@ class tdmc_test_ctrlupd_back_to_back extends tdmc_scenario;
 
     // Longest wait of a port with transactions outstanding
     gaps.report();
-    longest = gaps.longest();
     $display("DFI hold violations: %0d", holds.violations.size());
 
     check(watch.updates >= min_updates,
