@@ -621,18 +621,16 @@ requirements ask.
        register narrows the walk, SCRUB_POS is read only and the smallest
        capacity is 2^25 lines, so no run scrubs a storm line twice.
    * - Layout
-     - Four ``make pnr`` runs of nine, the register, admission, maintenance
-       and read path runs, are signed off under the present constraints
-       (README, Layout). The timing engine run met timing under the earlier
-       constraints only, without clock uncertainty, drive or load. The other
-       four are missed, because none of their runs has finished on the 24 GB
-       build machine. The port run reached +2.1 ps of setup
-       slack after global routing at 40% utilization, and its detailed
+     - Five ``make pnr`` runs of nine, the register, admission, maintenance,
+       read path and profiler runs, are signed off under the present
+       constraints (README, Layout). The timing engine run met timing under
+       the earlier constraints only, without clock uncertainty, drive or
+       load. The other three are missed, because none of their runs has
+       finished on the 24 GB build machine. The port run reached +2.1 ps of
+       setup slack after global routing at 40% utilization, and its detailed
        routing needed 17.5 GB and had 13,819 violations at 90% of its first
        iteration. The write path reached +7.7 ps after global routing, and
        its detailed routing was killed for lack of memory at 19.4 GB. The
-       profiler failed detailed placement in clock tree synthesis at 24%
-       utilization and has not been run at the 15% it is now set to. The
        scheduler at 16 entries has no finished stage on record. The netlist
        of the whole design has no layout, so timing after placement is shown
        only for the signed-off units.
@@ -641,7 +639,22 @@ requirements ask.
        full-size netlist (``make gate GATE_ENTRIES=``) the cell check,
        ``test_smoke``, ``test_refresh_ranks`` and the reset check from X in
        each order passed, and the initialization and refresh check from X
-       had not finished when this list was written.
+       fails: X reaches ``dfi_cs_n``, ``dfi_act_n``, ``dfi_address`` and
+       ``dfi_odt`` from cycle 1,097, before the first REF. Traced back
+       through the netlist, it starts at the scheduler's ``next_write``
+       register (``u_sched.u_mode``), which stays X through the reset. The
+       mapped logic computes its next value under reset as ``q & ~s & s``
+       for an internal net ``s``, which is 0 for every value but X in a
+       four-state simulator. A Yosys SAT proof on that unit's netlist, run
+       by hand with the flops left free, shows the next value is 0 whenever
+       ``rst_n`` is low. From there X spreads through ``mode_write``,
+       ``cur_rank_q`` and the owner groups to the pick stage. The same check
+       passes on the RTL at full size (``make -f dv/gate/gate.mk
+       init-check-rtl INIT_ENTRIES=``) and on the ENTRIES=16 netlist, and the
+       two-state gate-level runs reset the same netlist from random values.
+       No check yet proves every register's reset on the netlist, so the
+       four-state check cannot tell such a case from a register that is
+       really left unreset.
    * - PHY update against refresh
      - No REF is placed during a PHY update, and the refresh unit's
        last-moment lead has no allowance for one. A PHY update that holds the

@@ -64,9 +64,10 @@ The specification is `doc/interface.rst`. Known issues are listed in
 
 ## Release
 
-Release 1.0 is not yet made. Four layout runs of nine are signed off under
-the present constraints, the initialization check from X has not finished
-on the full-size netlist, the completion proof is done only in part, the age cap is not proved, the streaming target is missed, and so is
+Release 1.0 is not yet made. Five layout runs of nine are signed off under
+the present constraints, the initialization check from X fails on the
+full-size netlist, where one scheduler register keeps X through the reset in
+a four-state simulator although its mapped logic resets it, the completion proof is done only in part, the age cap is not proved, the streaming target is missed, and so is
 the share of a port that only writes (see `doc/known_issues.rst`).
 
 ## Build and test
@@ -240,7 +241,7 @@ ports are left out because resets are not yet buffered.
 | Worst setup slack, `pclk` at 10,000 ps, 100 ps uncertainty | +6,674.6 ps | `make synth` |
 | Cells | 710,087 | `make synth` |
 | Area | 96,553.7 um2 | `make synth` |
-| Run time, peak memory | 96 min of synthesis beside two layout runs, 2.8 GB | `make synth` |
+| Run time, peak memory | 39 min beside one layout run, 3.7 GB | `make synth` |
 
 The table gives this build's RTL. The worst paths run from the configuration
 registers through the scheduler's pick stage into the owner choice's hold
@@ -287,15 +288,17 @@ without both delays, an input without a driving cell, an output without a
 load, a clock without uncertainty, an unconstrained endpoint, an unfinished step, or a report
 that is missing or does not parse.
 
-The register, admission, maintenance and read path runs are signed off
-under the present constraints. Each routes every net with no DRC violation
-and meets setup and hold at both corners in every clock domain. The hold
-repair added 1,072 buffers to the register run, 416 to the admission run,
-1,762 to the maintenance run and 173 to the read path run. At the slow
-corner the resets are timed with +704.9 ps recovery and +74.3 ps removal
-slack (`rst_n`) and +6,615.0 ps and +96.2 ps (`presetn`) in the register
-run, +470.1 ps and +187.6 ps in the admission run, +803.8 ps and +107.5 ps
-in the maintenance run and +1,409.9 ps and +68.7 ps in the read path run.
+The register, admission, maintenance, read path and profiler runs are
+signed off under the present constraints. Each routes every net with no DRC
+violation and meets setup and hold at both corners in every clock domain.
+The hold repair added 1,072 buffers to the register run, 416 to the
+admission run, 1,762 to the maintenance run, 173 to the read path run and
+826 to the profiler run. At the slow corner the resets are timed with
++704.9 ps recovery and +74.3 ps removal slack (`rst_n`) and +6,615.0 ps and
++96.2 ps (`presetn`) in the register run, +470.1 ps and +187.6 ps in the
+admission run, +803.8 ps and +107.5 ps in the maintenance run, +1,409.9 ps
+and +68.7 ps in the read path run and +975.9 ps and +123.1 ps in the
+profiler run.
 The read path run was made in two parts on one copy of the tree, to global
 routing and then from the saved global route to the end. No other run is
 signed off under them. The `timing` row was made under the earlier
@@ -307,14 +310,15 @@ and at `pclk` (10,000 ps, in `regs` only). Every figure in a row comes from
 `make pnr RUN=<run>` for the run named in it. The port front end, four in
 `tdmc_top`, is laid out once, and the scheduler at 16 of its 48 entries. A die
 is sized by its cells or by its pins, whichever needs more, so the wide line
-interfaces of the write path set its utilization to 4%, and the 4,892 ports of
-the maintenance run set its utilization to 10%.
+interfaces of the write path set its utilization to 4%, the 5,570 ports of
+the profiler run set its utilization to 15%, and the 4,892 ports of the
+maintenance run set its utilization to 10%.
 
 | Run | Units | Size | Cells | Area um2 | WNS/WHS WC | WNS/WHS BC | DRC | Routed nets | Hours | Peak GB |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `timing` | `tdmc_timing` | full | 36,458 | 4,230.8 | +86.6 / +58.2 | +547.3 / +34.5 | 0 | 36,610 of 36,610 | 5.0 | 10.4 |
 | `rpath` | `tdmc_rpath` | full | 33,380 | 4,857.8 | +643.2 / +45.9 | +807.3 / +19.2 | 0 | 33,869 of 33,869 | 1.08 | 11.3 |
-| `profiler` | `tdmc_profiler` | full | stopped in clock tree synthesis, detailed placement failed after 2,116 hold buffers | | | | | | | |
+| `profiler` | `tdmc_profiler` | full | 33,587 | 4,754.9 | +692.8 / +31.1 | +1,251.1 / +14.0 | 0 | 34,294 of 34,294 | 0.90 | 15.8 |
 | `regs` | `tdmc_csr`, `tdmc_errmgr`, `tdmc_scrub` | full | 37,203 | 4,784.1 | +397.4 / +37.4 at `clk`, +2,277.7 / +37.9 at `pclk` | +794.8 / +13.5 at `clk`, +2,398.0 / +20.0 at `pclk` | 0 | 38,686 of 38,686 | 4.11 | 14.8 |
 | `wpath` | `tdmc_wpath` | full | stopped in detailed routing at 19.4 GB, +7.7 ps setup after global routing | | | | | | | |
 | `port` | `tdmc_port` | one of four | stopped in detailed routing, 13,819 violations at 90% of the first iteration at 17.5 GB, +2.1 ps setup after global routing | | | | | | | |
@@ -337,13 +341,9 @@ was stopped. The write path reached global routing with +7.7 ps of setup
 slack and no hold violation after 7,983 hold buffers at its 50 ps margin,
 and its detailed routing was killed twice for lack of memory, the second
 time at 19.4 GB, because the 4% utilization that its pins need makes a die
-of about 25 times its cell area. The profiler run did not fit its 5,570
-pins at 35% utilization, and at 24% the 2,116 hold buffers of its 1,706
-registered outputs crowded the edge rows until detailed placement failed in
-clock tree synthesis. It is set to 15% and has not been run there. The
-scheduler run at 16 entries has never finished. The build machine has 24 GB,
-and build folders are not kept between sittings, so a run must finish in
-one.
+of about 25 times its cell area. The scheduler run at 16 entries has never
+finished. The build machine has 24 GB and does not keep build folders, so
+a run must finish in one go.
 
 ### Gate-level simulation
 
