@@ -243,7 +243,9 @@ pnr-%:
 # second for eight refresh limits of both ranks with the rank model's
 # refresh checks. In Icarus it runs the reset check from X in each reset
 # order, and the reset from X followed by APB programming, initialization
-# and the refresh of both ranks. Every check always runs, and any failing, a
+# and the refresh of both ranks. Yosys's SAT solver then proves that every
+# flop mapped with a reset takes its reset value while the reset is held
+# (dv/gate/reset_proof.py). Every check always runs, and any failing, a
 # missing netlist or tool, or a time-out fails the target. The default is the
 # netlist at ENTRIES=16 from the same config, synthesized under build/gate.
 # GATE_ENTRIES= (empty) takes the netlist of make synth instead.
@@ -293,9 +295,10 @@ gate: gate-synth
 	 fi; \
 	 timeout $(GATE_SIM_TIMEOUT) $(GATE_XCHECK) xcheck || failed=1; \
 	 timeout $(GATE_SIM_TIMEOUT) $(GATE_XCHECK) init-check || failed=1; \
+	 timeout $(GATE_SIM_TIMEOUT) $(GATE_XCHECK) reset-proof || failed=1; \
 	 if [ $$failed -ne 0 ]; then echo "gate: FAILED at $(GATE_SIZE)"; exit 1; fi; \
-	 echo "gate: cell models, tests $(GATE_TESTS), the reset check from X and the initialization and" \
-	      "refresh check passed at $(GATE_SIZE)"
+	 echo "gate: cell models, tests $(GATE_TESTS), the reset check from X, the initialization and" \
+	      "refresh check and the reset proof passed at $(GATE_SIZE)"
 
 # ----------------------------------------------------------------------------
 # Residual error rates (outside CI)

@@ -635,26 +635,27 @@ requirements ask.
        of the whole design has no layout, so timing after placement is shown
        only for the signed-off units.
    * - Gate-level simulation
-     - ``make gate`` passed on the ENTRIES=16 netlist of this RTL. On the
-       full-size netlist (``make gate GATE_ENTRIES=``) the cell check,
-       ``test_smoke``, ``test_refresh_ranks`` and the reset check from X in
-       each order passed, and the initialization and refresh check from X
-       fails: X reaches ``dfi_cs_n``, ``dfi_act_n``, ``dfi_address`` and
-       ``dfi_odt`` from cycle 1,097, before the first REF. Traced back
-       through the netlist, it starts at the scheduler's ``next_write``
-       register (``u_sched.u_mode``), which stays X through the reset. The
-       mapped logic computes its next value under reset as ``q & ~s & s``
-       for an internal net ``s``, which is 0 for every value but X in a
-       four-state simulator. A Yosys SAT proof on that unit's netlist, run
-       by hand with the flops left free, shows the next value is 0 whenever
-       ``rst_n`` is low. From there X spreads through ``mode_write``,
-       ``cur_rank_q`` and the owner groups to the pick stage. The same check
-       passes on the RTL at full size (``make -f dv/gate/gate.mk
-       init-check-rtl INIT_ENTRIES=``) and on the ENTRIES=16 netlist, and the
-       two-state gate-level runs reset the same netlist from random values.
-       No check yet proves every register's reset on the netlist, so the
-       four-state check cannot tell such a case from a register that is
-       really left unreset.
+     - ``make gate`` passed on the ENTRIES=16 netlist of this RTL, before the
+       reset proof was added, and the reset proof has not been run on that
+       netlist. On the full-size netlist (``make gate GATE_ENTRIES=``) the
+       cell check, ``test_smoke``, ``test_refresh_ranks``, the reset check
+       from X in each order and the reset proof passed, and the
+       initialization and refresh check from X fails: X reaches
+       ``dfi_cs_n``, ``dfi_act_n``, ``dfi_address`` and ``dfi_odt`` from
+       cycle 1,097, before the first REF. Traced back through the netlist, it
+       starts at the scheduler's ``next_write`` register (``u_sched.u_mode``),
+       which stays X through the reset. The mapped logic computes its next
+       value under reset as ``q & ~s & s`` for an internal net ``s``, which is
+       0 for every value but X in a four-state simulator. The reset proof
+       (``make -f dv/gate/gate.mk reset-proof``) shows that this register and
+       every other flop mapped with a reset take their reset value while
+       ``rst_n`` is low. From ``next_write`` the X spreads through
+       ``mode_write``, ``cur_rank_q`` and the owner groups to the pick stage.
+       The same check passes on the RTL at full size (``make -f
+       dv/gate/gate.mk init-check-rtl INIT_ENTRIES=``) and on the ENTRIES=16
+       netlist, and the two-state gate-level runs reset the same netlist from
+       random values. The reset proof does not see a register that the RTL
+       resets but that synthesis maps without a reset in its name.
    * - PHY update against refresh
      - No REF is placed during a PHY update, and the refresh unit's
        last-moment lead has no allowance for one. A PHY update that holds the

@@ -19,7 +19,7 @@ GATE_INIT     := $(GATE_DIR)/init/tdmc_gate_init.vvp
 GATE_CELL_LIBS := $(sort $(foreach group,AO OA INVBUF SIMPLE SEQ, \
                     $(wildcard $(GATE_LIB_DIR)/asap7sc7p5t_$(group)_RVT_TT_nldm_*.lib*)))
 
-.PHONY: xcheck xcheck-build cells-check init-check init-check-rtl
+.PHONY: xcheck xcheck-build cells-check init-check init-check-rtl reset-proof
 
 # ----------------------------------------------------------------------------
 # Cell models
@@ -100,6 +100,29 @@ init-check: $(GATE_INIT)
 	 grep "^X:\|^ERROR\|^rank\|^INITCHECK" $$log; \
 	 if [ $$status -ne 0 ] || ! grep -q "^INITCHECK PASSED" $$log; then \
 	   echo "init-check: FAILED with status $$status (log $$log)"; exit 1; fi
+
+# ----------------------------------------------------------------------------
+# Reset proof
+# ----------------------------------------------------------------------------
+# Every flop that the netlist maps with a synchronous reset takes its reset
+# value while rst_n (presetn on the APB side) is low, proved module by module
+# by Yosys's SAT solver with every flop left free. A four-state simulator can
+# miss this where the mapped logic gives the reset value as a & ~a. The
+# registers that the RTL leaves unreset but synthesis maps with a reset are
+# waived in dv/gate/reset_waivers.txt.
+RESET_PROOF_JOBS ?= 4
+
+reset-proof:
+	@command -v $(YOSYS) >/dev/null || { echo "reset-proof: $(YOSYS) missing"; exit 1; }
+	@test -s $(GATE_NETLIST) || { echo "reset-proof: netlist $(GATE_NETLIST) missing"; exit 1; }
+	@test -n "$(GATE_CELL_LIBS)" || { echo "reset-proof: Liberty files missing in '$(GATE_LIB_DIR)'"; exit 1; }
+	@mkdir -p $(GATE_DIR)/reset_proof
+	@timeout $(GATE_TIMEOUT) python3 dv/gate/reset_proof.py --netlist $(GATE_NETLIST) --lib $(GATE_CELL_LIBS) \
+	    --waivers dv/gate/reset_waivers.txt --work $(GATE_DIR)/reset_proof --yosys $(YOSYS) \
+	    --jobs $(RESET_PROOF_JOBS) > $(GATE_DIR)/reset_proof.log 2>&1; status=$$?; \
+	 cat $(GATE_DIR)/reset_proof.log; \
+	 if [ $$status -ne 0 ] || ! grep -q "^RESETPROOF PASSED" $(GATE_DIR)/reset_proof.log; then \
+	   echo "reset-proof: FAILED with status $$status (log $(GATE_DIR)/reset_proof.log)"; exit 1; fi
 
 # ----------------------------------------------------------------------------
 # The same check on the RTL

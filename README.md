@@ -87,7 +87,7 @@ flow for ASAP7, Python 3 and ccache.
 | `make synth` | OpenROAD flow synthesis of `tdmc_top` (or `SYNTH_TOP=<unit>`) and slow-corner timing |
 | `make pnr` | OpenROAD flow layout unit by unit (or `RUN=<run>`), timed at the slow and fast corners |
 | `make residual` | Residual error rates per coding mode, polarity and data set |
-| `make gate` | The cell functions against the flow's models, and the synthesized netlist in `test_smoke`, `test_refresh_ranks`, a reset check from X and an initialization and refresh check from X (Icarus) |
+| `make gate` | The cell functions against the flow's models, and the synthesized netlist in `test_smoke`, `test_refresh_ranks`, a reset check from X and an initialization and refresh check from X (Icarus), and a SAT proof of every mapped reset (Yosys) |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make formal`,
 `make test COVERAGE=1`, `make coverage-report` and `make mutants-ci`.
@@ -350,7 +350,7 @@ a run must finish in one go.
 `make gate` simulates the synthesized netlist of `tdmc_top`. The port
 buffers' `fakeregfile_32x46` macros are simulated by
 `dv/macros/fakeregfile_32x46.sv`, which has the LEF pins, one write port and
-one read port. Four checks run on the same netlist.
+one read port. Five checks run on the same netlist.
 
 - The cell functions. `dv/gate/gate_cells.py` writes every cell of the ASAP7
   RVT Liberty files as one assignment, or one clocked process for a flop, and
@@ -382,6 +382,18 @@ one read port. Four checks run on the same netlist.
   value as known, the same testbench also runs in `make test` on the RTL as
   Yosys elaborates it, without mapping or constant X (`make -f
   dv/gate/gate.mk init-check-rtl`).
+- A reset proof (`dv/gate/reset_proof.py`, `make -f dv/gate/gate.mk
+  reset-proof`). Yosys names each flop after the register it was mapped
+  from, and for every flop named with a synchronous reset, module by module,
+  its SAT solver proves that the flop's next value is its reset value while
+  `rst_n` (`presetn` on the APB side) is low, with every flop, macro and
+  submodule output left free. A four-state simulator cannot show this where
+  the mapped logic gives the reset value as `a & ~a`. Registers that the RTL
+  leaves unreset but that synthesis maps with a reset, because they take a
+  constant under some condition, are waived one by one in
+  `dv/gate/reset_waivers.txt`, and a waiver that matches no such flop fails
+  the proof. It does not see a register that the RTL resets but that
+  synthesis maps without a reset in its name.
 
 `make gate` synthesizes the netlist at ENTRIES=16 under `build/gate` and says
 so in its output. `make gate GATE_ENTRIES=` takes the full-size netlist of
@@ -389,11 +401,15 @@ so in its output. `make gate GATE_ENTRIES=` takes the full-size netlist of
 
 The table gives the checks of this build's RTL. `make gate` passed on the
 ENTRIES=16 netlist of this RTL (496,702 cells, 66 minutes of synthesis at
-1.7 GB). On the full-size netlist of `make synth` (see Synthesis above),
-`make gate GATE_ENTRIES=` passed the cell check, `test_smoke`,
-`test_refresh_ranks` and the reset check from X in each order, after a
-testbench build of 22 minutes at 5.5 GB. Its initialization and refresh
-check from X had not finished when this table was written.
+1.7 GB), before the reset proof was added. On the full-size netlist of
+`make synth` (see Synthesis above), `make gate GATE_ENTRIES=` passed the
+cell check, `test_smoke`, `test_refresh_ranks` and the reset check from X in
+each order, and failed the initialization and refresh check from X, in 27
+minutes at 7.0 GB. X reaches the DFI chip selects from cycle 1,097, because
+the scheduler's `next_write` register stays X through the reset: its mapped
+next value under reset is `q & ~s & s` for an internal net `s`. The reset
+proof on the same netlist shows that register, and every other flop mapped
+with a reset, takes its reset value (see `doc/known_issues.rst`).
 
 | Check | This RTL | Netlist, ENTRIES=16 | Netlist, full size | Command |
 | --- | --- | --- | --- | --- |
@@ -401,7 +417,8 @@ check from X had not finished when this table was written.
 | `test_smoke`, seed 1 | passed | passed | passed | `make -f dv/tb.mk sim TB_GATE=1` |
 | `test_refresh_ranks`, seed 66 | passed | passed, 24 REFs a rank, longest gap 3,172 nCK | passed, 24 REFs a rank, longest gap 3,203 nCK | `make -f dv/tb.mk sim TB_GATE=1 TEST=refresh_ranks SEED=66` |
 | Reset from X, each of three reset orders | netlist only | passed | passed | `make -f dv/gate/gate.mk xcheck` |
-| Initialization and refresh from X | passed at ENTRIES=16 | passed, 9 REFs a rank, longest gap 300 of 600 cycles | not finished | `make -f dv/gate/gate.mk init-check-rtl`, `init-check` |
+| Initialization and refresh from X | passed at ENTRIES=16 and at full size | passed, 9 REFs a rank, longest gap 300 of 600 cycles | failed, X on `dfi_cs_n` from cycle 1,097 | `make -f dv/gate/gate.mk init-check-rtl`, `init-check` |
+| Reset proof | netlist only | not run | passed: 20,034 of 66,481 flops mapped with a reset, 19,770 reset, 264 waived | `make -f dv/gate/gate.mk reset-proof` |
 
 
 ### Residual error rates
