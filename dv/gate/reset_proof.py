@@ -189,6 +189,12 @@ def main():
     modules = [((m.group(1)[1:] if m.group(1).startswith("\\") else m.group(1)), m.group(0))
                for m in MODULE_RE.finditer(text)]
     all_flops = len(ANY_FLOP_RE.findall(text))
+    # Every flop named with a reset must be one the proof reads
+    named = len(re.findall(r"\$_SDFFC?E?_P[NP][01][NP]?_\s*\(", text))
+    parsed = len(FLOP_RE.findall(text))
+    if named != parsed:
+        print("reset-proof: %d flops are named with a reset but %d are read" % (named, parsed))
+        return 1
     if not modules:
         print("reset-proof: no module in %s" % args.netlist)
         return 1
