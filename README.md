@@ -65,10 +65,12 @@ The specification is `doc/interface.rst`. Known issues are listed in
 ## Release
 
 Release 1.0 is not yet made. Five layout runs of nine are signed off under
-the present constraints, the initialization check from X fails on the
+the present constraints, and the initialization check from X fails on the
 full-size netlist, where one scheduler register keeps X through the reset in
-a four-state simulator although its mapped logic resets it, the completion proof is done only in part, the age cap is not proved, the streaming target is missed, and so is
-the share of a port that only writes (see `doc/known_issues.rst`).
+a four-state simulator although the reset proof shows its mapped logic
+resets it. The completion proof is done only in part, the age cap is not
+proved, the streaming target is missed, and so is the share of a port that
+only writes (see `doc/known_issues.rst`).
 
 ## Build and test
 
