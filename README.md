@@ -109,24 +109,26 @@ of each step and the compiler cache hits. The units and the top-level
 testbench are compiled once, with coverage, and the mutant copies reuse those
 builds from the cache.
 
-A fresh clone ran `.ci/run` with an empty HOME on eight cores in 18.3 minutes
-of wall time and 105 minutes of CPU time (user and system), against the aims
+A fresh clone ran `.ci/run` with an empty HOME on eight cores in 18.9 minutes
+of wall time and 132 minutes of CPU time (user and system, summed over the
+steps below), against the aims
 of 30 minutes and about 180 minutes. It ran 104 tests that passed, 0
 unexpected failures and 7 known failures, `make formal` passed, the coverage
 report passed with 99.4% of lines, 98.8% of branches and 144 of 152 bins hit
 (8 excluded), and `make mutants-ci` killed 29 of the 30 mutants (m04
-survives, as listed). The later commits change only the README and the
-documents. The steps are listed below.
+survives, as listed). The later commits change only the README, the
+documents and the reset proof, which CI does not run. The steps are listed
+below.
 
 | Step | Wall s | CPU s (user and system) |
 | --- | --- | --- |
-| `make lint` | 38 | 129 |
-| `make elab` | 41 | 52 |
-| `make -f dv/tb.mk tb-lint` | 41 | 42 |
-| `make formal` (beside the tests) | 544 | 1,291 |
-| `make test COVERAGE=1` | 835 | 5,201 |
-| `make coverage-report` | 5 | 5 |
-| `make mutants-ci` | 130 | 857 |
+| `make lint` | 39 | 134 |
+| `make elab` | 48 | 58 |
+| `make -f dv/tb.mk tb-lint` | 39 | 39 |
+| `make formal` (beside the tests) | 537 | 1,257 |
+| `make test COVERAGE=1` | 843 | 5,391 |
+| `make coverage-report` | 7 | 6 |
+| `make mutants-ci` | 149 | 1,056 |
 
 ## Measured results
 
