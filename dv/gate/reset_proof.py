@@ -48,18 +48,19 @@ def module_path(name):
     return name.split("$tdmc_top.", 1)[1] if "$tdmc_top." in name else name
 
 
-def yosys_script(libs, src, top, sets, proves):
+def yosys_head(libs, src, top):
+    """Reads the cell functions and one module, flattened."""
     lines = ["read_liberty -ignore_miss_func %s" % lib for lib in libs["comb"]]
     lines += ["read_liberty -lib %s" % lib for lib in libs["seq"]]
-    lines += [
-        "read_verilog %s" % src,
-        "hierarchy -top %s" % escape("\\" + top),
-        "flatten",
-        "sat -ignore_unknown_cells %s %s" % (
-            " ".join("-set %s 0" % r for r in sets),
-            " ".join("-prove %s %s" % (escape(d), v) for d, v in proves)),
-    ]
+    lines += ["read_verilog %s" % src, "hierarchy -top %s" % escape("\\" + top), "flatten"]
     return "\n".join(lines) + "\n"
+
+
+def sat_line(sets, proves, selection=""):
+    """One SAT call with the resets held low, proving every (net, value) pair."""
+    return "sat -ignore_unknown_cells %s %s %s\n" % (
+        " ".join("-set %s 0" % r for r in sets),
+        " ".join("-prove %s %s" % (escape(d), v) for d, v in proves), selection)
 
 
 def run_yosys(args, work, tag, script_text):
@@ -84,7 +85,7 @@ def verdicts(text):
 
 def run_proof(args, libs, work, tag, src, top, sets, proves):
     """One proof of every pair at once: proved, failed, timeout or error."""
-    text = run_yosys(args, work, tag, yosys_script(libs, src, top, sets, proves))
+    text = run_yosys(args, work, tag, yosys_head(libs, src, top) + sat_line(sets, proves))
     if text is None:
         return "timeout"
     found = verdicts(text)
@@ -97,19 +98,37 @@ def run_each(args, libs, work, tag, src, top, sets, proves):
     """One proof a pair, each over the input cone of its net only. Returns a
     list of proved/failed, or None when the log does not give one verdict a
     pair."""
-    head = yosys_script(libs, src, top, sets, []).rsplit("sat ", 1)[0]
-    lines = []
+    script = yosys_head(libs, src, top)
     for d, v in proves:
-        cone = "w:%s %%ci* %s" % (escape(d), " ".join("w:%s" % r for r in sets))
-        lines.append("sat -ignore_unknown_cells %s -prove %s %s %s" % (
-            " ".join("-set %s 0" % r for r in sets), escape(d), v, cone))
-    text = run_yosys(args, work, tag, head + "\n".join(lines) + "\n")
+        script += sat_line(sets, [(d, v)], "w:%s %%ci* %s" % (escape(d), " ".join("w:%s" % r for r in sets)))
+    text = run_yosys(args, work, tag, script)
     if text is None:
         return None
     found = verdicts(text)
     if len(found) != len(proves):
         return None
     return ["proved" if ok else "failed" for ok, _ in found]
+
+
+def prove_halves(args, libs, work, tag, src, top, sets, group):
+    """Proves the (flop, net, value) triples at once, splitting a part that
+    fails until each failing flop stands alone. Returns (failing flops,
+    error)."""
+    failing = []
+    pending = [group]
+    step = 0
+    while pending:
+        part = pending.pop()
+        step += 1
+        part_tag = "%s_%d" % (tag, step)
+        result = run_proof(args, libs, work, part_tag, src, top, sets, [(d, v) for _, d, v in part])
+        if result == "failed" and len(part) > 1:
+            pending += [part[:len(part) // 2], part[len(part) // 2:]]
+        elif result == "failed":
+            failing.append(part[0][0])
+        elif result != "proved":
+            return failing, "proof %s (log %s.log)" % (result, os.path.join(work, part_tag))
+    return failing, None
 
 
 def waived(waivers, name, flop):
@@ -129,43 +148,30 @@ def check_module(args, libs, work, waivers, index, name, text):
     with open(src, "w") as f:
         f.write(text + "\n")
     failing = []
-    groups = ([], [])
-    for cell, flop, kind, pol, value, clk, d, qpin in flops:
+    plain = []
+    excused = []
+    for _cell, flop, _kind, _pol, value, _clk, d, qpin in flops:
         if qpin != "Q":
             return name, len(flops), 0, [], "flop %s drives QN, which the proof does not model" % flop
         if d in ties:
             if ties[d] != value:
                 failing.append(flop)
         else:
-            groups[bool(waived(waivers, name, flop))].append((flop, d, value))
-    if (groups[0] or groups[1]) and not sets:
+            (excused if waived(waivers, name, flop) else plain).append((flop, d, value))
+    if (plain or excused) and not sets:
         return name, len(flops), 0, failing, "no reset input among %s" % ", ".join(RESETS)
     tag = "m%03d" % index
-    for k, group in enumerate(groups):
-        if not group:
-            continue
-        if k == 0:
-            # Halves that fail are split until each failing flop stands alone
-            pending = [group]
-            step = 0
-            while pending:
-                part = pending.pop()
-                step += 1
-                part_tag = "%s_%d" % (tag, step)
-                result = run_proof(args, libs, work, part_tag, src, name, sets, [(d, v) for _, d, v in part])
-                if result == "failed" and len(part) > 1:
-                    pending += [part[:len(part) // 2], part[len(part) // 2:]]
-                elif result == "failed":
-                    failing.append(part[0][0])
-                elif result != "proved":
-                    return name, len(flops), 0, failing, "proof %s (log %s.log)" % (
-                        result, os.path.join(work, part_tag))
-            continue
-        each = run_each(args, libs, work, "%s_each%d" % (tag, k), src, name, sets, [(d, v) for _, d, v in group])
+    if plain:
+        found, error = prove_halves(args, libs, work, tag, src, name, sets, plain)
+        failing += found
+        if error:
+            return name, len(flops), 0, failing, error
+    if excused:
+        each = run_each(args, libs, work, tag + "_each", src, name, sets, [(d, v) for _, d, v in excused])
         if each is None:
-            return name, len(flops), 0, failing, "flop by flop proof did not finish (log %s_each%d.log)" % (
-                os.path.join(work, tag), k)
-        failing += [flop for (flop, _, _), r in zip(group, each) if r == "failed"]
+            return name, len(flops), 0, failing, "flop by flop proof did not finish (log %s_each.log)" % (
+                os.path.join(work, tag))
+        failing += [flop for (flop, _, _), r in zip(excused, each) if r == "failed"]
     return name, len(flops), len(flops) - len(failing), failing, None
 
 
@@ -189,12 +195,7 @@ def main():
     modules = [((m.group(1)[1:] if m.group(1).startswith("\\") else m.group(1)), m.group(0))
                for m in MODULE_RE.finditer(text)]
     all_flops = len(ANY_FLOP_RE.findall(text))
-    # Every flop named with a reset must be one the proof reads
     named = len(re.findall(r"\$_SDFFC?E?_P[NP][01][NP]?_\s*\(", text))
-    parsed = len(FLOP_RE.findall(text))
-    if named != parsed:
-        print("reset-proof: %d flops are named with a reset but %d are read" % (named, parsed))
-        return 1
     if not modules:
         print("reset-proof: no module in %s" % args.netlist)
         return 1
@@ -235,6 +236,10 @@ def main():
             status = 1
     if total == 0:
         print("reset-proof: no flop mapped with a reset in %s" % args.netlist)
+        status = 1
+    # Every flop named with a reset must be one the proof read
+    if named != total:
+        print("reset-proof: %d flops are named with a reset but %d were read" % (named, total))
         status = 1
     if unwaived:
         status = 1
