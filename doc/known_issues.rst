@@ -648,8 +648,9 @@ requirements ask.
        value under reset as ``q & ~s & s`` for an internal net ``s``, which is
        0 for every value but X in a four-state simulator. The reset proof
        (``make -f dv/gate/gate.mk reset-proof``) shows that this register and
-       every other flop mapped with a reset take their reset value while
-       ``rst_n`` is low. From ``next_write`` the X spreads through
+       every other flop mapped with a reset, apart from the 264 waived ones
+       whose RTL has no reset, take their reset value while ``rst_n`` is
+       low. From ``next_write`` the X spreads through
        ``mode_write``, ``cur_rank_q`` and the owner groups to the pick stage.
        The same check passes on the RTL at full size (``make -f
        dv/gate/gate.mk init-check-rtl INIT_ENTRIES=``) and on the ENTRIES=16

@@ -413,7 +413,8 @@ minutes at 7.0 GB. X reaches the DFI chip selects from cycle 1,097, because
 the scheduler's `next_write` register stays X through the reset: its mapped
 next value under reset is `q & ~s & s` for an internal net `s`. The reset
 proof on the same netlist shows that register, and every other flop mapped
-with a reset, takes its reset value (see `doc/known_issues.rst`).
+with a reset apart from the 264 waived ones whose RTL has no reset, takes
+its reset value (see `doc/known_issues.rst`).
 
 | Check | This RTL | Netlist, ENTRIES=16 | Netlist, full size | Command |
 | --- | --- | --- | --- | --- |
