@@ -199,10 +199,16 @@ PNR_PARAMS_sched := ENTRIES 16
 # The profiler's 5,570 pins need 26% or less, and at 24% the hold buffers of
 # its 1,706 registered outputs crowded the edge rows until detailed placement
 # failed in clock tree synthesis. The register run's 5,680 pins did not fit
-# the perimeter at 25%.
+# the perimeter at 25%. The write path's 11,183 pins fitted on M4 and M5 two
+# tracks apart only at 4%, and on that die the clock tree's skew asked for
+# over 10,000 hold buffers, past the resizer's limit. Its pins go on M4 to M7
+# one track apart instead (22,440 places at 20%).
 PNR_UTIL_profiler := 15
 PNR_UTIL_regs     := 22
-PNR_UTIL_wpath    := 4
+PNR_UTIL_wpath    := 20
+PNR_PINS_H_wpath  := M4 M6
+PNR_PINS_V_wpath  := M5 M7
+PNR_PINS_ARGS_wpath := -min_distance 1 -min_distance_in_tracks
 PNR_UTIL_admit    := 30
 PNR_UTIL_maint    := 10
 
@@ -213,14 +219,16 @@ PNR_UTIL_maint    := 10
 # 3,095 hold buffers in clock tree synthesis, and the profiler run failed
 # detailed placement after 2,299.
 PNR_HOLD_maint    := 30
-PNR_HOLD_wpath    := 50
+PNR_HOLD_wpath    := 30
 
 PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK) \
                DESIGN_NAME=$(PNR_TOP_$*) NUM_CORES=$(PNR_CORES) \
                $(if $(PNR_PARAMS_$*),VERILOG_TOP_PARAMS="$(PNR_PARAMS_$*)") \
                $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*)) \
-               $(if $(PNR_HOLD_$*),HOLD_SLACK_MARGIN=$(PNR_HOLD_$*))
+               $(if $(PNR_HOLD_$*),HOLD_SLACK_MARGIN=$(PNR_HOLD_$*)) \
+               $(if $(PNR_PINS_H_$*),IO_PLACER_H="$(PNR_PINS_H_$*)" IO_PLACER_V="$(PNR_PINS_V_$*)") \
+               $(if $(PNR_PINS_ARGS_$*),PLACE_PINS_ARGS="$(PNR_PINS_ARGS_$*)")
 
 # A run that fails does not stop the others, so the report at the end gives
 # every run, and the units of tdmc_top that no run holds when RUN is all runs.
