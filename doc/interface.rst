@@ -1871,14 +1871,14 @@ so it reaches the DFI in the second cycle after the rise. The request is
 acknowledged in the first cycle, from the fourth after it rises, in which the
 data bus is idle. A request that waits for the bus is therefore acknowledged
 exactly D + 2 cycles after the last CAS on the DFI. A PHY update request seen
-while a controller update waits or runs is acknowledged in the second cycle
-after the first cycle in which ``dfi_ctrlupd_req`` and ``dfi_ctrlupd_ack`` are
-both low, and no command is placed in between. This can be sooner than the
-fourth cycle after the request rises, because the controller update already
-holds every command. A PHY update request seen while a PHY mastership is being
-prepared ends the preparation, which starts again after the update, with its
-response count kept. One seen while a mastership is acknowledged waits for the
-mastership to end. A run-time MR write not yet passed to the scheduler waits
+while a controller update waits or runs, or in the first cycle in which
+``dfi_ctrlupd_req`` and ``dfi_ctrlupd_ack`` are both low once it has run, is
+acknowledged in the second cycle after that cycle, and no command is placed in
+between. This can be sooner than the fourth cycle after the request rises,
+because the controller update already holds every command. A PHY update request
+seen while a PHY mastership is being prepared ends the preparation, which
+starts again after the update, with its response count kept. One seen while a
+mastership is acknowledged waits for the mastership to end. A run-time MR write not yet passed to the scheduler waits
 for the update, and one already passed is held with every other command.
 
 No REF is placed during a PHY update, and the last-moment lead of section 10.3
