@@ -221,12 +221,19 @@ PNR_UTIL_maint    := 10
 PNR_HOLD_maint    := 30
 PNR_HOLD_wpath    := 30
 
+# The setup repair of the port and timing runs stopped at +2.1 and +6.3 ps
+# after global routing, which the parasitics extracted after detailed routing
+# can take, so they repair setup to 20 ps.
+PNR_SETUP_port    := 20
+PNR_SETUP_timing  := 20
+
 PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK) \
                DESIGN_NAME=$(PNR_TOP_$*) NUM_CORES=$(PNR_CORES) \
                $(if $(PNR_PARAMS_$*),VERILOG_TOP_PARAMS="$(PNR_PARAMS_$*)") \
                $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*)) \
                $(if $(PNR_HOLD_$*),HOLD_SLACK_MARGIN=$(PNR_HOLD_$*)) \
+               $(if $(PNR_SETUP_$*),SETUP_SLACK_MARGIN=$(PNR_SETUP_$*)) \
                $(if $(PNR_PINS_H_$*),IO_PLACER_H="$(PNR_PINS_H_$*)" IO_PLACER_V="$(PNR_PINS_V_$*)") \
                $(if $(PNR_PINS_ARGS_$*),PLACE_PINS_ARGS="$(PNR_PINS_ARGS_$*)")
 
