@@ -1080,6 +1080,10 @@ read result, its rank is not blocked for maintenance, and its row is open. A
 pressing entry is one that is urgent, of class 3, or a write, RMW or scrub
 that blocks a waiting read through the chain (an inheriting entry).
 
+The scheduler takes every register field it reads from a copy that it loads
+each cycle, so a register write reaches the rules of this section one cycle
+after it reaches the register file.
+
 Direction rules
 ~~~~~~~~~~~~~~~
 
@@ -1131,11 +1135,11 @@ phase can issue, and an exit ranked above PHASE in section 10.5.2 that keeps
 the direction adds one more.
 
 The CAS on the interface in a cycle was picked in the cycle before, and the
-PHASE exit of the pick cycle reads SCHED_PHASE of that cycle. A value written
-at run time therefore applies from the first pick that sees it. When it is
-below the CAS that the running phase has issued, the phase ends by the PHASE
-exit in the cycle the value arrives, and the CAS picked under the old value
-still issues in the phase.
+PHASE exit of the pick cycle reads the scheduler's copy of SCHED_PHASE in that
+cycle. A value written at run time therefore applies from the first pick that
+sees it. When it is below the CAS that the running phase has issued, the phase
+ends by the PHASE exit in the first cycle in which the copy holds the value,
+and the CAS picked under the old value still issues in the phase.
 
 SCHED_PHASE 0 turns the length rule off, so a phase then turns only by the
 watermark, pressing, guaranteed-rate and idle rules. That setting keeps the

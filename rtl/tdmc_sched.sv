@@ -37,6 +37,22 @@ module tdmc_sched
   localparam int unsigned GROUP_W = 3;
 
   // ==========================================================================
+  // Configuration
+  // ==========================================================================
+  // The batch, rank and threshold compares feed the bank owner flops and
+  // leave no time for the wiring from the register file, so the fields are
+  // registered here. A write takes effect in the scheduler one cycle after
+  // it reaches the register file.
+  // verilator lint_off UNUSEDSIGNAL
+  // The fields of other units are removed by synthesis
+  cfg_t cfg_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk) begin
+    cfg_q <= csr.cfg;
+  end
+
+  // ==========================================================================
   // Entry state
   // ==========================================================================
   entry_t     [  ENTRIES-1:0]                  entry;
@@ -108,8 +124,8 @@ module tdmc_sched
         .cas_picked       (cas_picked[i]),
         .result_en        (result_en),
         .result_status    (rd_result.info.status),
-        .age_thresh       (csr.cfg.sched.age_thresh),
-        .escal_time       (csr.cfg.sched.escal_time),
+        .age_thresh       (cfg_q.sched.age_thresh),
+        .escal_time       (cfg_q.sched.escal_time),
         .rank_blocked     (rank_block[entry[i].addr.rank]),
         .inherit_urgent   (inherit_urgent[i]),
         .inherit_cls      (inherit_cls[i]),
@@ -264,9 +280,9 @@ module tdmc_sched
   tdmc_sched_rows u_rows (
       .clk       (clk),
       .rst_n     (rst_n),
-      .row_idle  (csr.cfg.sched.row_idle),
-      .row_run   (csr.cfg.sched.row_run),
-      .page_idle (csr.cfg.sched.page_idle),
+      .row_idle  (cfg_q.sched.row_idle),
+      .row_run   (cfg_q.sched.row_run),
+      .page_idle (cfg_q.sched.page_idle),
       .cur_rank  (cur_rank),
       .bank_open (bank.open),
       .act_valid (cmd.act.valid),
@@ -299,13 +315,13 @@ module tdmc_sched
   // for leaves the row open, because that owner has not yet issued its CAS.
   always_comb begin
     logic adaptive;
-    adaptive = (csr.cfg.sched.page_policy == PAGE_ADAPTIVE);
+    adaptive = (cfg_q.sched.page_policy == PAGE_ADAPTIVE);
     for (int i = 0; i < ENTRIES; i++) begin
-      case (csr.cfg.sched.page_policy)
+      case (cfg_q.sched.page_policy)
         PAGE_CLOSED: auto_pre[i] = !row_held[i];
         PAGE_ADAPTIVE:
         auto_pre[i] = !other_hit[i] && !rmw_read[i] && !bank_kept_after[entry_bank[i]] &&
-            (other_cand[i] || (csr.cfg.sched.page_idle == '0));
+            (other_cand[i] || (cfg_q.sched.page_idle == '0));
         default: auto_pre[i] = 1'b0;
       endcase
     end
@@ -439,21 +455,21 @@ module tdmc_sched
   ) u_mode (
       .clk            (clk),
       .rst_n          (rst_n),
-      .wm_high        (csr.cfg.sched.wm_high),
-      .wm_low         (csr.cfg.sched.wm_low),
-      .min_batch      (csr.cfg.sched.min_batch),
-      .wr_idle_exit   (csr.cfg.sched.wr_idle_exit),
-      .rank_batch     (csr.cfg.sched.rank_batch),
-      .guar_floor     (csr.cfg.sched.guar_floor),
-      .sched_phase    (csr.cfg.sched.sched_phase),
-      .two_ranks      ((RANKS > 1) && csr.cfg.geom.two_ranks),
-      .port_qos       (csr.cfg.port_qos),
+      .wm_high        (cfg_q.sched.wm_high),
+      .wm_low         (cfg_q.sched.wm_low),
+      .min_batch      (cfg_q.sched.min_batch),
+      .wr_idle_exit   (cfg_q.sched.wr_idle_exit),
+      .rank_batch     (cfg_q.sched.rank_batch),
+      .guar_floor     (cfg_q.sched.guar_floor),
+      .sched_phase    (cfg_q.sched.sched_phase),
+      .two_ranks      ((RANKS > 1) && cfg_q.geom.two_ranks),
+      .port_qos       (cfg_q.port_qos),
       .wr_held        (wr_held),
-      .prof_quota     (csr.cfg.misc.prof_quota),
-      .cwl            (csr.cfg.timing.cwl),
-      .t_wtr_l        (csr.cfg.timing.t_wtr_l),
-      .t_rtw          (csr.cfg.timing.t_rtw),
-      .t_rtrs         (csr.cfg.timing.t_rtrs),
+      .prof_quota     (cfg_q.misc.prof_quota),
+      .cwl            (cfg_q.timing.cwl),
+      .t_wtr_l        (cfg_q.timing.t_wtr_l),
+      .t_rtw          (cfg_q.timing.t_rtw),
+      .t_rtrs         (cfg_q.timing.t_rtrs),
       .valid          (valid),
       .older          (older),
       .bank           (entry_bank),
@@ -618,9 +634,9 @@ module tdmc_sched
 
   always_comb begin
     logic [9:0] latency_sum;
-    latency_sum = 10'(csr.cfg.timing.cl) + 10'(csr.cfg.timing.cwl) + 10'(csr.cfg.timing.al) +
-        10'(csr.cfg.dfi.tphy_wrlat) + 10'(csr.cfg.dfi.tphy_wrdata) +
-        10'(csr.cfg.dfi.trddata_en) + 10'd8;
+    latency_sum = 10'(cfg_q.timing.cl) + 10'(cfg_q.timing.cwl) + 10'(cfg_q.timing.al) +
+        10'(cfg_q.dfi.tphy_wrlat) + 10'(cfg_q.dfi.tphy_wrdata) +
+        10'(cfg_q.dfi.trddata_en) + 10'd8;
     drain_load = DRAIN_W'(latency_sum >> 2) + DRAIN_W'(16);
 
     for (int i = 0; i < ENTRIES; i++) begin

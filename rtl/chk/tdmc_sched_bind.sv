@@ -1,13 +1,15 @@
 // ============================================================================
 // tdmc_sched_bind.sv : binds the scheduler checkers into the scheduler
 // ============================================================================
+// Both checkers judge the scheduler against the registered copy of the
+// configuration, which is one cycle behind the register file.
 bind tdmc_sched tdmc_sched_chk #(
     .ENTRIES(ENTRIES),
     .RANKS  (RANKS)
 ) u_sched_chk (
     .clk              (clk),
     .rst_n            (rst_n),
-    .cfg              (csr.cfg),
+    .cfg              (cfg_q),
     .insert_valid     (queue.insert_valid),
     .insert_idx       (queue.insert_idx),
     .insert_pred_valid(insert_pred_valid),
@@ -68,7 +70,7 @@ bind tdmc_sched tdmc_sched_age_chk #(
 ) u_sched_age_chk (
     .clk         (clk),
     .rst_n       (rst_n),
-    .cfg         (csr.cfg),
+    .cfg         (cfg_q),
     .insert_valid(queue.insert_valid),
     .insert_idx  (queue.insert_idx),
     .valid       (valid),
