@@ -40,10 +40,15 @@ endclass
 // SCHED_PHASE below the CAS that run has issued, so that the PHASE exit comes
 // due in the cycle the new value arrives. The others take a value from the
 // classes 0, 1, 2 to 8, 16 to 64 and 255. Every fourth write also changes
-// RANK_BATCH, which moves the announced turn.
+// RANK_BATCH, which moves the announced turn. A write lands in a running
+// phase when that run is still going as the write completes, which about a
+// third of the writes below a run do, so the writes go on past 40, up to 80,
+// until five have landed.
 class tdmc_test_phase_length_write extends tdmc_scenario;
 
   localparam int WRITES      = 40;
+  localparam int WRITES_MAX  = 80;
+  localparam int CUTS_MIN    = 5;
   localparam int GAP_MIN     = 30;
   localparam int GAP_MAX     = 300;
   localparam int LONG_RUN    = 6;
@@ -116,7 +121,7 @@ class tdmc_test_phase_length_write extends tdmc_scenario;
     end
     env.wait_cycles(500);
 
-    for (int n = 0; n < WRITES; n++) begin
+    for (int n = 0; n < WRITES || (cuts < CUTS_MIN && n < WRITES_MAX); n++) begin
       bit    found = 1'b0;
       int    run   = 0;
       int    runs;
@@ -149,7 +154,7 @@ class tdmc_test_phase_length_write extends tdmc_scenario;
     $display("SCHED_PHASE classes written: 0 %0d, 1 %0d, 2-8 %0d, 16-64 %0d, 255 %0d, below a running phase %0d",
              class_count[0], class_count[1], class_count[2], class_count[3], class_count[4], cuts);
     $display("longest run of one direction: %0d CAS", watch.longest);
-    check(cuts >= 5, $sformatf("only %0d writes lowered SCHED_PHASE below a running phase", cuts));
+    check(cuts >= CUTS_MIN, $sformatf("only %0d writes lowered SCHED_PHASE below a running phase", cuts));
     check(class_count[0] != 0 && class_count[1] != 0 && class_count[4] != 0,
           "SCHED_PHASE 0, 1 and 255 were not all written");
   endtask
