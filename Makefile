@@ -222,10 +222,12 @@ PNR_HOLD_maint    := 30
 PNR_HOLD_wpath    := 30
 
 # The setup repair of the port and timing runs stopped at +2.1 and +6.3 ps
-# after global routing, which the parasitics extracted after detailed routing
-# can take, so they repair setup to 20 ps.
+# after global routing, and the scheduler's worst path from an input had
+# +20.1 ps. The parasitics extracted after detailed routing can take that, so
+# these runs repair setup to 20 ps.
 PNR_SETUP_port    := 20
 PNR_SETUP_timing  := 20
+PNR_SETUP_sched   := 20
 
 PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK) \
