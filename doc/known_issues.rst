@@ -55,11 +55,9 @@ failure and does not fail CI. The reason given is what the failing run showed.
        refresh changes it is 71.3% and 70.7% with 4.82 and 4.88 CAS per ACT
        (``build/tb/obj/tdmc_tb`` with the plusargs of the ``sim`` target).
    * - ``unit_sched_prep``
-     - In the class-0 random mix 8.5% of the ACTs are closed by a PRE before
-       any CAS to their row (183 of 2,159 at seed 1, ``make test
-       COVERAGE=1``, and the same without the owner order by guaranteed
-       rate in ``make -s -f dv/unit/sched/unit.mk run-prep``), against a
-       limit of 2%. The build before the row runs
+     - In the class-0 random mix 9.1% of the ACTs are closed by a PRE before
+       any CAS to their row (198 of 2,175 at seed 1, ``make -s -f
+       dv/unit/sched/unit.mk run-prep``), against a limit of 2%. The build before the row runs
        and the refresh and latency changes gave 9.6% (210 of 2,180), and
        8.0% (170 of 2,122) came before the two owner changes made for
        ``test_owner_stress``. Which change adds or removes closed rows, and
