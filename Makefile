@@ -202,7 +202,8 @@ PNR_PARAMS_sched := ENTRIES 16
 # the perimeter at 25%. The write path's 11,183 pins fitted on M4 and M5 two
 # tracks apart only at 4%, and on that die the clock tree's skew asked for
 # over 10,000 hold buffers, past the resizer's limit. Its pins go on M4 to M7
-# one track apart instead (22,440 places at 20%).
+# one track apart instead (22,440 places at 20%), with free tracks beside the
+# clock pin (syn/pnr_clock_pins.tcl), whose routing rule is wider.
 PNR_UTIL_profiler := 15
 PNR_UTIL_regs     := 22
 PNR_UTIL_wpath    := 20
@@ -237,7 +238,8 @@ PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                $(if $(PNR_HOLD_$*),HOLD_SLACK_MARGIN=$(PNR_HOLD_$*)) \
                $(if $(PNR_SETUP_$*),SETUP_SLACK_MARGIN=$(PNR_SETUP_$*)) \
                $(if $(PNR_PINS_H_$*),IO_PLACER_H="$(PNR_PINS_H_$*)" IO_PLACER_V="$(PNR_PINS_V_$*)") \
-               $(if $(PNR_PINS_ARGS_$*),PLACE_PINS_ARGS="$(PNR_PINS_ARGS_$*)")
+               $(if $(PNR_PINS_ARGS_$*),PLACE_PINS_ARGS="$(PNR_PINS_ARGS_$*)" \
+                   PRE_IO_PLACEMENT_TCL=$(abspath syn/pnr_clock_pins.tcl))
 
 # A run that fails does not stop the others, so the report at the end gives
 # every run, and the units of tdmc_top that no run holds when RUN is all runs.

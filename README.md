@@ -274,10 +274,21 @@ uncertainty (50 and 20 ps at `clk`, 100 and 20 ps at `pclk`). The resets,
 which are synchronous, are timed as data once the flow has buffered them. Hold
 is repaired to 20 ps rather than to zero, because the parasitics extracted after
 detailed routing take a few ps from the estimate that the repair works on. The
-maintenance and write path runs, with thousands of output ports, repair to 30
-and 50 ps, because the maintenance run ended at -18.4 ps at the fast corner
-with 20 ps.
-`make pnr RUN=<run>` takes one run or a list, and the runs go one after another.
+maintenance and write path runs, with thousands of output ports, repair hold
+to 30 ps, because the maintenance run ended at -18.4 ps at the fast corner
+with 20 ps. For the same reason the timing, port and scheduler runs repair
+setup to 20 ps, because their repair to zero left +6.3 ps, +2.1 ps and
++20.1 ps on paths that detailed routing can lengthen. These settings are
+per run in the Makefile (`PNR_UTIL_*`, `PNR_HOLD_*`, `PNR_SETUP_*`,
+`PNR_PINS_*`), each with its reason.
+
+`make pnr RUN=<run>` takes one run or a list, and the runs go one after
+another (`PNR_JOBS` runs side by side, and `PNR_CORES` threads each, 3 by
+default). A run that fails does not stop the others. Each run is checked
+when it ends, and `make pnr` then prints one line for every run and fails if
+any run failed. When every run is made, it also fails on a unit of
+`tdmc_top` that no run holds. Detailed routing takes most of the memory, up to
+about 20 GB in the port run, so runs side by side need a larger machine.
 
 After routing, `syn/pnr_sta.tcl` reads the extracted parasitics and reports, at
 the slow (WC) and fast (BC) corners, the worst setup and hold slack of each
