@@ -575,13 +575,14 @@ requirements ask.
        initialization units, but without a second initialization or the
        clock stop rules of the DFI unit.
    * - Clock target
-     - Met before placement only, with little margin. ``make synth`` of
-       this RTL at full size gives +19.8 ps at ``clk`` with its 50 ps setup
-       uncertainty, on paths from the configuration registers through the
-       pick stage into the owner choice's hold state. The full design is laid
-       out only unit by unit, and the scheduler run, which holds these paths,
-       has not finished (Layout below), so 400 MHz is not shown after
-       placement for them.
+     - Met before placement only, with little margin, and not yet shown on
+       this RTL. ``make synth`` at full size gave +19.8 ps at ``clk`` with
+       its 50 ps setup uncertainty on the RTL before the scheduler registered
+       its configuration, on paths from the configuration registers through
+       the pick stage into the owner choice's hold state. Those paths now
+       start at the scheduler's own copy, and ``make synth`` has not been run
+       on this RTL. The full design is laid out only unit by unit (Layout
+       below).
    * - Admission ready outputs
      - Met before placement. ``make synth SYNTH_TOP=tdmc_pnr_admit`` times
        the ten ready outputs of the admission wrapper (``port_rd_ready``,
@@ -633,9 +634,11 @@ requirements ask.
        of the whole design has no layout, so timing after placement is shown
        only for the signed-off units.
    * - Gate-level simulation
-     - ``make gate`` passed on the ENTRIES=16 netlist of this RTL, before the
-       reset proof was added, and the reset proof has not been run on that
-       netlist. On the full-size netlist (``make gate GATE_ENTRIES=``) the
+     - No netlist of this RTL has been simulated. The runs below are of the
+       RTL before the scheduler registered its configuration. ``make gate``
+       passed on its ENTRIES=16 netlist, before the reset proof was added,
+       and the reset proof has not been run on that netlist. On the
+       full-size netlist (``make gate GATE_ENTRIES=``) the
        cell check, ``test_smoke``, ``test_refresh_ranks``, the reset check
        from X in each order and the reset proof passed, and the
        initialization and refresh check from X fails: X reaches

@@ -247,12 +247,14 @@ ports are left out because resets are not yet buffered.
 | Area | 96,553.7 um2 | `make synth` |
 | Run time, peak memory | 39 min beside one layout run, 3.7 GB | `make synth` |
 
-The table gives this build's RTL. The worst paths run from the configuration
-registers through the scheduler's pick stage into the owner choice's hold
-state (`owner_hold`, +19.8 ps, 57 cells). The profiler's refresh hold leaves
-a register, because decoded from the profiler's phase it started a path
-through the refresh and handshake units into the same state, which
-`make synth` timed at -162.6 ps before the change.
+The table gives the RTL before the scheduler registered its configuration,
+and `make synth` has not been run on this RTL. Its worst paths ran from the
+configuration registers through the scheduler's pick stage into the owner
+choice's hold state (`owner_hold`, +19.8 ps, 57 cells). The scheduler now
+registers those fields at its boundary, so such paths start at its own copy.
+The profiler's refresh hold leaves a register, because decoded from the
+profiler's phase it started a path through the refresh and handshake units
+into the same state, which `make synth` timed at -162.6 ps before the change.
 The largest units are the 48 scheduler entries (83,424 cells), the owner
 choice (66,380), the ports' write buffers and read reorder logic (63,036 and
 62,990 over four ports) and the pick stage (58,425).
@@ -414,9 +416,10 @@ one read port. Five checks run on the same netlist.
 so in its output. `make gate GATE_ENTRIES=` takes the full-size netlist of
 `make synth` instead.
 
-The table gives the checks of this build's RTL. `make gate` passed on the
-ENTRIES=16 netlist of this RTL (496,702 cells, 66 minutes of synthesis at
-1.7 GB), before the reset proof was added. On the full-size netlist of
+The netlist columns of the table give the RTL before the scheduler
+registered its configuration, and no netlist of this RTL has been simulated.
+`make gate` passed on the ENTRIES=16 netlist of that RTL (496,702 cells, 66
+minutes of synthesis at 1.7 GB), before the reset proof was added. On the full-size netlist of
 `make synth` (see Synthesis above), `make gate GATE_ENTRIES=` passed the
 cell check, `test_smoke`, `test_refresh_ranks` and the reset check from X in
 each order, and failed the initialization and refresh check from X, in 27
