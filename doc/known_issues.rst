@@ -620,19 +620,17 @@ requirements ask.
        register narrows the walk, SCRUB_POS is read only and the smallest
        capacity is 2^25 lines, so no run scrubs a storm line twice.
    * - Layout
-     - Five ``make pnr`` runs of nine, the register, admission, maintenance,
-       read path and profiler runs, are signed off under the present
-       constraints (README, Layout). The timing engine run met timing under
-       the earlier constraints only, without clock uncertainty, drive or
-       load. The other three are missed, because none of their runs has
-       finished on the 24 GB build machine. The port run reached +2.1 ps of
-       setup slack after global routing at 40% utilization, and its detailed
-       routing needed 17.5 GB and had 13,819 violations at 90% of its first
-       iteration. The write path reached +7.7 ps after global routing, and
-       its detailed routing was killed for lack of memory at 19.4 GB. The
-       scheduler at 16 entries has no finished stage on record. The netlist
-       of the whole design has no layout, so timing after placement is shown
-       only for the signed-off units.
+     - Seven ``make pnr`` runs of nine are signed off under the present
+       constraints (README, Layout). The port and scheduler runs are missed,
+       and ``make pnr`` fails for them. The port run reached +23.4 ps of
+       setup slack after global routing, and its detailed routing was killed
+       for lack of memory at 19.7 GB with 2,028 violations at 70% of its
+       fourth iteration, because a second job ran beside it. The scheduler at
+       16 entries reached +20.2 ps after global routing, and its detailed
+       routing had 29,356 violations after its first iteration and was
+       stopped at 23.0 GB in its second. The netlist of the whole design has
+       no layout, so timing after placement is shown only for the signed-off
+       units.
    * - Gate-level simulation
      - No netlist of this RTL has been simulated. The runs below are of the
        RTL before the scheduler registered its configuration. ``make gate``

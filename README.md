@@ -64,8 +64,8 @@ The specification is `doc/interface.rst`. Known issues are listed in
 
 ## Release
 
-Release 1.0 is not yet made. Five layout runs of nine are signed off under
-the present constraints, and the initialization check from X fails on the
+Release 1.0 is not yet made. Seven layout runs of nine are signed off under
+the present constraints (the port and scheduler runs have not finished), and the initialization check from X fails on the
 full-size netlist, where one scheduler register keeps X through the reset in
 a four-state simulator although the reset proof shows its mapped logic
 resets it. The completion proof is done only in part, the age cap is not
@@ -279,18 +279,20 @@ detailed routing take a few ps from the estimate that the repair works on. The
 maintenance and write path runs, with thousands of output ports, repair hold
 to 30 ps, because the maintenance run ended at -18.4 ps at the fast corner
 with 20 ps. For the same reason the timing, port and scheduler runs repair
-setup to 20 ps, because their repair to zero left +6.3 ps, +2.1 ps and
-+20.1 ps on paths that detailed routing can lengthen. These settings are
-per run in the Makefile (`PNR_UTIL_*`, `PNR_HOLD_*`, `PNR_SETUP_*`,
-`PNR_PINS_*`), each with its reason.
+setup to 20 ps, because repair to zero left the first two at +6.3 ps and
++2.1 ps after global routing, and the scheduler's worst path from an input
+had +20.1 ps. These settings are per run in the Makefile
+(`PNR_UTIL_*`, `PNR_HOLD_*`, `PNR_SETUP_*`, `PNR_PINS_*`), each with its
+reason.
 
 `make pnr RUN=<run>` takes one run or a list, and the runs go one after
 another (`PNR_JOBS` runs side by side, and `PNR_CORES` threads each, 3 by
 default). A run that fails does not stop the others. Each run is checked
 when it ends, and `make pnr` then prints one line for every run and fails if
 any run failed. When every run is made, it also fails on a unit of
-`tdmc_top` that no run holds. Detailed routing takes most of the memory, up to
-about 20 GB in the port run, so runs side by side need a larger machine.
+`tdmc_top` that no run holds. Detailed routing takes most of the memory, 19
+to 23 GB in the port, write path and scheduler runs, so each of those needs
+the 24 GB build machine to itself.
 
 After routing, `syn/pnr_sta.tcl` reads the extracted parasitics and reports, at
 the slow (WC) and fast (BC) corners, the worst setup and hold slack of each
@@ -305,62 +307,57 @@ without both delays, an input without a driving cell, an output without a
 load, a clock without uncertainty, an unconstrained endpoint, an unfinished step, or a report
 that is missing or does not parse.
 
-The register, admission, maintenance, read path and profiler runs are
-signed off under the present constraints. Each routes every net with no DRC
-violation and meets setup and hold at both corners in every clock domain.
-The hold repair added 1,072 buffers to the register run, 416 to the
-admission run, 1,762 to the maintenance run, 173 to the read path run and
-826 to the profiler run. At the slow corner the resets are timed with
-+704.9 ps recovery and +74.3 ps removal slack (`rst_n`) and +6,615.0 ps and
-+96.2 ps (`presetn`) in the register run, +470.1 ps and +187.6 ps in the
-admission run, +803.8 ps and +107.5 ps in the maintenance run, +1,409.9 ps
-and +68.7 ps in the read path run and +975.9 ps and +123.1 ps in the
-profiler run.
-The read path run was made in two parts on one copy of the tree, to global
-routing and then from the saved global route to the end. No other run is
-signed off under them. The `timing` row was made under the earlier
-constraints (no uncertainty, drive or load, 125 ps hold budget at `clk`), so
-that unit must be laid out again.
+The register, admission, maintenance, read path, profiler and timing engine
+runs are signed off under the present constraints. So is the write path run. Each routes every net
+with no DRC violation and meets setup and hold at both corners in every clock
+domain. The hold repair added 1,072 buffers to the register run, 416 to the
+admission run, 1,762 to the maintenance run, 173 to the read path run, 826 to
+the profiler run and 193 to the timing engine run. The write path run took 2,747. At the slow corner the
+resets are timed with +704.9 ps recovery and +74.3 ps removal slack
+(`rst_n`) and +6,615.0 ps and +96.2 ps (`presetn`) in the register run,
++470.1 ps and +187.6 ps in the admission run, +803.8 ps and +107.5 ps in the
+maintenance run, +1,409.9 ps and +68.7 ps in the read path run, +975.9 ps
+and +123.1 ps in the profiler run and +934.5 ps and +74.7 ps in the timing
+engine run. In the write path run they are +1,413.0 ps and +84.5 ps. The register, admission, maintenance, read path and profiler
+runs were made on earlier builds and not run again, because neither their RTL
+nor their settings have changed since. The read path run was made in two parts
+on one copy of the tree, to global routing and then from the saved global
+route to the end.
 
 The runs are listed below with their results, slack in ps at `clk` (2,500 ps)
 and at `pclk` (10,000 ps, in `regs` only). Every figure in a row comes from
-`make pnr RUN=<run>` for the run named in it. The port front end, four in
-`tdmc_top`, is laid out once, and the scheduler at 16 of its 48 entries. A die
-is sized by its cells or by its pins, whichever needs more, so the wide line
-interfaces of the write path set its utilization to 4%, the 5,570 ports of
-the profiler run set its utilization to 15%, and the 4,892 ports of the
-maintenance run set its utilization to 10%.
+`make pnr RUN=<run>` for the run named in it, on the RTL of this build unless
+the row says otherwise. The port front end, four in `tdmc_top`, is laid out
+once, and the scheduler at 16 of its 48 entries. A die is sized by its cells
+or by its pins, whichever needs more. The 5,570 ports of the profiler run set
+its utilization to 15%, and the 4,892 ports of the maintenance run set its
+utilization to 10%. The write path's 11,183 ports are placed on M4 to M7 one
+track apart at 20% utilization, with free tracks beside the clock pin.
 
 | Run | Units | Size | Cells | Area um2 | WNS/WHS WC | WNS/WHS BC | DRC | Routed nets | Hours | Peak GB |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `timing` | `tdmc_timing` | full | 36,458 | 4,230.8 | +86.6 / +58.2 | +547.3 / +34.5 | 0 | 36,610 of 36,610 | 5.0 | 10.4 |
+| `timing` | `tdmc_timing` | full | 35,603 | 4,168.8 | +53.2 / +48.1 | +496.0 / +17.5 | 0 | 35,758 of 35,758 | 1.40 | 10.3 |
 | `rpath` | `tdmc_rpath` | full | 33,380 | 4,857.8 | +643.2 / +45.9 | +807.3 / +19.2 | 0 | 33,869 of 33,869 | 1.08 | 11.3 |
 | `profiler` | `tdmc_profiler` | full | 33,587 | 4,754.9 | +692.8 / +31.1 | +1,251.1 / +14.0 | 0 | 34,294 of 34,294 | 0.90 | 15.8 |
 | `regs` | `tdmc_csr`, `tdmc_errmgr`, `tdmc_scrub` | full | 37,203 | 4,784.1 | +397.4 / +37.4 at `clk`, +2,277.7 / +37.9 at `pclk` | +794.8 / +13.5 at `clk`, +2,398.0 / +20.0 at `pclk` | 0 | 38,686 of 38,686 | 4.11 | 14.8 |
-| `wpath` | `tdmc_wpath` | full | stopped in detailed routing at 19.4 GB, +7.7 ps setup after global routing | | | | | | | |
-| `port` | `tdmc_port` | one of four | stopped in detailed routing, 13,819 violations at 90% of the first iteration at 17.5 GB, +2.1 ps setup after global routing | | | | | | | |
+| `wpath` | `tdmc_wpath` | full | 40,519 | 4,974.3 | +386.2 / +52.9 | +744.8 / +21.8 | 0 | 44,370 of 44,370 | 1.98 | 17.6 |
+| `port` | `tdmc_port` | one of four | not finished, +23.4 ps setup after global routing | | | | | | | |
 | `admit` | `tdmc_admit`, `tdmc_addr_map` | full | 25,040 | 3,367.5 | +116.4 / +32.1 | +576.1 / +14.5 | 0 | 26,618 of 26,618 | 3.38 | 8.8 |
 | `maint` | `tdmc_refresh`, `tdmc_init`, `tdmc_dfi` | full | 15,955 | 1,881.1 | +118.7 / +40.5 | +566.3 / +21.7 | 0 | 18,102 of 18,102 | 0.72 | 9.2 |
-| `sched` | `tdmc_sched` | 16 entries | not finished | | | | | | | |
+| `sched` | `tdmc_sched` | 16 entries | not finished, +20.2 ps setup after global routing | | | | | | | |
 
-The timing engine run was made under the earlier constraints in two parts on
-one copy of the tree, synthesis to global routing and then detailed routing
-from the saved global route. Its logic is unchanged since. It routes every
-net with no DRC violation and meets 2,500 ps at both corners, and its reset
-is timed with +1,059.1 ps recovery and +97.4 ps removal slack at the slow
-corner. Hours and peak memory are summed and taken over all of its steps.
-
-The port run reached global routing with +2.1 ps of setup slack at the slow
-corner after 3,661 hold buffers, at the flow's default utilization of 40%
-(9,858 um2 of cells). Its detailed routing needed 17.5 GB and still had
-13,819 violations at 90% of its first iteration after 33 minutes, when it
-was stopped. The write path reached global routing with +7.7 ps of setup
-slack and no hold violation after 7,983 hold buffers at its 50 ps margin,
-and its detailed routing was killed twice for lack of memory, the second
-time at 19.4 GB, because the 4% utilization that its pins need makes a die
-of about 25 times its cell area. The scheduler run at 16 entries has never
-finished. The build machine has 24 GB and does not keep build folders, so
-a run must finish in one go.
+The port run reached global routing with +23.4 ps of setup slack at the slow
+corner after 3,551 hold buffers (63,057 cells, 10,514.5 um2 with the macros).
+Its detailed routing, with four threads, was down to 2,028 violations at 70%
+of its fourth iteration after 1.9 hours at 19.7 GB, when the kernel killed it
+for lack of memory because a second job had been started beside it. It was
+not run again. The scheduler run at 16 entries reached global routing with
++20.2 ps of setup slack after 796 hold buffers (72,768 cells, 8,217.6 um2).
+Its detailed routing, with eight threads, ended its first iteration with
+29,356 violations after 22 minutes and had taken 23.0 GB, nearly all of the
+build machine, early in the second, where it was stopped. Detailed routing of the
+port, write path and scheduler runs takes 19 to 23 GB, so each of them needs
+the build machine to itself.
 
 ### Gate-level simulation
 
