@@ -308,11 +308,13 @@ load, a clock without uncertainty, an unconstrained endpoint, an unfinished step
 that is missing or does not parse.
 
 The register, admission, maintenance, read path, profiler and timing engine
-runs are signed off under the present constraints. So is the write path run. Each routes every net
+runs are signed off under the present constraints, and so is the write path
+run. Each routes every net
 with no DRC violation and meets setup and hold at both corners in every clock
 domain. The hold repair added 1,072 buffers to the register run, 416 to the
 admission run, 1,762 to the maintenance run, 173 to the read path run, 826 to
-the profiler run and 193 to the timing engine run. The write path run took 2,747. At the slow corner the
+the profiler run, 193 to the timing engine run and 2,747 to the write path
+run. At the slow corner the
 resets are timed with +704.9 ps recovery and +74.3 ps removal slack
 (`rst_n`) and +6,615.0 ps and +96.2 ps (`presetn`) in the register run,
 +470.1 ps and +187.6 ps in the admission run, +803.8 ps and +107.5 ps in the
