@@ -575,8 +575,8 @@ requirements ask.
        initialization units, but without a second initialization or the
        clock stop rules of the DFI unit.
    * - Clock target
-     - Met before placement only, with little margin, and not yet shown on
-       this RTL. ``make synth`` at full size gave +19.8 ps at ``clk`` with
+     - Met before placement only, with little margin. ``make synth`` at
+       full size gave +19.8 ps at ``clk`` with
        its 50 ps setup uncertainty on the RTL before the scheduler registered
        its configuration, on paths from the configuration registers through
        the pick stage into the owner choice's hold state. Those paths now

@@ -65,8 +65,8 @@ The specification is `doc/interface.rst`. Known issues are listed in
 ## Release
 
 Release 1.0 is not yet made. Seven layout runs of nine are signed off under
-the present constraints (the port and scheduler runs have not finished), and the initialization check from X fails on the
-full-size netlist, where one scheduler register keeps X through the reset in
+the present constraints (the port and scheduler runs have not finished), and
+the initialization check from X fails on the full-size netlist, where one scheduler register keeps X through the reset in
 a four-state simulator although the reset proof shows its mapped logic
 resets it. The completion proof is done only in part, the age cap is not
 proved, the streaming target is missed, and so is the share of a port that
@@ -309,19 +309,18 @@ that is missing or does not parse.
 
 The register, admission, maintenance, read path, profiler and timing engine
 runs are signed off under the present constraints, and so is the write path
-run. Each routes every net
-with no DRC violation and meets setup and hold at both corners in every clock
-domain. The hold repair added 1,072 buffers to the register run, 416 to the
-admission run, 1,762 to the maintenance run, 173 to the read path run, 826 to
-the profiler run, 193 to the timing engine run and 2,747 to the write path
-run. At the slow corner the
-resets are timed with +704.9 ps recovery and +74.3 ps removal slack
-(`rst_n`) and +6,615.0 ps and +96.2 ps (`presetn`) in the register run,
+run. Each routes every net with no DRC violation and meets setup and hold at
+both corners in every clock domain. The hold repair added 1,072 buffers to
+the register run, 416 to the admission run, 1,762 to the maintenance run, 173
+to the read path run, 826 to the profiler run, 193 to the timing engine run
+and 2,747 to the write path run. At the slow corner the resets are timed
+with +704.9 ps recovery and +74.3 ps removal slack (`rst_n`) and +6,615.0 ps and +96.2 ps (`presetn`) in the register run,
 +470.1 ps and +187.6 ps in the admission run, +803.8 ps and +107.5 ps in the
 maintenance run, +1,409.9 ps and +68.7 ps in the read path run, +975.9 ps
 and +123.1 ps in the profiler run and +934.5 ps and +74.7 ps in the timing
-engine run. In the write path run they are +1,413.0 ps and +84.5 ps. The register, admission, maintenance, read path and profiler
-runs were made on earlier builds and not run again, because neither their RTL
+engine run. In the write path run they are +1,413.0 ps and +84.5 ps. The
+register, admission, maintenance, read path and profiler runs were made on
+earlier builds and not run again, because neither their RTL
 nor their settings have changed since. The read path run was made in two parts
 on one copy of the tree, to global routing and then from the saved global
 route to the end.
@@ -357,9 +356,7 @@ not run again. The scheduler run at 16 entries reached global routing with
 +20.2 ps of setup slack after 796 hold buffers (72,768 cells, 8,217.6 um2).
 Its detailed routing, with eight threads, ended its first iteration with
 29,356 violations after 22 minutes and had taken 23.0 GB, nearly all of the
-build machine, early in the second, where it was stopped. Detailed routing of the
-port, write path and scheduler runs takes 19 to 23 GB, so each of them needs
-the build machine to itself.
+build machine, early in the second, where it was stopped.
 
 ### Gate-level simulation
 
@@ -418,7 +415,8 @@ so in its output. `make gate GATE_ENTRIES=` takes the full-size netlist of
 The netlist columns of the table give the RTL before the scheduler
 registered its configuration, and no netlist of this RTL has been simulated.
 `make gate` passed on the ENTRIES=16 netlist of that RTL (496,702 cells, 66
-minutes of synthesis at 1.7 GB), before the reset proof was added. On the full-size netlist of
+minutes of synthesis at 1.7 GB), before the reset proof was added. On the
+full-size netlist of
 `make synth` (see Synthesis above), `make gate GATE_ENTRIES=` passed the
 cell check, `test_smoke`, `test_refresh_ranks` and the reset check from X in
 each order, and failed the initialization and refresh check from X, in 27
